@@ -1,0 +1,222 @@
+Alignment algorithm
+===================
+
+Each engine evaluates the affine-gap edit graph of one job on a band of up to 64 cells that moves one
+anti-diagonal per step. This document defines every value that leaves the engine: score, spans, status,
+flags, CIGAR and the number of cell updates. The reference model follows it step for step, so a result that
+differs between the model and the RTL is a fault in one of them.
+
+The edit graph and its longest-path reading follow the Race Logic paper on dynamic programming (Madhavan,
+Sherwood and Strukov, "Race Logic: A Hardware Acceleration for Dynamic Programming Algorithms", ISCA 2014,
+section 2). The engine maximizes a score, so the paper's shortest-path DNA matrix is used negated.
+
+Recurrence
+----------
+
+The query q has N symbols and the target t has M symbols. Cell (i, j) holds the best score of an alignment
+that ends with q[i] and t[j] consumed, for −1 ≤ i < N and −1 ≤ j < M. Row −1 and column −1 are the edges,
+and (−1, −1) is the origin. With the table entry s(a, b), gap open o and gap extend e, write
+O = o + e for the first symbol of a gap and X = e for each further symbol.
+
+::
+
+   I(i,j) = max( H(i-1,j) - O , I(i-1,j) - X )            insertion, moving down
+   D(i,j) = max( H(i,j-1) - O , D(i,j-1) - X )            deletion, moving right
+   H(i,j) = max( H(i-1,j-1) + s(q[i], t[j]) , I(i,j) , D(i,j) )
+
+A term whose operand is outside the band or outside the region −1 ≤ i < N, −1 ≤ j < M is −∞. The origin
+has H = 0 and I = D = −∞. An edge cell (row −1 or column −1) has no diagonal term, so row −1 carries
+H(−1, j) = D(−1, j) = −(o + (j + 1)e) and column −1 carries H(i, −1) = I(i, −1) = −(o + (i + 1)e), both
+with the other gap state at −∞. These values come out of the recurrence itself once the origin is seeded.
+
+In local mode H is max(0, ...) on every cell, including the edges, so the edges hold H = 0.
+
+Ties
+~~~~
+
+H takes the diagonal term when it is at least the others, otherwise the insertion when it is at least the
+deletion, otherwise the deletion. In local mode, when the largest of the three terms is 0 or less, H is 0
+and its source is the zero floor. I and D open (take the H term) when H − O is at least the extend term, so
+opening wins ties.
+
+Pointers
+~~~~~~~~
+
+Every band cell of every step records four bits: the H source in [1:0] (0 diagonal, 1 insertion,
+2 deletion, 3 zero floor), the deletion open flag in [2] and the insertion open flag in [3]. The origin's
+pointer is 0. On the edges the pointer follows the recurrence, so (−1, j) points to deletion and (i, −1)
+to insertion.
+
+Band
+----
+
+Step t holds the cells of anti-diagonal i + j = t. The band of step t has a top row i0(t) and a top column
+j0(t) = t − i0(t), and its cell k is (i0 + k, j0 − k) for 0 ≤ k < 64. The profile's band width w enables
+cells 0 to w − 1. With c = ⌊w/2⌋, step 0 places cell c on (0, 0), so i0(0) = −c.
+
+Each step after step 0 moves the band right (i0 unchanged, a new target symbol enters at cell 0) or down
+(i0 grows by one, a new query symbol enters at the bottom). With moves chosen this way, cell k of step t
+has its up neighbour (i − 1, j) in cell k of step t − 1 after a down move and in cell k − 1 after a right
+move, its left neighbour (i, j − 1) in cell k + 1 after a down move and in cell k after a right move, and
+its diagonal neighbour in cell k − 1, k or k + 1 of step t − 2 for two rights, one of each, or two downs.
+
+Two steps precede step 0 and are loaded with the job, not computed. Step −1 has i0 = −c, its cell c − 1 is
+(−1, 0) and its cell c is (0, −1), with H = −O on both (0 in local mode). Step −2 has i0 = −c − 1 and its
+cell c is the origin. The move into step −1 counts as down and the move into step 0 as right. When c = 0 the
+cell (−1, 0) falls outside the band and is −∞.
+
+A cell is live when it is enabled (k < w) and lies in the region −1 ≤ i < N, −1 ≤ j < M. Every other cell is
+−∞. A live cell with i ≥ 0 and j ≥ 0 is a matrix cell. Only matrix cells take part in the band maximum, the
+best cell and Z-drop, and only they count as cell updates.
+
+Moves
+~~~~~
+
+The move into step t (t ≥ 1) is decided from step t − 1, in this order:
+
+1. When the bottom cell lies on or below the last query row (i0 + w − 1 ≥ N − 1), the band moves right.
+2. Otherwise, when the top cell lies on or beyond the last target column (j0 ≥ M − 1), it moves down.
+3. Otherwise adaptive steering decides, when the profile asks for it and t ≥ L, with the lag L = 4. Let
+   kmax be the band-maximum index of step t − L (defined below). When step t − L has no matrix cell the
+   rule does not apply. When kmax < c the band moves right, when kmax > c it moves down.
+4. Otherwise the static pattern applies, the opposite of the previous move. Static steering therefore moves
+   down into odd steps and right into even steps until a clamp takes over.
+
+Rules 1 and 2 keep the band on the matrix. Once rule 1 holds it holds for the rest of the job, and the band
+slides along the last query row. Once rule 2 holds, the band slides down the last target column until rule 1
+takes over. When both hold, rule 1 wins. With these rules the cell (N − 1, M − 1) is live at step
+N + M − 2, which is the last step of every job.
+
+Band maximum
+~~~~~~~~~~~~
+
+The band maximum of a step is the matrix cell of largest H, taking the lowest k among equals. A step without
+matrix cells has none.
+
+Modes and results
+-----------------
+
+Global
+~~~~~~
+
+The edges carry gap costs. The job runs to step N + M − 2 and reports H(N − 1, M − 1) with query span
+[0, N) and target span [0, M). Should that cell not be live, the job ends with ``END_UNREACHABLE``. The
+move rules make this impossible, so the status only reports an internal fault.
+
+Semi-global extension
+~~~~~~~~~~~~~~~~~~~~~
+
+The edges carry gap costs and the alignment starts at the origin. The end is the best cell on the last
+query row, with the target end free. The engine tracks the best cell over all matrix cells (largest H, the
+earliest step, then the lowest k) and, separately, the best cell on row N − 1. The last row counts as
+reached from the first step whose band maximum lies on it.
+
+The job stops at the first step at which Z-drop holds, or after step N + M − 2. When it stops by Z-drop
+before the last row is reached, the result is the best cell seen so far, flagged clipped. Otherwise the
+result is the best cell on row N − 1. The query span is [0, i + 1) and the target span [0, j + 1) for the
+result cell (i, j).
+
+Local
+~~~~~
+
+Every H is floored at zero. The job stops at the first step at which Z-drop holds, or after step N + M − 2,
+and reports the best matrix cell seen (largest H, earliest step, lowest k). The alignment starts after the
+last zero-floor cell on its traced path. When the best score is 0 the job reports score 0, all spans 0 and
+an empty CIGAR. A score-only local job reports query start and target start as 0.
+
+Z-drop
+~~~~~~
+
+In semi-global and local modes with Z > 0, Z-drop holds at step t when the best cell (ib, jb, Hb), updated
+with step t, and the band maximum (im, jm, Hm) of step t satisfy
+
+::
+
+   Hb - Hm > Z + e * | (im - ib) - (jm - jb) |
+
+A step without matrix cells never holds Z-drop. A job ended by Z-drop carries flag [2].
+
+Minimum score and early rejection
+---------------------------------
+
+A result below the profile's minimum score completes with ``BELOW_MIN`` and no CIGAR, reporting the score
+and spans it found.
+
+Early rejection ends a job as soon as no cell still to come can reach the minimum. Let smax be the largest
+table entry over the rows and columns of the job's alphabet, floored at 0, and for step t let
+
+::
+
+   R(t) = max over matrix cells of step t of H  +  smax * floor((N + M - 2 - t) / 2)
+
+with R(t) = −∞ for a step without matrix cells. Rejection holds at step t ≥ 1 when R(t − 1) and R(t) are
+both below the minimum, because every path visits step t − 1 or step t. It applies only while no result
+that could be reported reaches the minimum: in global mode always, and in the other modes only while the
+best cell so far is below the minimum. A rejected job completes with ``BELOW_MIN``, score 0, spans 0 and
+flag [1].
+
+The result of a job is fixed by the first step at which a stop condition holds, never by when the hardware
+reacts to it. Steps that the array evaluates after that step do not count as cell updates.
+
+Difference encoding and the range check
+---------------------------------------
+
+The cell loop keeps H, I and D as residues modulo 512 and compares two values by the sign of their 9-bit
+difference. This is exact as long as every pair of values that the recurrence compares, and every pair of
+neighbouring H values, differ by at most 255. A commit therefore accepts a table and gap pair only when
+
+::
+
+   max(smax_all, 0) - min(smin_all, 0) + 4 * (o + e)  <=  255
+
+where smax_all and smin_all are the largest and smallest of all 1,024 table entries. The reference model
+checks every compared difference against ±255 and fails when one is exceeded. The engine also carries
+a 20-bit residue of each cell's H beside the loop and rebuilds 32-bit absolute scores from it at every step
+through the band maximum, so absolute scores are exact for any length.
+
+Traceback and CIGAR
+-------------------
+
+The walk starts at the result cell in state H and follows the pointers:
+
+* state H: diagonal emits M and moves to (i − 1, j − 1) in state H, insertion switches to state I at the
+  same cell, deletion switches to state D, and the zero floor ends the walk.
+* state I: emits I, then moves to (i − 1, j) in state H when the insertion open flag of (i, j) is set,
+  otherwise in state I.
+* state D: emits D, then moves to (i, j − 1) in state H when the deletion open flag is set, otherwise
+  in state D.
+
+The walk ends at the origin or at a zero-floor cell. Runs of one operation are merged, and the CIGAR is the
+reversed walk. The query start is the row after the cell where the walk ended, and likewise for the target.
+Because the pointers are those of the band, the CIGAR rescored under the pinned profile equals the score.
+
+Tiles
+-----
+
+Score-only jobs never restart. A CIGAR job whose band stays within 1,024 steps uses one tile and its CIGAR
+comes from one walk as above. A CIGAR job of more steps is split into tiles of 512 target columns by
+512 query rows with a 128-column overlap. A tile that the band leaves is traced from its exit cell in global
+mode and from its best cell otherwise, until the path first lies within the tile's first 384 rows and
+columns. The cell there is the restart cell, and the next tile starts from it with the H, I or D value that
+the path holds at that cell. When that value came from I or D, the next tile also loads the same gap state
+with it, so that the gap continues without a second open. In local mode a zero-floor cell inside the overlap
+becomes the restart cell with H = 0 and nothing of the tile is committed, and a zero-floor cell in the
+committed part of a later tile starts the CIGAR again from the beginning of the result buffer.
+
+A tiled job's band is the chain of tile bands, each anchored at its restart cell. It holds the optimal path
+only when that path passes through every restart cell, and otherwise it may score lower or end earlier than
+the same job without CIGAR.
+
+Cell updates
+------------
+
+A job's cell updates are the matrix cells of its steps 0 to the step that ends it. The block sums them in
+``CELLS_LO`` and ``CELLS_HI``. The peak is 64 cell updates per engine per cycle.
+
+Worked example
+--------------
+
+Under the paper's shortest-path DNA matrix (match 1, mismatch 2, gap 1 per symbol) ACTGAGA against GATTCGA
+has a shortest path of 10. The engine uses the negated matrix (match −1, mismatch −2, gap open 0, gap
+extend 1), for which the global score is −10. Under that matrix every global score equals the longest common
+subsequence minus the two lengths, as long as the band holds the optimal path.

@@ -1,0 +1,310 @@
+Design
+======
+
+The block is split into host-side units, which move jobs between memory and the engines, and four engines,
+which compute. Every unit sits on the one clock and the synchronized reset.
+
+::
+
+              s_axil                                   m_axi (AR/R)          m_axi (AW/W/B)
+                |                                           |                       |
+           +----v-----+   queue state    +-----------+  +---v------+          +-----+-----+
+           | cln_regs |----------------->| cln_disp  |->| cln_rdma |<-+       |  cln_wr   |
+           +----+-----+<-----------------+--+--+--+--+  +--+---+---+  |       +--^-----^--+
+                |  commit                   |  |  |        |   |      |          |     |
+           +----v-----+   pin, unpin        |  |  |  jobs  |   |      |  results |     | completions
+           | cln_prof |<--------------------+  |  +--------|---|------|----------|-----+ (bad descriptors)
+           +----+-----+   table rows           |           |   |      |          |
+                +----------------------+       v           v   |      |          |
+                                  +----+---------------------+ |      |          |
+                                  | cln_engine x 4           | |      |          |
+                                  |  cln_unpack -> cln_band  |<+      |          |
+                                  |  cln_array  -> cln_term  |--------+----------+
+                                  |  cln_tb                  |
+                                  +--------------------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - unit
+     - files
+     - function
+   * - ``cln_top``
+     - ``rtl/cln_top.v``
+     - reset synchronizer, the units below, write-channel arbitration between nothing else
+   * - ``cln_regs``
+     - ``rtl/host/cln_regs.v``
+     - AXI4-Lite slave, register file, doorbells, interrupt causes and coalescing, cell counter
+   * - ``cln_disp``
+     - ``rtl/host/cln_disp.v``
+     - round robin, descriptor fetch and checks, job tags and tag table, credits, pin at first binding,
+       engine binding, park, abort and queue reset sequencing
+   * - ``cln_rdma``
+     - ``rtl/host/cln_rdma.v``
+     - AXI4 read master for every client, reorder buffer, byte extraction
+   * - ``cln_wr``
+     - ``rtl/host/cln_wr.v``
+     - completion ring tails and phases, CIGAR payload writes, completion entries, releases
+   * - ``cln_prof``
+     - ``rtl/prof/cln_prof.v``
+     - profile slots, commit fetch and check, generations, pin counts, table reads
+   * - ``cln_engine``
+     - ``rtl/engine/cln_engine.v``
+     - one lane, band, array, termination and traceback
+   * - ``cln_unpack``
+     - ``rtl/engine/cln_unpack.v``
+     - job intake, table copy, sequence fetch, translation, query-profile rows, symbol streams
+   * - ``cln_band``
+     - ``rtl/engine/cln_band.v``
+     - move selection, live-cell interval, symbol intake, job switch
+   * - ``cln_array``, ``cln_pe``
+     - ``rtl/engine/cln_array.v``, ``rtl/engine/cln_pe.v``
+     - the cells and their shadow start band
+   * - ``cln_term``
+     - ``rtl/engine/cln_term.v``
+     - band maximum tree, absolute scores, best cell, stop conditions, result
+
+Top parameters are ``NUM_ENGINES`` (4) and ``NUM_CELLS`` (64). Build options come from the defines
+``CLN_NO_TRACEBACK``, ``CLN_NO_PROTEIN`` and ``CLN_NO_ADAPTIVE``, which ``rtl/include/cln_defs.vh`` turns
+into localparams. Every shared width, code and offset is a localparam of that file.
+
+Signals between units
+---------------------
+
+Per-engine and per-queue signals are flat vectors with engine or queue n in slice n. A handshake moves data
+when valid and ready are both high. Every valid holds its payload until it is accepted.
+
+Read DMA clients
+~~~~~~~~~~~~~~~~
+
+Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``rdma_req_valid[c]``, ``rdma_req_ready[c]``
+     - in, out
+     - request handshake
+   * - ``rdma_req_addr[64c +: 64]``
+     - in
+     - byte address, any alignment
+   * - ``rdma_req_len[20c +: 20]``
+     - in
+     - bytes, at least 1
+   * - ``rdma_rsp_valid[c]``, ``rdma_rsp_ready[c]``
+     - out, in
+     - response handshake, at most one client valid per cycle
+   * - ``rdma_rsp_data[255:0]``
+     - out
+     - request bytes in order, byte 0 in bits [7:0]
+   * - ``rdma_rsp_bytes[5:0]``
+     - out
+     - valid bytes in this beat, 32 except on the last beat
+   * - ``rdma_rsp_last``
+     - out
+     - last beat of the request
+   * - ``rdma_rsp_error``
+     - out
+     - the beat holds bytes of a failed AXI beat, or follows one in this request
+
+Requests of one client are answered in order. A client that stalls its stream stalls only itself.
+
+Dispatcher and engines
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``disp_job_valid[n]``, ``eng_job_ready[n]``
+     - out, in
+     - binding handshake, at most one engine per cycle
+   * - ``disp_job_tag[4:0]``
+     - out
+     - job tag
+   * - ``disp_job_mode[1:0]``, ``disp_job_protein``, ``disp_job_cigar``
+     - out
+     - descriptor fields
+   * - ``disp_job_qrc``, ``disp_job_qenc``, ``disp_job_tenc``
+     - out
+     - descriptor fields
+   * - ``disp_job_qoff[1:0]``, ``disp_job_toff[1:0]``
+     - out
+     - descriptor fields
+   * - ``disp_job_qaddr[63:0]``, ``disp_job_taddr[63:0]``
+     - out
+     - descriptor fields
+   * - ``disp_job_qlen[15:0]``, ``disp_job_tlen[15:0]``
+     - out
+     - descriptor fields
+   * - ``disp_job_slot[2:0]``, ``disp_job_copy``
+     - out
+     - pinned profile slot and copy
+   * - ``eng_busy[n]``
+     - in
+     - the engine holds a job in any stage
+   * - ``eng_cells[7n +: 7]``
+     - in
+     - cell updates counted this cycle
+
+``eng_job_ready`` is high while the lane has room for a job. The dispatcher binds to the lowest-numbered
+ready engine that is not parked.
+
+Profile store
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``prof_slot_gen[16s +: 16]``
+     - out
+     - generation of slot s, 0 while empty
+   * - ``prof_slot_copy[s]``
+     - out
+     - active copy of slot s
+   * - ``disp_pin_valid``, ``disp_pin_slot[2:0]``
+     - in
+     - pin the active copy of the slot in this cycle
+   * - ``disp_unpin_valid``, ``disp_unpin_slot[2:0]``, ``disp_unpin_copy``
+     - in
+     - release one pin
+   * - ``eng_tbl_req_valid[n]``, ``prof_tbl_req_ready[n]``
+     - in, out
+     - table row read handshake
+   * - ``eng_tbl_req_slot[3n +: 3]``, ``eng_tbl_req_copy[n]``, ``eng_tbl_req_row[6n +: 6]``
+     - in
+     - row 0 to 31 of the table, or 32 for the header
+   * - ``prof_tbl_rsp_valid[n]``, ``prof_tbl_rsp_data[255:0]``
+     - out
+     - the row, in request order per engine, at most one engine per cycle, never stalled
+
+The dispatcher takes ``prof_slot_copy`` and ``prof_slot_gen`` of the slot in the cycle it pins. Table row
+r holds entries (r, 0) to (r, 31), entry b in bits [8b + 7 : 8b]. Header row 32 holds gap open [7:0], gap
+extend [15:8], band width [23:16], flags [31:24], Z-drop [63:32], minimum score [95:64], the largest entry
+of rows and columns 0 to 4 [103:96] and the largest entry of the whole table [111:104].
+
+Results and completions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``eng_res_valid[n]``, ``wr_res_ready[n]``
+     - in, out
+     - engine result handshake
+   * - ``eng_res_tag``, ``eng_res_status``, ``eng_res_flags``
+     - in
+     - 5, 8 and 8 bits per engine
+   * - ``eng_res_score``, ``eng_res_words``
+     - in
+     - 32 bits each per engine
+   * - ``eng_res_qstart``, ``eng_res_qend``, ``eng_res_tstart``, ``eng_res_tend``
+     - in
+     - 16 bits each per engine
+   * - ``disp_cpl_valid``, ``wr_cpl_ready``
+     - out, in
+     - completion without an engine (descriptor check or descriptor read error)
+   * - ``disp_cpl_tag[4:0]``, ``disp_cpl_status[7:0]``
+     - out
+     - its tag and status
+   * - ``wr_tag_rd_tag[4:0]``
+     - in
+     - tag table read address, data one cycle later
+   * - ``disp_tag_cookie[63:0]``, ``disp_tag_queue[2:0]``, ``disp_tag_sqidx[15:0]``
+     - out
+     - tag table entry
+   * - ``disp_tag_slot[2:0]``, ``disp_tag_gen[15:0]``, ``disp_tag_engine[1:0]``
+     - out
+     - tag table entry, generation 0 when the job never pinned
+   * - ``disp_tag_raddr[63:0]``, ``disp_tag_rsize[31:0]``
+     - out
+     - result buffer of the job
+   * - ``wr_release_valid``, ``wr_release_tag[4:0]``
+     - in
+     - the completion entry's write response returned. The dispatcher frees the tag and the credit
+       and releases the pin
+   * - ``wr_cq_tail[16q +: 16]``, ``wr_cq_phase[q]``
+     - in
+     - completion ring state for ``CQ_TAIL`` and the credit check
+   * - ``wr_cpl_done[q]``
+     - in
+     - one pulse per completion entry written, for ``COUNT`` and coalescing
+   * - ``wr_q_fatal[q]``
+     - in
+     - a completion write of the queue returned an error
+
+Engine internals
+~~~~~~~~~~~~~~~~
+
+The lane hands each job to the band controller with its profile header, then streams the job's query-profile
+rows and target symbols, exactly N rows and M symbols, in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``lane_job_valid``, ``band_job_ready``
+     - out, in
+     - job handshake
+   * - ``lane_job_tag``, ``lane_job_mode``, ``lane_job_cigar``, ``lane_job_protein``
+     - out
+     - from the descriptor
+   * - ``lane_job_qlen``, ``lane_job_tlen``
+     - out
+     - N and M
+   * - ``lane_job_header[111:0]``
+     - out
+     - header row 32 of the pinned copy
+   * - ``lane_job_status[7:0]``
+     - out
+     - ``OK``, or ``UNSUPPORTED`` when the build lacks what the job needs
+   * - ``lane_qrow_valid``, ``band_qrow_ready``
+     - out, in
+     - query-profile row handshake
+   * - ``lane_qrow_data[ROW_W-1:0]``, ``lane_qrow_error``
+     - out
+     - table row of the next query symbol, and its read-error mark
+   * - ``lane_tsym_valid``, ``band_tsym_ready``
+     - out, in
+     - target symbol handshake
+   * - ``lane_tsym_data[4:0]``, ``lane_tsym_error``
+     - out
+     - next target symbol and its read-error mark
+   * - ``band_flush``
+     - in
+     - the job has stopped, so the lane drops the rest of its streams
+
+A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``. The band uses the
+query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
+the job's last step, so a global job uses every symbol.
+
+Timing
+------
+
+The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
+formed a cycle ahead, because both depend only on values of the step before. The 20-bit residue is updated
+one cycle behind the loop. The band maximum is a pipelined tree, and the move that depends on it comes
+``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. Absolute scores, Z-drop and
+rejection bounds are 32-bit quantities in pipeline stages of their own.

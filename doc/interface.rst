@@ -1,0 +1,624 @@
+Interface
+=========
+
+Coastline-SWA is a memory-mapped accelerator. The host places descriptors in submission rings, sequences
+and profile images in memory, and writes doorbells through the AXI4-Lite slave. The block reads what it
+needs through its AXI4 master and writes CIGAR words and completion entries back through the same master.
+Everything runs on one clock. This document gives everything that is visible at the ports and in memory.
+The alignment arithmetic that produces scores, spans and CIGARs is defined in :doc:`algorithm`.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - port
+     - dir
+     - function
+   * - ``clk``
+     - in
+     - the only clock, 480 MHz nominal
+   * - ``rst_n``
+     - in
+     - asynchronous active-low reset, released through a two-flop synchronizer
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``
+     - slave
+     - AXI4-Lite write, 12-bit address, 32-bit data, ``awprot`` ignored
+   * - ``s_axil_ar*``, ``s_axil_r*``
+     - slave
+     - AXI4-Lite read, 12-bit address, 32-bit data, ``arprot`` ignored
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - master
+     - AXI4 read, 64-bit address, 256-bit data, 5-bit ID
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - master
+     - AXI4 write, 64-bit address, 256-bit data, 5-bit ID
+   * - ``irq``
+     - out
+     - level interrupt, high while any enabled cause is set
+
+The master drives ``arsize`` and ``awsize`` to 5 (32 bytes), ``arburst`` and ``awburst`` to INCR,
+``arlock`` and ``awlock`` to 0, ``arcache`` and ``awcache`` to 4'b0011 and ``arprot`` and ``awprot`` to 0.
+A read burst has at most four beats and never crosses a 128-byte boundary. Up to 32 read bursts are
+outstanding, each under its own ARID. Writes use AWID 0, so their responses return in issue order. A
+write burst never crosses a 4 KB boundary. Any ``rresp`` or ``bresp`` other than OKAY is an error.
+The block places no other requirement on the interconnect and accepts any latency and any
+backpressure.
+
+Reset
+-----
+
+``rst_n`` resets the whole block. It is asserted asynchronously and released synchronously after two
+rising edges of ``clk``. While the internal reset is asserted, every valid and ready output is low,
+``irq`` is low, and no transfer is accepted on either port. A transfer that the host presents in the
+first cycle after ``rst_n`` rises is held by the host, as AXI requires, and is accepted within three
+cycles, after which it sees the reset values of every register. The master issues nothing until a
+queue is enabled or a commit is started. All rings, pins, generations, job tags and counters return to
+their reset values. A reset in mid-traffic abandons every outstanding transfer, so the interconnect must be
+reset with the block.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned offsets. Reads of unlisted offsets return zero and writes to
+them are ignored. Writes honour ``wstrb`` byte by byte. Every access gets an OKAY response. A read and a
+write that are accepted in the same cycle are ordered read first. Fields not listed read as zero.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [0] traceback present, [1] protein alphabet present, [2] adaptive banding present,
+       [11:8] engines, [23:16] cells per engine
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - [7:0] queue causes, [8] commit done, [9] commit failed (rejected or read error),
+       [10] fatal error on a queue
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - same layout, ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``
+   * - 0x020
+     - ``PROF_ADDR_LO``
+     - RW
+     - profile image address [31:0]
+   * - 0x024
+     - ``PROF_ADDR_HI``
+     - RW
+     - profile image address [63:32]
+   * - 0x028
+     - ``PROF_CMD``
+     - WO
+     - [2:0] slot, [31] go. A write with go set starts a commit
+   * - 0x02C
+     - ``PROF_STATUS``
+     - RO
+     - [0] commit in progress, [7:4] last result, [10:8] slot of last result,
+       [31:16] generation made active by the last successful commit
+   * - 0x030
+     - ``ENG_PARK``
+     - RW
+     - [n] park request for engine n
+   * - 0x034
+     - ``ENG_STATUS``
+     - RO
+     - [n] engine n parked, [8+n] engine n holds a job
+   * - 0x038
+     - ``CELLS_LO``
+     - RO
+     - cell updates since reset [31:0]. A read latches [63:32] for ``CELLS_HI``
+   * - 0x03C
+     - ``CELLS_HI``
+     - RO
+     - cell updates [63:32] as latched by the last ``CELLS_LO`` read
+   * - 0x040 + 4s
+     - ``PROF_SLOT[s]``
+     - RO
+     - [15:0] generation of the active copy (0 while the slot is empty), [16] active copy index,
+       [17] commit in progress on this slot
+   * - 0x060 + 4s
+     - ``PROF_PINS[s]``
+     - RO
+     - [5:0] pins on copy 0, [13:8] pins on copy 1
+
+Queue q has its registers at 0x100 + 0x40·q.
+
+.. list-table:: Queue registers
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x00
+     - ``SQ_BASE_LO``
+     - RW
+     - submission ring address [31:6], bits [5:0] read as zero
+   * - 0x04
+     - ``SQ_BASE_HI``
+     - RW
+     - submission ring address [63:32]
+   * - 0x08
+     - ``CQ_BASE_LO``
+     - RW
+     - completion ring address [31:5], bits [4:0] read as zero
+   * - 0x0C
+     - ``CQ_BASE_HI``
+     - RW
+     - completion ring address [63:32]
+   * - 0x10
+     - ``SIZE``
+     - RW
+     - [3:0] log2 of submission ring entries, [11:8] log2 of completion ring entries, each 1 to 12
+   * - 0x14
+     - ``SQ_TAIL``
+     - RW
+     - [15:0] submission tail doorbell
+   * - 0x18
+     - ``SQ_HEAD``
+     - RO
+     - [15:0] index of the next descriptor to be fetched
+   * - 0x1C
+     - ``CQ_HEAD``
+     - RW
+     - [15:0] completion head doorbell
+   * - 0x20
+     - ``CQ_TAIL``
+     - RO
+     - [15:0] index of the next completion entry to be written, [31] its phase
+   * - 0x24
+     - ``CTRL``
+     - RW
+     - [0] enable, [1] drain, [2] abort (write 1, reads 0), [3] reset (write 1, reads 0),
+       [15:8] weight
+   * - 0x28
+     - ``STATUS``
+     - RO
+     - [0] idle, [2] abort in progress, [3] reset in progress, [4] fatal,
+       [13:8] jobs in flight
+   * - 0x2C
+     - ``COAL``
+     - RW
+     - [7:0] completion count threshold, [31:8] timer in cycles (0 disables the timer)
+   * - 0x30
+     - ``COUNT``
+     - RO
+     - completion entries written since reset, wrapping
+
+Ring indices are masked to the ring size. Base and size registers take writes only while the queue is
+disabled and idle, and ignore them otherwise. A queue with a log2 size of 0 or over 12 is never fetched
+from. A weight of 0 counts as 1.
+
+Rings
+-----
+
+A submission ring holds 2^n descriptors of 64 bytes. The host writes descriptors at the tail and then
+writes ``SQ_TAIL``. The ring is empty when ``SQ_HEAD`` equals ``SQ_TAIL`` and holds at most 2^n − 1
+descriptors. A descriptor slot may be reused once ``SQ_HEAD`` has passed it, because the block copies the
+descriptor when it fetches it.
+
+A completion ring holds 2^m entries of 32 bytes. The block writes an entry at ``CQ_TAIL`` and advances
+``CQ_TAIL`` when the entry's write response returns. Bit 255 of an entry is its phase. The phase is 1 on
+the first pass through the ring after reset or queue reset and toggles at each wrap, so the host clears the
+ring to zero before enabling the queue. The host consumes entries and writes ``CQ_HEAD``. The block never
+holds more than 2^m − 1 entries in the ring, counting those it has reserved.
+
+Before it fetches a descriptor the block reserves one completion entry for it (a credit), so a result never
+waits for ring space. A queue is fetched from only while it is enabled, not draining, not aborting, not
+resetting and not fatal, holds a descriptor, a job tag is free, and
+``(CQ_TAIL − CQ_HEAD) mod 2^m + reserved < 2^m − 1``. The 32 job tags are shared by all queues.
+
+Eligible queues are served in weighted round robin. A pointer visits the queues in index order. The queue
+under the pointer gets up to its weight of descriptor fetches in a row while it stays eligible, then the
+pointer moves on. An ineligible queue is skipped at once.
+
+Completions of one queue may be written in any order. Each descriptor that has been fetched gets exactly one
+completion entry unless its queue is reset first.
+
+Descriptor
+----------
+
+Descriptors and all other memory structures are little-endian.
+
+.. list-table:: Descriptor, 64 bytes
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - byte
+     - field
+     - meaning
+   * - 0
+     - cookie (64)
+     - returned unchanged in the completion entry
+   * - 8
+     - query address (64)
+     - byte address of the byte that holds query symbol 0
+   * - 16
+     - target address (64)
+     - byte address of the byte that holds target symbol 0
+   * - 24
+     - result address (64)
+     - CIGAR words are written from here, 4-byte aligned
+   * - 32
+     - query length (32)
+     - symbols, 1 to 65,535
+   * - 36
+     - target length (32)
+     - symbols, 1 to 65,535
+   * - 40
+     - result size (32)
+     - bytes available at the result address
+   * - 44
+     - control (32)
+     - see below
+   * - 48
+     - reserved (128)
+     - ignored
+
+.. list-table:: Descriptor control word
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bits
+     - field
+     - meaning
+   * - [1:0]
+     - mode
+     - 0 global, 1 semi-global extension, 2 local, 3 invalid
+   * - [2]
+     - alphabet
+     - 0 DNA, 1 protein
+   * - [3]
+     - CIGAR
+     - 1 requests a CIGAR, 0 score only
+   * - [6:4]
+     - slot
+     - profile slot
+   * - [7]
+     - query reverse complement
+     - DNA only
+   * - [8]
+     - query encoding
+     - DNA: 0 two-bit packed, 1 four-bit codes. Ignored for protein
+   * - [9]
+     - target encoding
+     - as query encoding
+   * - [17:16]
+     - query offset
+     - symbols to skip in the first byte: 0 to 3 for two-bit, 0 or 1 (bit 16) for four-bit
+   * - [19:18]
+     - target offset
+     - as query offset
+
+Sequence encodings
+~~~~~~~~~~~~~~~~~~
+
+Symbols are numbered A = 0, C = 1, G = 2, T = 3 and N = 4 for DNA, and 0 to 31 for protein.
+
+Two-bit DNA packs four symbols per byte, the first in bits [7:6]. Field f of a sequence lies in byte
+f >> 2 at bits [7 − 2(f mod 4) : 6 − 2(f mod 4)], and symbol n is field n + offset. Codes 0 to 3 are A, C,
+G and T.
+
+Four-bit DNA packs two symbols per byte, the first in bits [7:4]. Field f lies in byte f >> 1, in the high
+nibble when f is even, and symbol n is field n + offset. The codes are the usual IUPAC bit masks: 1 is A,
+2 is C, 4 is G, 8 is T, and every other code, ambiguity codes included, is N.
+
+Protein uses one byte per symbol, of which bits [4:0] are the symbol. Offsets do not apply.
+
+With reverse complement set, the aligned query is the reverse of the stored query with A and T swapped
+and C and G swapped (N stays N). All spans and CIGARs refer to the aligned query.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The block checks each descriptor in the order below and completes a failing one at once with the first
+status that applies. It makes no further read for that descriptor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - status
+     - condition
+   * - ``BAD_MODE``
+     - mode 3, or reverse complement with the protein alphabet
+   * - ``BAD_LENGTH``
+     - query or target length 0 or over 65,535
+   * - ``BAD_PROFILE``
+     - the slot is empty (its generation is 0)
+   * - ``BAD_BUFFER``
+     - a CIGAR job whose result address is not 4-byte aligned or whose result size is under 4
+   * - ``UNSUPPORTED``
+     - the build lacks a feature the descriptor asks for (CIGAR without traceback, protein without
+       the protein alphabet)
+
+A job whose pinned profile asks for adaptive steering in a build without it completes with
+``UNSUPPORTED`` when its engine starts it.
+
+Completion entry
+----------------
+
+.. list-table:: Completion entry, 32 bytes
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - byte
+     - bits
+     - field
+   * - 0
+     - 63:0
+     - cookie of the descriptor, 0 after a descriptor read error
+   * - 8
+     - 95:64
+     - score, signed
+   * - 12
+     - 111:96
+     - query start (first aligned query symbol)
+   * - 14
+     - 127:112
+     - query end (one past the last aligned query symbol)
+   * - 16
+     - 143:128
+     - target start
+   * - 18
+     - 159:144
+     - target end
+   * - 20
+     - 191:160
+     - CIGAR words of the alignment
+   * - 24
+     - 199:192
+     - status
+   * - 25
+     - 207:200
+     - flags: [0] clipped, [1] early rejection, [2] Z-drop ended the job
+   * - 26
+     - 223:208
+     - submission ring index of the descriptor
+   * - 28
+     - 239:224
+     - profile generation pinned by the job, 0 if it never pinned
+   * - 30
+     - 242:240
+     - profile slot
+   * - 30
+     - 246:244
+     - queue
+   * - 31
+     - 249:248
+     - engine that ran the job, 0 if none did
+   * - 31
+     - 255
+     - phase
+
+A job that ends with any status other than ``OK`` has CIGAR words 0, and its score and spans are 0 except
+for ``BELOW_MIN`` reached at the end of the band, which reports the score and spans it found. Score-only
+local jobs report query start and target start as 0 because no traceback locates the start.
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 10 28 62
+
+   * - code
+     - name
+     - meaning
+   * - 0x00
+     - ``OK``
+     - alignment reported
+   * - 0x01
+     - ``BELOW_MIN``
+     - the score is under the profile's minimum, or early rejection ended the job (flag [1])
+   * - 0x02
+     - ``ABORTED``
+     - the queue was aborted
+   * - 0x10
+     - ``BAD_MODE``
+     - descriptor check
+   * - 0x11
+     - ``BAD_LENGTH``
+     - descriptor check
+   * - 0x12
+     - ``BAD_PROFILE``
+     - descriptor check
+   * - 0x13
+     - ``BAD_BUFFER``
+     - descriptor check
+   * - 0x14
+     - ``UNSUPPORTED``
+     - the build or the current engine lacks the feature
+   * - 0x20
+     - ``DESC_READ_ERR``
+     - the descriptor read returned an error
+   * - 0x21
+     - ``SEQ_READ_ERR``
+     - a sequence read returned an error
+   * - 0x22
+     - ``WRITE_ERR``
+     - a CIGAR write returned an error
+   * - 0x23
+     - ``CIGAR_OVERFLOW``
+     - the CIGAR needs more words than the result size holds
+   * - 0x24
+     - ``END_UNREACHABLE``
+     - the global end cell held no score when the band reached it
+
+CIGAR words
+-----------
+
+A CIGAR job writes its words from the result address, one 32-bit little-endian word each, in forward order.
+A word holds the run length in [31:4] and the operation in [3:0]: 0 is M (a query symbol against a target
+symbol, match or mismatch), 1 is I (a query symbol against a gap) and 2 is D (a target symbol against a
+gap). Consecutive runs have different operations. A job never writes beyond result address + result size.
+When its CIGAR would not fit, it writes no word, and completes with ``CIGAR_OVERFLOW`` and the number of
+words it needed. Every CIGAR word write receives its response before the completion entry is written.
+
+Profile image
+-------------
+
+A commit copies a 1,056-byte image from ``PROF_ADDR`` into the slot's shadow copy.
+
+.. list-table:: Profile image
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - byte
+     - field
+     - meaning
+   * - 0
+     - gap open (8)
+     - unsigned, added once per gap
+   * - 1
+     - gap extend (8)
+     - unsigned, added per gap symbol, so a gap of length g costs open + g · extend
+   * - 2
+     - band width (8)
+     - cells 1 to the cells per engine
+   * - 3
+     - flags (8)
+     - [0] adaptive steering
+   * - 4
+     - Z-drop (32)
+     - unsigned, 0 disables Z-drop
+   * - 8
+     - minimum score (32)
+     - signed
+   * - 12
+     - reserved (160)
+     - ignored
+   * - 32
+     - table (8192)
+     - signed 8-bit entry for query symbol a and target symbol b at byte 32 + 32a + b
+
+The commit rejects an image whose band width is 0 or above the cells per engine, or whose table and gaps
+fail the range check of :doc:`algorithm`. DNA jobs use rows and columns 0 to 4.
+
+Profile commit
+--------------
+
+A write to ``PROF_CMD`` with go set either starts a commit or is refused at once. It is refused with result
+``BUSY`` when a commit is in progress on any slot or when the slot's shadow copy has a pin. A refused
+commit changes nothing else. Otherwise the image is read into the shadow copy, checked, and either rejected
+(the active copy is unchanged) or made active with the next generation in one cycle. Generations count
+1, 2, ... per slot and wrap from 65,535 to 1.
+
+.. list-table:: Commit results (``PROF_STATUS[7:4]``)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - ``NONE``
+     - no commit since reset
+   * - 1
+     - ``DONE``
+     - the image is active under the generation in ``PROF_STATUS[31:16]``
+   * - 2
+     - ``REJECTED``
+     - the image failed the checks
+   * - 3
+     - ``BUSY``
+     - the command was refused
+   * - 4
+     - ``READ_ERR``
+     - the image read returned an error, the active copy is unchanged
+
+A job pins the copy that is active in the cycle it is first bound to an engine and releases the pin when
+its completion entry's write response returns. A job that a park hands back keeps its pin and is never
+pinned again. A commit never waits for jobs and jobs never wait for a commit.
+
+Queue controls
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - control
+     - effect
+   * - enable
+     - while set, the queue's descriptors may be fetched. Clearing it stops fetching only
+   * - drain
+     - while set, nothing more is fetched and jobs in flight complete normally. ``STATUS.idle`` is set
+       when none remain
+   * - abort
+     - nothing more is fetched until the abort is done. Jobs that are fetched but not started, and jobs
+       that are running, end with ``ABORTED``, each with exactly one completion. ``STATUS[2]`` clears
+       when none of the queue's jobs remain
+   * - reset
+     - enable and drain clear, nothing more is fetched, and every job of the queue is squashed at whatever
+       stage it is in, without a completion, releasing its pin, tag and credit. Reads for squashed jobs are
+       discarded when they return. ``STATUS[3]`` clears once no squashed job, read or write remains. From
+       then on no write is made for those jobs, and the ring indices and phase are back at their reset
+       values
+   * - weight
+     - fetches per visit of the round-robin pointer
+
+A completion entry whose write returns an error sets the queue's fatal bit and ``IRQ_STATUS[10]``. A fatal
+queue fetches nothing more and its remaining jobs complete as usual, until a queue reset clears the bit.
+
+Parking
+-------
+
+Setting ``ENG_PARK[n]`` stops engine n from taking new jobs. A job bound to the engine that has not started
+is handed back to the dispatcher and runs on another engine. ``ENG_STATUS[n]`` sets when the engine holds
+no job, within the remaining cycles of its longest job plus 32. Clearing the bit unparks the engine.
+
+Interrupts
+----------
+
+A queue counts the completion entries it writes. Its cause bit sets when the count reaches the threshold in
+``COAL[7:0]`` (0 counts as 1), or when ``COAL[31:8]`` cycles have passed since the first completion that
+has not yet been signalled. Either event restarts the count and stops the timer. The commit and fatal causes
+set as described above. Writing 1 to a bit of ``IRQ_STATUS`` clears it. A cause that sets in the same cycle
+as its clear stays set.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests that meet
+     - outcome
+   * - ``SQ_TAIL`` write and a descriptor fetch
+     - the dispatcher sees the new tail from the cycle after the write is accepted. A fetch already
+       issued is unaffected
+   * - ``CQ_HEAD`` write and a completion
+     - the credit check uses the head as last written. The order is free, and a late head only delays
+       fetching
+   * - commit swap and a pin
+     - a pin in the swap cycle takes the copy that was active before the swap and counts on that copy,
+       which is now the shadow, so the next commit to the slot is refused until the pin is released
+   * - unpin and a commit command
+     - the busy check sees the pin count before the unpin, so the command is refused
+   * - park and a binding
+     - a binding in the cycle the park bit is written completes. The job is then handed back if it
+       has not started
+   * - abort and a completion
+     - a job whose result has reached the result writer completes with its own status. Every other job
+       of the queue completes with ``ABORTED``
+   * - queue reset and writes in flight
+     - the reset waits for the responses of every write it cannot cancel, and only then clears
+       ``STATUS[3]``
+   * - two commits
+     - the second is refused with ``BUSY`` until the first has a result
+   * - base or size write while enabled
+     - ignored
