@@ -1,0 +1,22 @@
+PYTHON ?= build/venv/bin/python
+TOP ?= cln_top
+BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
+
+.PHONY: ci lint elab test $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+ci: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --quiet --lint-only -Wall --top-module $(TOP) -f rtl/$*.f
+	slang -q --top $(TOP) -f rtl/$*.f -f rtl/cln_checkers.f
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	mkdir -p build/elab
+	CLN_TOP=$(TOP) CLN_FILELIST=rtl/$*.f yosys -q -l build/elab/$*.log -c syn/elab.tcl
+
+test:
+	$(PYTHON) dv/run.py

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+import argparse
+import importlib.util
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools import runner as cocotb_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+SEED = 1
+DEFAULT_TIMEOUT_S = 1800
+BUILD_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-O3",
+    "-CFLAGS", "-O2",
+]
+PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+
+
+def discover():
+    paths = sorted(ROOT.glob("dv/units/*/config.py"))
+    if (ROOT / "dv/tests/config.py").is_file():
+        paths.append(ROOT / "dv/tests/config.py")
+    return {path.parent.name: path for path in paths}
+
+
+def load_config(name, path):
+    spec = importlib.util.spec_from_file_location(f"config_{name}", path)
+    config = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(config)
+    return config
+
+
+def read_results(path):
+    outcomes = {}
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        if case.find("skipped") is not None:
+            outcomes[case.get("name")] = "SKIP"
+        elif case.find("failure") is not None or case.find("error") is not None:
+            outcomes[case.get("name")] = "FAIL"
+        else:
+            outcomes[case.get("name")] = "PASS"
+    return outcomes
+
+
+def run_suite(name, path):
+    config = load_config(name, path)
+    build_dir = ROOT / "build" / "sim" / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    filelist_args = []
+    for filelist in config.FILELISTS:
+        filelist_args += ["-f", str(ROOT / filelist)]
+
+    sim = cocotb_runner.get_runner("verilator")
+    try:
+        sim.build(
+            sources=[ROOT / source for source in config.SOURCES],
+            hdl_toplevel=config.TOPLEVEL,
+            parameters=config.PARAMETERS,
+            defines=config.DEFINES,
+            build_args=BUILD_ARGS + filelist_args + list(getattr(config, "BUILD_ARGS", [])),
+            build_dir=build_dir,
+            cwd=ROOT,
+            log_file=build_dir / "build.log",
+        )
+    except (RuntimeError, SystemExit, ValueError) as error:
+        print(f"{name}: build failed ({error}), see {build_dir / 'build.log'}")
+        return None
+
+    # cocotb reads the simulator prefix from the environment
+    os.environ["SIM_CMD_PREFIX"] = f"timeout {getattr(config, 'TIMEOUT_S', DEFAULT_TIMEOUT_S)}"
+    sys.path[:0] = [str(path.parent), str(ROOT / "dv"), str(ROOT / "dv" / "model")]
+    results = build_dir / "results.xml"
+    try:
+        sim.test(
+            test_module=config.TEST_MODULE,
+            hdl_toplevel=config.TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            testcase=getattr(config, "TESTCASES", None),
+            seed=SEED,
+            plusargs=PLUSARGS,
+            build_dir=build_dir,
+            results_xml=str(results),
+        )
+    except (RuntimeError, SystemExit) as error:
+        print(f"{name}: simulation ended abnormally ({error})")
+    finally:
+        del sys.path[:3]
+
+    if not results.is_file():
+        print(f"{name}: no results file {results}")
+        return None
+    return read_results(results), set(getattr(config, "KNOWN_FAIL", []))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("suites", nargs="*")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    suites = discover()
+    if args.list:
+        print("\n".join(suites))
+        return 0
+    unknown = [name for name in args.suites if name not in suites]
+    if unknown:
+        print(f"unknown suites: {' '.join(unknown)}")
+        return 1
+    selected = args.suites or list(suites)
+    if not selected:
+        print("no test suites found")
+        return 1
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
+
+    counts = {"PASS": 0, "FAIL": 0, "SKIP": 0, "XFAIL": 0, "XPASS": 0}
+    lines = []
+    for name in selected:
+        outcome = run_suite(name, suites[name])
+        if outcome is None:
+            counts["FAIL"] += 1
+            lines.append(f"ERROR  {name}")
+            continue
+        outcomes, known_fail = outcome
+        if not outcomes:
+            counts["FAIL"] += 1
+            lines.append(f"ERROR  {name} ran no test")
+        for test, status in outcomes.items():
+            if test in known_fail and status != "SKIP":
+                status = "XFAIL" if status == "FAIL" else "XPASS"
+            counts[status] += 1
+            lines.append(f"{status:<6} {name}.{test}")
+
+    print("\n".join(lines))
+    if counts["XFAIL"] or counts["XPASS"]:
+        print(f"known issues: {counts['XFAIL']} still failing, {counts['XPASS']} now passing")
+    passed = counts["PASS"] + counts["XPASS"]
+    print(f"{passed} passed, {counts['FAIL']} failed, {counts['SKIP']} skipped")
+    return 1 if counts["FAIL"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+-f rtl/cln_common.f
+-f rtl/cln_units.f

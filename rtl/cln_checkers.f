@@ -1,0 +1,2 @@
+rtl/checkers/cln_fifo_checker.sv
+rtl/checkers/cln_bind_common.sv

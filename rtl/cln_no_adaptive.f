@@ -1,0 +1,2 @@
++define+CLN_NO_ADAPTIVE
+-f rtl/cln.f

@@ -1,0 +1,2 @@
++define+CLN_NO_PROTEIN
+-f rtl/cln.f

@@ -1,0 +1,2 @@
++define+CLN_NO_TRACEBACK
+-f rtl/cln.f
