@@ -43,8 +43,9 @@ Pointers
 ~~~~~~~~
 
 Every band cell of every step records four bits: the H source in [1:0] (0 diagonal, 1 insertion,
-2 deletion, 3 zero floor), the deletion open flag in [2] and the insertion open flag in [3]. The origin's
-pointer is 0. On the edges the pointer follows the recurrence, so (−1, j) points to deletion and (i, −1)
+2 deletion, 3 zero floor), the deletion open flag in [2] and the insertion open flag in [3]. An open flag
+is set only when its gap value is finite and came from the H term. A cell that is not live, and the
+origin, record 0. On the edges the pointer follows the recurrence, so (−1, j) points to deletion and (i, −1)
 to insertion.
 
 Band
@@ -150,13 +151,14 @@ table entry over the rows and columns of the job's alphabet, floored at 0, and f
    R(t) = max over matrix cells of step t of H  +  smax * floor((N + M - 2 - t) / 2)
 
 with R(t) = −∞ for a step without matrix cells. Rejection holds at step t ≥ 1 when R(t − 1) and R(t) are
-both below the minimum, because every path visits step t − 1 or step t. It applies only while no result
+both below the minimum, because every path visits step t − 1 or step t. It is tested at steps 1 to
+N + M − 3, so a job that reaches its last step reports the score it found. It applies only while no result
 that could be reported reaches the minimum: in global mode always, and in the other modes only while the
 best cell so far is below the minimum. A rejected job completes with ``BELOW_MIN``, score 0, spans 0 and
 flag [1].
 
 The result of a job is fixed by the first step at which a stop condition holds, never by when the hardware
-reacts to it. Steps that the array evaluates after that step do not count as cell updates.
+reacts to it. When rejection and Z-drop hold at the same step, rejection decides. Steps that the array evaluates after that step do not count as cell updates.
 
 Difference encoding and the range check
 ---------------------------------------

@@ -196,7 +196,8 @@ Profile store
 The dispatcher takes ``prof_slot_copy`` and ``prof_slot_gen`` of the slot in the cycle it pins. Table row
 r holds entries (r, 0) to (r, 31), entry b in bits [8b + 7 : 8b]. Header row 32 holds gap open [7:0], gap
 extend [15:8], band width [23:16], flags [31:24], Z-drop [63:32], minimum score [95:64], the largest entry
-of rows and columns 0 to 4 [103:96] and the largest entry of the whole table [111:104].
+of rows and columns 0 to 4 [103:96] and the largest entry of the whole table [111:104], both signed. A row
+arrives three cycles after its request is accepted.
 
 Results and completions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -296,7 +297,8 @@ rows and target symbols, exactly N rows and M symbols, in order.
      - in
      - the job has stopped, so the lane drops the rest of its streams
 
-A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``. The band uses the
+A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``. Its cell updates
+still count to its last step. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
 

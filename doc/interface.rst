@@ -406,8 +406,9 @@ Completion entry
      - 255
      - phase
 
-A job that ends with any status other than ``OK`` has CIGAR words 0, and its score and spans are 0 except
-for ``BELOW_MIN`` reached at the end of the band, which reports the score and spans it found. Score-only
+A job that ends with any status other than ``OK`` has CIGAR words 0, and its score and spans are 0, with
+two exceptions. ``BELOW_MIN`` reached without early rejection reports the score and spans it found, and
+``CIGAR_OVERFLOW`` reports the score, the spans and the number of words the CIGAR needs. Score-only
 local jobs report query start and target start as 0 because no traceback locates the start.
 
 .. list-table:: Status codes

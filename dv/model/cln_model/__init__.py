@@ -1,0 +1,3 @@
+from . import align, checks, defs, host, profile, seq
+from .align import RangeError, Result
+from .profile import Profile, check_profile, dna_profile, header_row, race_logic_profile

@@ -1,0 +1,253 @@
+import numpy as np
+
+MINUS = -(1 << 40)
+MODE_NAMES = {0: "global", 1: "semi", 2: "local"}
+
+
+def _mode(mode):
+    return MODE_NAMES.get(mode, mode)
+
+
+def gotoh(query, target, profile, mode):
+    mode = _mode(mode)
+    query = np.asarray(query, dtype=np.intp)
+    target = np.asarray(target, dtype=np.intp)
+    n, m = len(query), len(target)
+    table = np.asarray(profile.table, dtype=np.int64)
+    first = profile.gap_open + profile.gap_extend
+    extend = profile.gap_extend
+    local = mode == "local"
+    columns = np.arange(m + 1)
+
+    # slot j + 1 holds target column j and slot 0 the column edge
+    if local:
+        h = np.zeros(m + 1, dtype=np.int64)
+    else:
+        h = -(profile.gap_open + columns * extend)
+        h[0] = 0
+    vertical = np.full(m + 1, MINUS, dtype=np.int64)
+
+    best = (0, -1, -1) if local else None
+    for i in range(n):
+        edge = 0 if local else -(profile.gap_open + (i + 1) * extend)
+        vertical = np.maximum(h - first, vertical - extend)
+        vertical[0] = edge
+        diagonal = np.full(m + 1, MINUS, dtype=np.int64)
+        diagonal[1:] = h[:-1] + table[query[i], target]
+        partial = np.maximum(diagonal, vertical)
+        partial[0] = edge
+        if local:
+            partial = np.maximum(partial, 0)
+
+        # a horizontal gap opens from the best non-horizontal value to its left
+        opened = partial + columns * extend
+        running = np.maximum.accumulate(opened)
+        horizontal = np.full(m + 1, MINUS, dtype=np.int64)
+        horizontal[1:] = running[:-1] - first - (columns[1:] - 1) * extend
+        h = np.maximum(partial, horizontal)
+        h[0] = edge
+
+        if local:
+            row_best = int(h[1:].max())
+            if row_best > best[0]:
+                j = int(np.argmax(h[1:]))
+                best = (row_best, i, j)
+            elif row_best == best[0] and row_best > 0:
+                j = int(np.argmax(h[1:]))
+                if i + j < best[1] + best[2]:
+                    best = (row_best, i, j)
+    if mode == "global":
+        return int(h[m]), n - 1, m - 1
+    if mode == "semi":
+        j = int(np.argmax(h[1:]))
+        return int(h[j + 1]), n - 1, j
+    return best
+
+
+def lcs(a, b):
+    a = list(np.asarray(a).tolist())
+    masks = {}
+    for index, symbol in enumerate(a):
+        masks[symbol] = masks.get(symbol, 0) | 1 << index
+    full = (1 << len(a)) - 1
+    v = full
+    for symbol in np.asarray(b).tolist():
+        u = v & masks.get(symbol, 0)
+        v = ((v + u) | (v - u)) & full
+    return len(a) - bin(v).count("1")
+
+
+def rescore_cigar(query, target, profile, cigar, qstart, tstart, mode):
+    mode = _mode(mode)
+    query = np.asarray(query)
+    target = np.asarray(target)
+    table = np.asarray(profile.table)
+    if mode in ("global", "semi") and (qstart, tstart) != (0, 0):
+        raise ValueError(f"{mode} alignment starts at ({qstart}, {tstart})")
+    i, j = qstart, tstart
+    score = 0
+    previous = None
+    for op, length in cigar:
+        if length <= 0:
+            raise ValueError(f"run of length {length}")
+        if op == previous:
+            raise ValueError("two runs of the same operation in a row")
+        previous = op
+        if op == 0:
+            if i + length > len(query) or j + length > len(target):
+                raise ValueError("match run beyond the sequences")
+            score += int(table[query[i:i + length], target[j:j + length]].sum())
+            i += length
+            j += length
+        elif op == 1:
+            if i + length > len(query):
+                raise ValueError("insertion beyond the query")
+            score -= profile.gap_open + length * profile.gap_extend
+            i += length
+        elif op == 2:
+            if j + length > len(target):
+                raise ValueError("deletion beyond the target")
+            score -= profile.gap_open + length * profile.gap_extend
+            j += length
+        else:
+            raise ValueError(f"operation {op}")
+    if mode == "global" and (i, j) != (len(query), len(target)):
+        raise ValueError(f"global alignment ends at ({i}, {j})")
+    return score, i, j
+
+
+def band_reference(query, target, profile, mode, protein=False):
+    # cell by cell from the text of the algorithm, for short jobs; no tiles and no traceback
+    mode = _mode(mode)
+    inf = float("-inf")
+    query = [int(x) for x in query]
+    target = [int(x) for x in target]
+    n, m = len(query), len(target)
+    table = np.asarray(profile.table).tolist()
+    w = profile.band_width
+    c = w // 2
+    first = profile.gap_open + profile.gap_extend
+    extend = profile.gap_extend
+    local = mode == "local"
+    alphabet = 32 if protein else 5
+    smax = max(max(max(row[:alphabet]) for row in table[:alphabet]), 0)
+    last = n + m - 2
+
+    top = {-2: -c - 1, -1: -c}
+    moves = {-1: 1, 0: 0}
+    h, ins, dele, pointers = {(-1, -1): 0}, {}, {}, {(-1, -1): 0}
+    peaks = {}
+
+    def live(step, k):
+        i = top[step] + k
+        j = step - i
+        return 0 <= k < w and -1 <= i < n and -1 <= j < m
+
+    def get(values, i, j):
+        return values.get((i, j), inf)
+
+    best = None
+    row_best = None
+    reached = False
+    previous_bound = inf
+    cells = 0
+    stop_kind = None
+    for step in range(-1, last + 1):
+        if step >= 1:
+            row = top[step - 1]
+            if row + w - 1 >= n - 1:
+                move = 0
+            elif step - 1 - row >= m - 1:
+                move = 1
+            else:
+                move = None
+                if profile.adaptive and step >= 4 and peaks.get(step - 4) is not None:
+                    k = peaks[step - 4][0]
+                    if k < c:
+                        move = 0
+                    elif k > c:
+                        move = 1
+                if move is None:
+                    move = 1 - moves[step - 1]
+            moves[step] = move
+        top[step] = top[step - 1] + moves[step]
+
+        for k in range(w):
+            if not live(step, k):
+                continue
+            i = top[step] + k
+            j = step - i
+            open_i, extend_i = get(h, i - 1, j) - first, get(ins, i - 1, j) - extend
+            open_d, extend_d = get(h, i, j - 1) - first, get(dele, i, j - 1) - extend
+            gap_i = max(open_i, extend_i)
+            gap_d = max(open_d, extend_d)
+            diagonal = get(h, i - 1, j - 1)
+            if i >= 0 and j >= 0:
+                diagonal += table[query[i]][target[j]]
+            else:
+                diagonal = inf
+            if diagonal >= gap_i and diagonal >= gap_d:
+                value, source = diagonal, 0
+            elif gap_i >= gap_d:
+                value, source = gap_i, 1
+            else:
+                value, source = gap_d, 2
+            if local and value <= 0:
+                value, source = 0, 3
+            h[(i, j)] = value
+            if gap_i > inf:
+                ins[(i, j)] = gap_i
+            if gap_d > inf:
+                dele[(i, j)] = gap_d
+            pointers[(i, j)] = (source | (4 if gap_d > inf and open_d >= extend_d else 0)
+                                | (8 if gap_i > inf and open_i >= extend_i else 0))
+
+        if step < 0:
+            continue
+        matrix = [(h[(top[step] + k, step - top[step] - k)], k) for k in range(w)
+                  if live(step, k) and top[step] + k >= 0 and step - top[step] - k >= 0]
+        cells += len(matrix)
+        peak = None
+        for value, k in matrix:
+            if peak is None or value > peak[1]:
+                peak = (k, value)
+        peaks[step] = peak
+        if peak is None:
+            bound = inf
+        else:
+            im = top[step] + peak[0]
+            jm = step - im
+            if best is None or peak[1] > best[0]:
+                best = (peak[1], im, jm)
+            if im == n - 1:
+                reached = True
+            on_row = n - 1 - top[step]
+            if (n - 1, step - (n - 1)) in h and 0 <= step - (n - 1) < m and 0 <= on_row < w:
+                value = h[(n - 1, step - (n - 1))]
+                if row_best is None or value > row_best[0]:
+                    row_best = (value, n - 1, step - (n - 1))
+            bound = peak[1] + smax * ((last - step) // 2)
+
+        rejected = (step >= 1 and peak is not None and bound < profile.min_score
+                    and previous_bound < profile.min_score
+                    and (mode == "global" or best[0] < profile.min_score))
+        previous_bound = bound
+        zdrop = (mode != "global" and profile.zdrop > 0 and peak is not None
+                 and best[0] - peak[1] > profile.zdrop + extend * abs((im - best[1]) - (jm - best[2])))
+        if rejected or zdrop:
+            stop_kind = "reject" if rejected else "zdrop"
+            break
+
+    out = {"stop": stop_kind, "last_step": step, "cells": cells, "h": h, "ins": ins, "dele": dele,
+           "pointers": pointers, "top": top, "moves": moves, "clipped": False}
+    if stop_kind == "reject":
+        out.update(score=0, end=None)
+    elif mode == "global":
+        out.update(score=h[(n - 1, m - 1)], end=(n - 1, m - 1))
+    elif mode == "local":
+        out.update(score=best[0], end=best[1:]) if best[0] > 0 else out.update(score=0, end=None)
+    elif stop_kind == "zdrop" and not reached:
+        out.update(score=best[0], end=best[1:], clipped=True)
+    else:
+        out.update(score=row_best[0], end=row_best[1:])
+    return out
