@@ -2,7 +2,7 @@ PYTHON ?= build/venv/bin/python
 TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
 
-.PHONY: ci lint elab test $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab test test-model $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci: lint elab test
 
@@ -18,5 +18,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p build/elab
 	CLN_TOP=$(TOP) CLN_FILELIST=rtl/$*.f yosys -q -l build/elab/$*.log -c syn/elab.tcl
 
-test:
+test: test-model
 	$(PYTHON) dv/run.py
+
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+-include syn/pnr.mk

@@ -302,6 +302,105 @@ still count to its last step. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
 
+Read DMA
+~~~~~~~~
+
+``cln_rdma`` turns client requests into AXI4 read bursts, collects the returning beats in a reorder buffer
+and hands every client its bytes in request order. Its parameters are ``NUM_CLIENTS`` (6), ``ID_W`` (5),
+``ADDR_W`` (64), ``LEN_W`` (20) and ``DATA_W`` (256). Only a data width of 256 bits is supported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_rdma``
+     - read data capture, slot table, reorder buffer RAM
+   * - ``cln_rdma_issue``
+     - request queue (2 deep) and burst splitter per client, burst arbiter, AR queue
+   * - ``cln_rdma_seq``
+     - burst queue (8 deep) per client, read sequencer, output credits
+   * - ``cln_rdma_pack``
+     - byte rotate, merge with the held beat, staging queue (4 beats) per client, response arbiter
+   * - ``cln_rdma_arb``
+     - round-robin arbiter, used for bursts, reads and responses
+
+A request is split into bursts that cover the aligned 32-byte beats holding its bytes. A burst never
+crosses a 128-byte line, so it has at most 4 beats and never crosses a 4 KB page. The first burst starts at
+the beat of the first byte, and every later burst starts on a line. Each client splits one request at a
+time while up to two more wait in its request queue. The burst arbiter issues at most one burst per cycle
+and only when a reorder buffer slot is free and the client holds fewer than 8 slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - AR field
+     - value
+   * - ``ARID``
+     - reorder buffer slot
+   * - ``ARADDR``
+     - 32-byte aligned
+   * - ``ARLEN``
+     - 0 to 3
+   * - ``ARSIZE``, ``ARBURST``
+     - 5, INCR
+   * - ``ARLOCK``, ``ARCACHE``, ``ARPROT``
+     - 0, 4'b0011, 3'b000
+
+The reorder buffer has 32 slots of 4 beats in one ``cln_ram_1r1w`` of 128 x 256 bits. A slot is taken when
+its burst is issued and is released when its last beat has been read out, so an ID is never used twice in
+flight. Read data may return in any order across IDs and may interleave. RREADY stays high after reset,
+because every burst in flight owns its slot. A beat is written to the next free beat of its slot, and a
+count per slot tells the sequencer how far the slot is filled. RRESP other than OKAY sets an error bit kept
+with the beat. RLAST is not used.
+
+Each client has a queue of its bursts in issue order. In every cycle the read sequencer picks one client,
+round robin among those whose next beat has arrived and that hold an output credit, and reads that beat.
+The beat is rotated by the start offset of the request (``addr[4:0]``) and merged with the previous beat
+of the same client, which is kept in rotated form in a hold register per client. Output beat j takes bytes
+``offset`` to 31 of aligned beat j and bytes 0 to ``offset - 1`` of aligned beat j + 1. An unaligned request
+therefore starts with a read that produces no output. When the last output beat lies entirely inside the
+last aligned beat, a flush step sends the held beat alone. A flush is combined with the first read of the
+next request of that client when this request is unaligned as well. A single client thus receives one beat per
+cycle, except that a request whose bytes span one more aligned beat than it has output beats costs one
+cycle more.
+
+Output beats wait in a staging queue of 4 beats per client. The sequencer gives each client 4 credits, so
+a staging queue never overflows and a client that stops taking beats stops only its own reads. The
+response arbiter offers a beat only to a client whose ``rdma_rsp_ready`` is high in that cycle, so
+``rdma_rsp_valid[c]`` is never high without ``rdma_rsp_ready[c]``. Valid and the payload depend
+combinationally on ``rdma_rsp_ready``. A client must therefore raise ready without waiting for valid, and
+it should drive ready from a register.
+
+An output beat carries ``rdma_rsp_error`` when one of its bytes comes from a failed AXI beat or when an
+earlier beat of the same request carried it. The request still delivers its full length and ends with
+``rdma_rsp_last``. Bytes of a failed beat are passed on as the slave returned them. Bytes above
+``rdma_rsp_bytes`` in a last beat are undefined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - latency, no stalls
+     - cycles
+   * - request handshake to ARVALID
+     - 3
+   * - R handshake to the response beat it completes
+     - 5
+   * - same, when that response beat is a flush
+     - 6
+
+While ``rst_n`` is low, ARVALID, RREADY, ``rdma_req_ready`` and ``rdma_rsp_valid`` are low. In the first
+cycle after reset they are still low, and ``rdma_req_ready`` and RREADY rise in the second cycle. A request
+presented in the first cycle is accepted in the second. The AXI slave must be reset together with the
+block, because a beat of a burst issued before the reset would land in a slot that is free again.
+
+A request must not run past the top of the 64-bit address space. The line address is split at bit 32, and
+the upper half switches to a precomputed increment when the lower part wraps, to keep the 57-bit add out
+of the burst loop. The rotate works on the RAM output register and the merge on the following stage.
+
 Timing
 ------
 
