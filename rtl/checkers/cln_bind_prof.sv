@@ -1,0 +1,1 @@
+bind cln_prof cln_prof_checker #(.NUM_ENGINES(NUM_ENGINES)) u_checker (.*);

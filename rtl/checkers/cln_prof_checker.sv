@@ -1,0 +1,162 @@
+module cln_prof_checker #(
+    parameter int NUM_ENGINES = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     regs_prof_cmd_valid,
+    input logic                     prof_busy,
+    input logic                     prof_result_valid,
+    input logic [              3:0] prof_result_code,
+    input logic [              2:0] prof_result_slot,
+    input logic [        8*2*6-1:0] prof_pins,
+    input logic [         8*16-1:0] prof_slot_gen,
+    input logic [              7:0] prof_slot_copy,
+    input logic                     disp_pin_valid,
+    input logic [              2:0] disp_pin_slot,
+    input logic                     disp_unpin_valid,
+    input logic [              2:0] disp_unpin_slot,
+    input logic                     disp_unpin_copy,
+    input logic [  NUM_ENGINES-1:0] eng_tbl_req_valid,
+    input logic [  NUM_ENGINES-1:0] prof_tbl_req_ready,
+    input logic [6*NUM_ENGINES-1:0] eng_tbl_req_row,
+    input logic [  NUM_ENGINES-1:0] prof_tbl_rsp_valid,
+    input logic                     prof_rdma_req_valid,
+    input logic                     rdma_req_ready,
+    input logic [             63:0] prof_rdma_req_addr,
+    input logic                     cmd_start,
+    input logic                     cmd_refuse,
+    input logic                     cmd_pinned,
+    input logic                     commit_end,
+    input logic                     refuse_pending_q,
+    input logic                     beat_row,
+    input logic [              3:0] commit_copy_q,
+    input logic                     rd_valid_q,
+    input logic [              3:0] rd_copy_q,
+    input logic [              5:0] rd_row_q
+);
+
+  localparam int COPIES = 16;
+  localparam int PIN_MAX = 63;
+  localparam logic [3:0] RESULT_DONE = 4'd1;
+  localparam logic [3:0] RESULT_BUSY = 4'd3;
+
+  logic [3:0] pin_copy;
+  logic [3:0] unpin_copy;
+  logic [6:0] model_pins  [COPIES];
+  logic [1:0] busy_owed;
+  logic       busy_result;
+
+  assign pin_copy    = {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
+  assign unpin_copy  = {disp_unpin_slot, disp_unpin_copy};
+  assign busy_result = prof_result_valid && prof_result_code == RESULT_BUSY;
+
+  // pin model
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int copy = 0; copy < COPIES; copy++) model_pins[copy] <= '0;
+    end else begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        model_pins[copy] <= model_pins[copy] + 7'(disp_pin_valid && pin_copy == copy) -
+            7'(disp_unpin_valid && unpin_copy == copy);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_owed <= '0;
+    end else begin
+      busy_owed <= busy_owed + 2'(cmd_refuse) - 2'(busy_result);
+    end
+  end
+
+  generate
+    for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+      pin_conservation :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          7'(prof_pins[6*copy+:6]) == model_pins[copy]);
+    end
+
+    for (genvar slot = 0; slot < 8; slot++) begin : g_slot
+      swap_together :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          prof_slot_copy[slot]
+      ) == $changed(
+          prof_slot_gen[16*slot+:16]
+      ));
+
+      swap_reported :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          prof_slot_copy[slot]
+      ) |-> prof_result_valid && prof_result_code == RESULT_DONE && prof_result_slot == slot);
+
+      swap_next_gen :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          prof_slot_gen[16*slot+:16]
+      ) |-> prof_slot_gen[16*slot+:16] == (($past(
+          prof_slot_gen[16*slot+:16]
+      ) == 16'hffff) ? 16'd1 : $past(
+          prof_slot_gen[16*slot+:16]
+      ) + 16'd1));
+    end
+  endgenerate
+
+  // pin bounds
+  no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_unpin_valid |-> prof_pins[6*unpin_copy+:6] != 6'd0);
+
+  no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_pin_valid && !(disp_unpin_valid && unpin_copy == pin_copy) |->
+      prof_pins[6*pin_copy+:6] != 6'(PIN_MAX));
+
+  // busy rule
+  busy_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_prof_cmd_valid && (prof_busy || cmd_pinned) |-> !cmd_start && cmd_refuse);
+
+  idle_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_prof_cmd_valid && !prof_busy && !cmd_pinned |-> cmd_start);
+
+  busy_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_owed <= 2'd1);
+
+  busy_owed_first :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_result |-> busy_owed != 2'd0);
+
+  pending_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit_end && refuse_pending_q));
+
+  // table reads
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(prof_tbl_req_ready));
+
+  grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prof_tbl_req_ready & ~eng_tbl_req_valid) == '0);
+
+  one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(prof_tbl_rsp_valid));
+
+  generate
+    for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+      row_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          eng_tbl_req_valid[engine] |-> eng_tbl_req_row[6*engine+:6] <= 6'd32);
+    end
+  endgenerate
+
+  read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid_q && !rd_row_q[5] && beat_row |-> rd_copy_q != commit_copy_q);
+
+  // image request
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_rdma_req_valid && !rdma_req_ready |=> prof_rdma_req_valid && $stable(
+      prof_rdma_req_addr
+  ));
+
+endmodule
