@@ -1,0 +1,116 @@
+module cln_unpack_checker #(
+    parameter int ROW_W = 256
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             disp_job_valid,
+    input logic             eng_job_ready,
+    input logic [      1:0] ctx_held_q,
+    input logic             eng_tbl_req_valid,
+    input logic             prof_tbl_req_ready,
+    input logic [      2:0] eng_tbl_req_slot,
+    input logic             eng_tbl_req_copy,
+    input logic [      5:0] eng_tbl_req_row,
+    input logic             prof_tbl_rsp_valid,
+    input logic             tbl_rsp_last,
+    input logic             lane_job_valid,
+    input logic             band_job_ready,
+    input logic [      4:0] lane_job_tag,
+    input logic [    111:0] lane_job_header,
+    input logic [      7:0] lane_job_status,
+    input logic             lane_qrow_valid,
+    input logic             band_qrow_ready,
+    input logic [ROW_W-1:0] lane_qrow_data,
+    input logic             lane_qrow_error,
+    input logic             lane_tsym_valid,
+    input logic             band_tsym_ready,
+    input logic [      4:0] lane_tsym_data,
+    input logic             lane_tsym_error,
+    input logic             band_flush,
+    input logic             flush_open,
+    input logic             q_run_q,
+    input logic             t_run_q,
+    input logic [     15:0] q_left_q,
+    input logic [     15:0] t_left_q,
+    input logic             q_tbl_valid_q,
+    input logic             q_in_ready,
+    input logic             t_sym_valid,
+    input logic             t_in_ready
+);
+
+  logic [6:0] tbl_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_outstanding <= '0;
+    end else begin
+      tbl_outstanding <= tbl_outstanding + 7'(eng_tbl_req_valid && prof_tbl_req_ready) -
+          7'(prof_tbl_rsp_valid);
+    end
+  end
+
+  // job intake
+  room_for_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_held_q == 2'b11 |-> !eng_job_ready);
+
+  // handshakes hold
+  table_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_tbl_req_valid && !prof_tbl_req_ready |=>
+      eng_tbl_req_valid && $stable(
+      {eng_tbl_req_slot, eng_tbl_req_copy, eng_tbl_req_row}
+  ));
+
+  job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_job_valid && !band_job_ready |=>
+      lane_job_valid && $stable(
+      {lane_job_tag, lane_job_header, lane_job_status}
+  ));
+
+  qrow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_qrow_valid && !band_qrow_ready && !band_flush |=>
+      lane_qrow_valid && $stable(
+      {lane_qrow_error, lane_qrow_data}
+  ));
+
+  tsym_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_tsym_valid && !band_tsym_ready && !band_flush |=>
+      lane_tsym_valid && $stable(
+      {lane_tsym_error, lane_tsym_data}
+  ));
+
+  // every flush finds a job with items outstanding
+  flush_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) band_flush |-> flush_open);
+
+  // stream counts
+  qrow_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_qrow_valid |-> q_run_q && q_left_q != 16'd0);
+
+  tsym_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_tsym_valid |-> t_run_q && t_left_q != 16'd0);
+
+  // table bookkeeping
+  table_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_tbl_rsp_valid |-> tbl_outstanding != 7'd0);
+
+  table_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_outstanding <= 7'd33);
+
+  table_copy_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_last |-> tbl_outstanding == 7'd0);
+
+  // output buffers never overflow
+  qrow_room :
+  assert property (@(posedge clk) disable iff (!rst_n) q_tbl_valid_q |-> q_in_ready);
+
+  tsym_room :
+  assert property (@(posedge clk) disable iff (!rst_n) t_sym_valid |-> t_in_ready);
+
+endmodule

@@ -1,0 +1,45 @@
+module cln_unpack_fetch_checker #(
+    parameter int SLOTS = 4
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         eng_rdma_req_valid,
+    input logic                         rdma_req_ready,
+    input logic [                 63:0] eng_rdma_req_addr,
+    input logic [                 19:0] eng_rdma_req_len,
+    input logic                         rdma_rsp_valid,
+    input logic                         eng_rdma_rsp_ready,
+    input logic                         issue,
+    input logic                         book_ready,
+    input logic                         book_valid,
+    input logic [$clog2(2*SLOTS+1)-1:0] book_count
+);
+
+  // request handshake
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_rdma_req_valid && !rdma_req_ready |=>
+      eng_rdma_req_valid && $stable(
+      eng_rdma_req_addr
+  ) && $stable(
+      eng_rdma_req_len
+  ));
+
+  request_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_rdma_req_valid |-> eng_rdma_req_len != 20'd0 && eng_rdma_req_len <= 20'd256);
+
+  // bookkeeping
+  issue_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> book_ready);
+
+  response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdma_rsp_valid && eng_rdma_rsp_ready |-> book_valid);
+
+  outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) book_count <= ($clog2(
+      2 * SLOTS + 1
+  ))'(2 * SLOTS));
+
+endmodule

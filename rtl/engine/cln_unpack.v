@@ -1,0 +1,618 @@
+module cln_unpack #(
+    parameter ROW_W = 256
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             disp_job_valid,
+    output wire             eng_job_ready,
+    input  wire [      4:0] disp_job_tag,
+    input  wire [      1:0] disp_job_mode,
+    input  wire             disp_job_protein,
+    input  wire             disp_job_cigar,
+    input  wire             disp_job_qrc,
+    input  wire             disp_job_qenc,
+    input  wire             disp_job_tenc,
+    input  wire [      1:0] disp_job_qoff,
+    input  wire [      1:0] disp_job_toff,
+    input  wire [     63:0] disp_job_qaddr,
+    input  wire [     63:0] disp_job_taddr,
+    input  wire [     15:0] disp_job_qlen,
+    input  wire [     15:0] disp_job_tlen,
+    input  wire [      2:0] disp_job_slot,
+    input  wire             disp_job_copy,
+    output wire             eng_tbl_req_valid,
+    input  wire             prof_tbl_req_ready,
+    output wire [      2:0] eng_tbl_req_slot,
+    output wire             eng_tbl_req_copy,
+    output wire [      5:0] eng_tbl_req_row,
+    input  wire             prof_tbl_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a DNA-only build keeps entries 0 to 4 of each row
+    input  wire [    255:0] prof_tbl_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire             eng_rdma_req_valid,
+    input  wire             rdma_req_ready,
+    output wire [     63:0] eng_rdma_req_addr,
+    output wire [     19:0] eng_rdma_req_len,
+    input  wire             rdma_rsp_valid,
+    output wire             eng_rdma_rsp_ready,
+    input  wire [    255:0] rdma_rsp_data,
+    input  wire [      5:0] rdma_rsp_bytes,
+    input  wire             rdma_rsp_last,
+    input  wire             rdma_rsp_error,
+    output wire             lane_job_valid,
+    input  wire             band_job_ready,
+    output wire [      4:0] lane_job_tag,
+    output wire [      1:0] lane_job_mode,
+    output wire             lane_job_cigar,
+    output wire             lane_job_protein,
+    output wire [     15:0] lane_job_qlen,
+    output wire [     15:0] lane_job_tlen,
+    output wire [    111:0] lane_job_header,
+    output wire [      7:0] lane_job_status,
+    output wire             lane_qrow_valid,
+    input  wire             band_qrow_ready,
+    output wire [ROW_W-1:0] lane_qrow_data,
+    output wire             lane_qrow_error,
+    output wire             lane_tsym_valid,
+    input  wire             band_tsym_ready,
+    output wire [      4:0] lane_tsym_data,
+    output wire             lane_tsym_error,
+    input  wire             band_flush,
+    output wire             lane_busy
+);
+
+  // the shared definitions are included whole
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOTS = 4;
+  localparam SLOT_W = 2;
+  localparam CHUNK_BEATS = 8;
+  localparam BEAT_SEL_W = 3;
+  localparam HDR_W = CLN_PROF_SMAX_ALL_LSB + CLN_SUB_W;
+  localparam RSP_W = (ROW_W > HDR_W) ? ROW_W : HDR_W;
+  localparam TBL_ROW_AW = CLN_HAS_PROTEIN ? 5 : 3;
+  localparam TBL_AW = TBL_ROW_AW + 1;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_COUNT_W = 3;
+  localparam IDX_W = 6;
+  localparam FIELD_W = 17;
+  localparam HAS_PROTEIN = CLN_HAS_PROTEIN != 0;
+  localparam HAS_TRACEBACK = CLN_HAS_TRACEBACK != 0;
+  localparam HAS_ADAPTIVE = CLN_HAS_ADAPTIVE != 0;
+  localparam [IDX_W-1:0] HDR_ROW = CLN_PROF_HDR_ROW;
+  localparam [IDX_W-1:0] TBL_READS_PROT = CLN_PROT_SYMS + 1;
+  localparam [IDX_W-1:0] TBL_READS_DNA = CLN_DNA_SYMS + 1;
+  localparam [OUT_COUNT_W-1:0] OUT_FULL = OUT_DEPTH;
+  localparam [1:0] WIDTH_TWO = 2'd0;
+  localparam [1:0] WIDTH_FOUR = 2'd1;
+  localparam [1:0] WIDTH_BYTE = 2'd2;
+  localparam [15:0] LEFT_ONE = 16'd1;
+
+  // job contexts
+  reg [1:0] ctx_held_q;
+  reg [1:0] ctx_presented_q;
+  reg [1:0] ctx_hdr_done_q;
+  reg [1:0] ctx_tbl_done_q;
+  reg [1:0] ctx_flush_q;
+  reg [2:0] ctx_setup_q[0:1];
+  reg [4:0] ctx_tag_q[0:1];
+  reg [1:0] ctx_mode_q[0:1];
+  reg [1:0] ctx_protein_q;
+  reg [1:0] ctx_cigar_q;
+  reg [1:0] ctx_qrc_q;
+  reg [1:0] ctx_qenc_q;
+  reg [1:0] ctx_tenc_q;
+  reg [1:0] ctx_qoff_q[0:1];
+  reg [1:0] ctx_toff_q[0:1];
+  reg [63:0] ctx_qaddr_q[0:1];
+  reg [63:0] ctx_taddr_q[0:1];
+  reg [15:0] ctx_qlen_q[0:1];
+  reg [15:0] ctx_tlen_q[0:1];
+  reg [2:0] ctx_slot_q[0:1];
+  reg [1:0] ctx_copy_q;
+  reg [HDR_W-1:0] ctx_header_q[0:1];
+  reg [FIELD_W-1:0] ctx_q_field_q[0:1];
+  reg [FIELD_W-1:0] ctx_t_field_q[0:1];
+  reg [FIELD_W-1:0] ctx_q_byte_q[0:1];
+  reg [FIELD_W-1:0] ctx_t_byte_q[0:1];
+
+  reg accept_ptr_q;
+  reg head_ptr_q;
+  reg present_ptr_q;
+  reg copy_ptr_q;
+  reg head_started_q;
+
+  wire [1:0] ctx_q_width[0:1];
+  wire [1:0] ctx_t_width[0:1];
+  wire [1:0] ctx_q_off[0:1];
+  wire [1:0] ctx_t_off[0:1];
+  wire [1:0] ctx_q_reverse;
+  wire [1:0] ctx_ok;
+  wire [1:0] ctx_known;
+  wire [1:0] ctx_go;
+  wire [1:0] ctx_wait;
+  wire [1:0] ctx_init;
+
+  wire job_accept = disp_job_valid && eng_job_ready;
+  wire job_present = lane_job_valid && band_job_ready;
+  wire head_retire;
+  wire flush_ctx;
+  wire flush_open;
+  wire tbl_rsp_last;
+
+  // table copy
+  reg [IDX_W-1:0] tbl_req_index_q;
+  reg [IDX_W-1:0] tbl_rsp_index_q;
+  reg tbl_rsp_valid_q;
+  reg [RSP_W-1:0] tbl_rsp_data_q;
+
+  wire [IDX_W-1:0] tbl_reads = (ctx_protein_q[copy_ptr_q] && HAS_PROTEIN) ? TBL_READS_PROT : TBL_READS_DNA;
+  wire tbl_active = ctx_held_q[copy_ptr_q] && !ctx_tbl_done_q[copy_ptr_q];
+  wire tbl_req_take = eng_tbl_req_valid && prof_tbl_req_ready;
+  wire tbl_rsp_header = tbl_rsp_valid_q && tbl_rsp_index_q == {IDX_W{1'b0}};
+  wire tbl_rsp_row = tbl_rsp_valid_q && tbl_rsp_index_q != {IDX_W{1'b0}};
+  wire [TBL_ROW_AW-1:0] tbl_rsp_row_index = tbl_rsp_index_q[TBL_ROW_AW-1:0] - 1'b1;
+
+
+  assign eng_job_ready = !ctx_held_q[accept_ptr_q];
+  assign lane_busy     = |ctx_held_q;
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin : g_ctx
+      localparam THIS_CTX = ctx != 0;
+
+      wire accept_this = job_accept && accept_ptr_q == THIS_CTX;
+      wire adaptive = ctx_header_q[ctx][CLN_PROF_FLAGS_LSB+CLN_PROF_FLAG_ADAPTIVE];
+      wire unsupported = (ctx_protein_q[ctx] && !HAS_PROTEIN) || (ctx_cigar_q[ctx] && !HAS_TRACEBACK) ||
+                         (adaptive && !HAS_ADAPTIVE);
+      wire [1:0] q_shift = WIDTH_BYTE - ctx_q_width[ctx];
+      wire [1:0] t_shift = WIDTH_BYTE - ctx_t_width[ctx];
+
+      assign ctx_q_width[ctx] = ctx_protein_q[ctx] ? WIDTH_BYTE : ctx_qenc_q[ctx] ? WIDTH_FOUR : WIDTH_TWO;
+      assign ctx_t_width[ctx] = ctx_protein_q[ctx] ? WIDTH_BYTE : ctx_tenc_q[ctx] ? WIDTH_FOUR : WIDTH_TWO;
+      assign ctx_q_off[ctx] = ctx_protein_q[ctx] ? 2'd0 :
+                              ctx_qenc_q[ctx] ? {1'b0, ctx_qoff_q[ctx][0]} : ctx_qoff_q[ctx];
+      assign ctx_t_off[ctx] = ctx_protein_q[ctx] ? 2'd0 :
+                              ctx_tenc_q[ctx] ? {1'b0, ctx_toff_q[ctx][0]} : ctx_toff_q[ctx];
+      assign ctx_q_reverse[ctx] = ctx_qrc_q[ctx] && !ctx_protein_q[ctx];
+      assign ctx_ok[ctx] = ctx_hdr_done_q[ctx] && !unsupported;
+      assign ctx_known[ctx] = ctx_held_q[ctx] && ctx_hdr_done_q[ctx] && ctx_setup_q[ctx][2];
+      assign ctx_go[ctx] = ctx_known[ctx] && ctx_ok[ctx] && !ctx_flush_q[ctx];
+      assign ctx_wait[ctx] = ctx_held_q[ctx] && !ctx_known[ctx];
+      assign ctx_init[ctx] = ctx_setup_q[ctx] == 3'b011;
+
+      // descriptor
+      always @(posedge clk) begin
+        if (accept_this) begin
+          ctx_tag_q[ctx]     <= disp_job_tag;
+          ctx_mode_q[ctx]    <= disp_job_mode;
+          ctx_protein_q[ctx] <= disp_job_protein;
+          ctx_cigar_q[ctx]   <= disp_job_cigar;
+          ctx_qrc_q[ctx]     <= disp_job_qrc;
+          ctx_qenc_q[ctx]    <= disp_job_qenc;
+          ctx_tenc_q[ctx]    <= disp_job_tenc;
+          ctx_qoff_q[ctx]    <= disp_job_qoff;
+          ctx_toff_q[ctx]    <= disp_job_toff;
+          ctx_qaddr_q[ctx]   <= disp_job_qaddr;
+          ctx_taddr_q[ctx]   <= disp_job_taddr;
+          ctx_qlen_q[ctx]    <= disp_job_qlen;
+          ctx_tlen_q[ctx]    <= disp_job_tlen;
+          ctx_slot_q[ctx]    <= disp_job_slot;
+          ctx_copy_q[ctx]    <= disp_job_copy;
+        end
+        if (tbl_rsp_header && copy_ptr_q == THIS_CTX) begin
+          ctx_header_q[ctx] <= tbl_rsp_data_q[HDR_W-1:0];
+        end
+      end
+
+      // last field and last byte of each sequence, two stages
+      always @(posedge clk) begin
+        ctx_q_field_q[ctx] <= {15'd0, ctx_q_off[ctx]} + {1'b0, ctx_qlen_q[ctx]} - 1'b1;
+        ctx_t_field_q[ctx] <= {15'd0, ctx_t_off[ctx]} + {1'b0, ctx_tlen_q[ctx]} - 1'b1;
+        ctx_q_byte_q[ctx]  <= ctx_q_field_q[ctx] >> q_shift;
+        ctx_t_byte_q[ctx]  <= ctx_t_field_q[ctx] >> t_shift;
+      end
+
+      // life cycle
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ctx_held_q[ctx]      <= 1'b0;
+          ctx_presented_q[ctx] <= 1'b0;
+          ctx_hdr_done_q[ctx]  <= 1'b0;
+          ctx_tbl_done_q[ctx]  <= 1'b0;
+          ctx_flush_q[ctx]     <= 1'b0;
+          ctx_setup_q[ctx]     <= 3'b111;
+        end else if (accept_this) begin
+          ctx_held_q[ctx]      <= 1'b1;
+          ctx_presented_q[ctx] <= 1'b0;
+          ctx_hdr_done_q[ctx]  <= 1'b0;
+          ctx_tbl_done_q[ctx]  <= 1'b0;
+          ctx_flush_q[ctx]     <= 1'b0;
+          ctx_setup_q[ctx]     <= 3'b000;
+        end else begin
+          ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
+          if (head_retire && head_ptr_q == THIS_CTX) begin
+            ctx_held_q[ctx] <= 1'b0;
+          end
+          if (job_present && present_ptr_q == THIS_CTX) begin
+            ctx_presented_q[ctx] <= 1'b1;
+          end
+          if (tbl_rsp_header && copy_ptr_q == THIS_CTX) begin
+            ctx_hdr_done_q[ctx] <= 1'b1;
+          end
+          if (tbl_rsp_last && copy_ptr_q == THIS_CTX) begin
+            ctx_tbl_done_q[ctx] <= 1'b1;
+          end
+          if (band_flush && flush_open && flush_ctx == THIS_CTX) begin
+            ctx_flush_q[ctx] <= 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // job order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_ptr_q  <= 1'b0;
+      head_ptr_q    <= 1'b0;
+      present_ptr_q <= 1'b0;
+    end else begin
+      if (job_accept) begin
+        accept_ptr_q <= !accept_ptr_q;
+      end
+      if (head_retire) begin
+        head_ptr_q <= !head_ptr_q;
+      end
+      if (job_present) begin
+        present_ptr_q <= !present_ptr_q;
+      end
+    end
+  end
+
+  // job to the band
+  assign lane_job_valid   = ctx_held_q[present_ptr_q] && !ctx_presented_q[present_ptr_q] && ctx_hdr_done_q[present_ptr_q];
+  assign lane_job_tag = ctx_tag_q[present_ptr_q];
+  assign lane_job_mode = ctx_mode_q[present_ptr_q];
+  assign lane_job_cigar = ctx_cigar_q[present_ptr_q];
+  assign lane_job_protein = ctx_protein_q[present_ptr_q];
+  assign lane_job_qlen = ctx_qlen_q[present_ptr_q];
+  assign lane_job_tlen = ctx_tlen_q[present_ptr_q];
+  assign lane_job_header = ctx_header_q[present_ptr_q];
+  assign lane_job_status = ctx_ok[present_ptr_q] ? CLN_ST_OK : CLN_ST_UNSUPPORTED;
+
+  assign tbl_rsp_last = tbl_rsp_valid_q && tbl_rsp_index_q == tbl_reads - 1'b1;
+  assign eng_tbl_req_valid = tbl_active && tbl_req_index_q != tbl_reads;
+  assign eng_tbl_req_slot = ctx_slot_q[copy_ptr_q];
+  assign eng_tbl_req_copy = ctx_copy_q[copy_ptr_q];
+  assign eng_tbl_req_row = (tbl_req_index_q == {IDX_W{1'b0}}) ? HDR_ROW : tbl_req_index_q - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_ptr_q      <= 1'b0;
+      tbl_req_index_q <= {IDX_W{1'b0}};
+      tbl_rsp_index_q <= {IDX_W{1'b0}};
+      tbl_rsp_valid_q <= 1'b0;
+    end else begin
+      tbl_rsp_valid_q <= prof_tbl_rsp_valid;
+      if (tbl_rsp_last) begin
+        copy_ptr_q      <= !copy_ptr_q;
+        tbl_req_index_q <= {IDX_W{1'b0}};
+        tbl_rsp_index_q <= {IDX_W{1'b0}};
+      end else begin
+        if (tbl_req_take) begin
+          tbl_req_index_q <= tbl_req_index_q + 1'b1;
+        end
+        if (tbl_rsp_valid_q) begin
+          tbl_rsp_index_q <= tbl_rsp_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prof_tbl_rsp_valid) begin
+      tbl_rsp_data_q <= prof_tbl_rsp_data[RSP_W-1:0];
+    end
+  end
+
+  // local table, both contexts
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a DNA-only build addresses rows by the low symbol bits
+  wire             q_sym_valid;
+  wire [      4:0] q_sym_data;
+  wire             q_sym_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_W-1:0] tbl_rd_data;
+
+  cln_ram_1r1w #(
+      .DATA_W(ROW_W),
+      .DEPTH (1 << TBL_AW),
+      .ADDR_W(TBL_AW)
+  ) u_table (
+      .clk    (clk),
+      .wr_en  (tbl_rsp_row),
+      .wr_addr({copy_ptr_q, tbl_rsp_row_index}),
+      .wr_data(tbl_rsp_data_q[ROW_W-1:0]),
+      .rd_en  (q_sym_valid),
+      .rd_addr({head_ptr_q, q_sym_data[TBL_ROW_AW-1:0]}),
+      .rd_data(tbl_rd_data)
+  );
+
+  // stream job
+  wire head_drop = ctx_flush_q[head_ptr_q];
+  // a flushed job waiting for the stream must not release the slots of the job before it
+  wire stream_drop = head_drop && head_started_q;
+  wire        stream_start = ctx_held_q[head_ptr_q] && !head_started_q && ctx_tbl_done_q[head_ptr_q] &&
+                             ctx_setup_q[head_ptr_q][2] && ctx_ok[head_ptr_q];
+  reg q_run_q;
+  reg t_run_q;
+  reg [15:0] q_left_q;
+  reg [15:0] t_left_q;
+  wire q_win_done;
+  wire t_win_done;
+  wire [OUT_COUNT_W-1:0] q_out_count;
+  wire [OUT_COUNT_W-1:0] t_out_count;
+  reg q_tbl_valid_q;
+  reg q_tbl_error_q;
+  wire t_sym_valid;
+  wire [4:0] t_sym_data;
+  wire t_sym_error;
+  wire q_out_valid;
+  wire t_out_valid;
+
+  wire q_take = lane_qrow_valid && band_qrow_ready;
+  wire t_take = lane_tsym_valid && band_tsym_ready;
+  wire        q_drained = head_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
+                          q_out_count == {OUT_COUNT_W{1'b0}};
+  wire t_drained = head_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
+
+  // the band flushes the oldest job it holds that still has items to take
+  wire head_open = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_ok[head_ptr_q] &&
+      !ctx_flush_q[head_ptr_q] && !(head_started_q && !q_run_q && !t_run_q);
+  wire young_open = ctx_held_q[!head_ptr_q] && ctx_presented_q[!head_ptr_q] &&
+      ctx_ok[!head_ptr_q] && !ctx_flush_q[!head_ptr_q];
+
+  assign flush_ctx = head_open ? head_ptr_q : !head_ptr_q;
+  assign flush_open = head_open || young_open;
+
+  assign head_retire = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_tbl_done_q[head_ptr_q] &&
+                       (!ctx_ok[head_ptr_q] || (head_started_q && !q_run_q && !t_run_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_started_q <= 1'b0;
+      q_run_q        <= 1'b0;
+      t_run_q        <= 1'b0;
+      q_left_q       <= 16'd0;
+      t_left_q       <= 16'd0;
+    end else if (stream_start) begin
+      head_started_q <= 1'b1;
+      q_run_q        <= 1'b1;
+      t_run_q        <= 1'b1;
+      q_left_q       <= ctx_qlen_q[head_ptr_q];
+      t_left_q       <= ctx_tlen_q[head_ptr_q];
+    end else begin
+      if (head_retire) begin
+        head_started_q <= 1'b0;
+      end
+      if (q_take) begin
+        q_left_q <= q_left_q - 1'b1;
+      end
+      if (t_take) begin
+        t_left_q <= t_left_q - 1'b1;
+      end
+      if ((q_take && q_left_q == LEFT_ONE) || (q_run_q && q_drained)) begin
+        q_run_q <= 1'b0;
+      end
+      if ((t_take && t_left_q == LEFT_ONE) || (t_run_q && t_drained)) begin
+        t_run_q <= 1'b0;
+      end
+    end
+  end
+
+  // sequence fetch
+  wire                  init_ctx = ctx_init[1];
+  wire                  q_win_free;
+  wire                  t_win_free;
+  wire [    SLOT_W-1:0] q_win_slot;
+  wire [    SLOT_W-1:0] t_win_slot;
+  wire                  q_win_alloc;
+  wire                  t_win_alloc;
+  wire [           8:0] head_q_issued;
+  wire [           8:0] head_t_issued;
+  wire                  fetch_q_wr_valid;
+  wire                  fetch_t_wr_valid;
+  wire [    SLOT_W-1:0] fetch_wr_slot;
+  wire [BEAT_SEL_W-1:0] fetch_wr_beat;
+  wire [         255:0] fetch_wr_data;
+  wire                  fetch_wr_error;
+  wire                  fetch_wr_last;
+
+  cln_unpack_fetch #(
+      .SLOTS     (SLOTS),
+      .SLOT_W    (SLOT_W),
+      .BEAT_SEL_W(BEAT_SEL_W)
+  ) u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (|ctx_init),
+      .init_ctx          (init_ctx),
+      .init_qaddr        (ctx_qaddr_q[init_ctx]),
+      .init_taddr        (ctx_taddr_q[init_ctx]),
+      .init_q_last_byte  (ctx_q_byte_q[init_ctx]),
+      .init_t_last_byte  (ctx_t_byte_q[init_ctx]),
+      .init_q_reverse    (ctx_q_reverse[init_ctx]),
+      .ctx_go            (ctx_go),
+      .ctx_wait          (ctx_wait),
+      .head_ctx          (head_ptr_q),
+      .head_q_issued     (head_q_issued),
+      .head_t_issued     (head_t_issued),
+      .q_win_free        (q_win_free),
+      .q_win_slot        (q_win_slot),
+      .q_win_alloc       (q_win_alloc),
+      .t_win_free        (t_win_free),
+      .t_win_slot        (t_win_slot),
+      .t_win_alloc       (t_win_alloc),
+      .fetch_q_wr_valid  (fetch_q_wr_valid),
+      .fetch_t_wr_valid  (fetch_t_wr_valid),
+      .fetch_wr_slot     (fetch_wr_slot),
+      .fetch_wr_beat     (fetch_wr_beat),
+      .fetch_wr_data     (fetch_wr_data),
+      .fetch_wr_error    (fetch_wr_error),
+      .fetch_wr_last     (fetch_wr_last),
+      .eng_rdma_req_valid(eng_rdma_req_valid),
+      .rdma_req_ready    (rdma_req_ready),
+      .eng_rdma_req_addr (eng_rdma_req_addr),
+      .eng_rdma_req_len  (eng_rdma_req_len),
+      .rdma_rsp_valid    (rdma_rsp_valid),
+      .eng_rdma_rsp_ready(eng_rdma_rsp_ready),
+      .rdma_rsp_data     (rdma_rsp_data),
+      .rdma_rsp_bytes    (rdma_rsp_bytes),
+      .rdma_rsp_last     (rdma_rsp_last),
+      .rdma_rsp_error    (rdma_rsp_error)
+  );
+
+  // query window
+  wire [6:0] head_q_pos = ctx_q_field_q[head_ptr_q][6:0];
+  wire [11:0] head_q_beat = ctx_q_byte_q[head_ptr_q][FIELD_W-1:5];
+  wire [11:0] head_t_beat = ctx_t_byte_q[head_ptr_q][FIELD_W-1:5];
+  wire               q_credit = {1'b0, q_out_count} + {3'b000, q_sym_valid} + {3'b000, q_tbl_valid_q} <
+                                {1'b0, OUT_FULL};
+  wire t_credit = {1'b0, t_out_count} + {3'b000, t_sym_valid} < {1'b0, OUT_FULL};
+
+  cln_unpack_window #(
+      .SLOTS      (SLOTS),
+      .SLOT_W     (SLOT_W),
+      .CHUNK_BEATS(CHUNK_BEATS),
+      .BEAT_SEL_W (BEAT_SEL_W)
+  ) u_qwin (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .win_free       (q_win_free),
+      .win_alloc_slot (q_win_slot),
+      .fetch_alloc    (q_win_alloc),
+      .fetch_wr_valid (fetch_q_wr_valid),
+      .fetch_wr_slot  (fetch_wr_slot),
+      .fetch_wr_beat  (fetch_wr_beat),
+      .fetch_wr_data  (fetch_wr_data),
+      .fetch_wr_error (fetch_wr_error),
+      .fetch_wr_last  (fetch_wr_last),
+      .job_start      (stream_start),
+      .job_last_beat  (head_q_beat),
+      .job_first_field(ctx_q_reverse[head_ptr_q] ? head_q_pos : {5'd0, ctx_q_off[head_ptr_q]}),
+      .job_count      (ctx_qlen_q[head_ptr_q]),
+      .job_width      (ctx_q_width[head_ptr_q]),
+      .job_reverse    (ctx_q_reverse[head_ptr_q]),
+      .job_complement (ctx_q_reverse[head_ptr_q]),
+      .job_drop       (stream_drop),
+      .job_issued     (head_q_issued),
+      .sym_credit     (q_credit),
+      .win_sym_valid  (q_sym_valid),
+      .win_sym_data   (q_sym_data),
+      .win_sym_error  (q_sym_error),
+      .win_done       (q_win_done)
+  );
+
+  // target window
+  cln_unpack_window #(
+      .SLOTS      (SLOTS),
+      .SLOT_W     (SLOT_W),
+      .CHUNK_BEATS(CHUNK_BEATS),
+      .BEAT_SEL_W (BEAT_SEL_W)
+  ) u_twin (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .win_free       (t_win_free),
+      .win_alloc_slot (t_win_slot),
+      .fetch_alloc    (t_win_alloc),
+      .fetch_wr_valid (fetch_t_wr_valid),
+      .fetch_wr_slot  (fetch_wr_slot),
+      .fetch_wr_beat  (fetch_wr_beat),
+      .fetch_wr_data  (fetch_wr_data),
+      .fetch_wr_error (fetch_wr_error),
+      .fetch_wr_last  (fetch_wr_last),
+      .job_start      (stream_start),
+      .job_last_beat  (head_t_beat),
+      .job_first_field({5'd0, ctx_t_off[head_ptr_q]}),
+      .job_count      (ctx_tlen_q[head_ptr_q]),
+      .job_width      (ctx_t_width[head_ptr_q]),
+      .job_reverse    (1'b0),
+      .job_complement (1'b0),
+      .job_drop       (stream_drop),
+      .job_issued     (head_t_issued),
+      .sym_credit     (t_credit),
+      .win_sym_valid  (t_sym_valid),
+      .win_sym_data   (t_sym_data),
+      .win_sym_error  (t_sym_error),
+      .win_done       (t_win_done)
+  );
+
+  // query-profile rows
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_tbl_valid_q <= 1'b0;
+    end else begin
+      q_tbl_valid_q <= q_sym_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_sym_valid) begin
+      q_tbl_error_q <= q_sym_error;
+    end
+  end
+
+  // output buffers
+  wire           q_out_ready = band_qrow_ready || head_drop;
+  wire           t_out_ready = band_tsym_ready || head_drop;
+  // read by the checker only, the credit keeps both buffers from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire           q_in_ready;
+  wire           t_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_W:0] q_out_entry;
+  wire [    5:0] t_out_entry;
+
+  cln_fifo #(
+      .DATA_W(ROW_W + 1),
+      .DEPTH (OUT_DEPTH)
+  ) u_qout (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (q_tbl_valid_q),
+      .in_ready (q_in_ready),
+      .in_data  ({q_tbl_error_q, tbl_rd_data}),
+      .out_valid(q_out_valid),
+      .out_ready(q_out_ready),
+      .out_data (q_out_entry),
+      .count    (q_out_count)
+  );
+
+  cln_fifo #(
+      .DATA_W(6),
+      .DEPTH (OUT_DEPTH)
+  ) u_tout (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (t_sym_valid),
+      .in_ready (t_in_ready),
+      .in_data  ({t_sym_error, t_sym_data}),
+      .out_valid(t_out_valid),
+      .out_ready(t_out_ready),
+      .out_data (t_out_entry),
+      .count    (t_out_count)
+  );
+
+  assign lane_qrow_valid = q_out_valid && !head_drop;
+  assign lane_qrow_data  = q_out_entry[ROW_W-1:0];
+  assign lane_qrow_error = q_out_entry[ROW_W];
+  assign lane_tsym_valid = t_out_valid && !head_drop;
+  assign lane_tsym_data  = t_out_entry[4:0];
+  assign lane_tsym_error = t_out_entry[5];
+
+endmodule

@@ -1,0 +1,207 @@
+module cln_unpack_fetch #(
+    parameter SLOTS      = 4,
+    parameter SLOT_W     = 2,
+    parameter BEAT_SEL_W = 3
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  init_valid,
+    input  wire                  init_ctx,
+    input  wire [          63:0] init_qaddr,
+    input  wire [          63:0] init_taddr,
+    input  wire [          16:0] init_q_last_byte,
+    input  wire [          16:0] init_t_last_byte,
+    input  wire                  init_q_reverse,
+    input  wire [           1:0] ctx_go,
+    input  wire [           1:0] ctx_wait,
+    input  wire                  head_ctx,
+    output wire [           8:0] head_q_issued,
+    output wire [           8:0] head_t_issued,
+    input  wire                  q_win_free,
+    input  wire [    SLOT_W-1:0] q_win_slot,
+    output wire                  q_win_alloc,
+    input  wire                  t_win_free,
+    input  wire [    SLOT_W-1:0] t_win_slot,
+    output wire                  t_win_alloc,
+    output reg                   fetch_q_wr_valid,
+    output reg                   fetch_t_wr_valid,
+    output reg  [    SLOT_W-1:0] fetch_wr_slot,
+    output reg  [BEAT_SEL_W-1:0] fetch_wr_beat,
+    output reg  [         255:0] fetch_wr_data,
+    output reg                   fetch_wr_error,
+    output reg                   fetch_wr_last,
+    output reg                   eng_rdma_req_valid,
+    input  wire                  rdma_req_ready,
+    output reg  [          63:0] eng_rdma_req_addr,
+    output reg  [          19:0] eng_rdma_req_len,
+    input  wire                  rdma_rsp_valid,
+    output reg                   eng_rdma_rsp_ready,
+    input  wire [         255:0] rdma_rsp_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every beat but the last of a chunk is full, and the window needs no more
+    input  wire [           5:0] rdma_rsp_bytes,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                  rdma_rsp_last,
+    input  wire                  rdma_rsp_error
+);
+
+  localparam STREAMS = 4;
+  localparam HI_W = 56;
+  localparam CHUNK_W = 9;
+  localparam BOOK_W = SLOT_W + 1;
+  localparam BOOK_DEPTH = 2 * SLOTS;
+  localparam [19:0] CHUNK_BYTES = 20'd256;
+
+  // chunk state per context and stream, index {ctx, target}
+  reg [   HI_W-1:0] addr_hi_q   [0:STREAMS-1];
+  reg [        7:0] addr_lo_q   [0:STREAMS-1];
+  reg [CHUNK_W-1:0] issued_q    [0:STREAMS-1];
+  reg [CHUNK_W-1:0] last_chunk_q[0:STREAMS-1];
+  reg [        7:0] last_len_q  [0:STREAMS-1];
+  reg [STREAMS-1:0] reverse_q;
+  reg [STREAMS-1:0] done_q;
+
+  assign head_q_issued = issued_q[{head_ctx, 1'b0}];
+  assign head_t_issued = issued_q[{head_ctx, 1'b1}];
+
+  // the oldest job keeps each stream until its chunks are all asked for
+  wire old_ctx = head_ctx;
+  wire young_ctx = !head_ctx;
+  wire q_old_block = ctx_wait[old_ctx] || (ctx_go[old_ctx] && !done_q[{old_ctx, 1'b0}]);
+  wire t_old_block = ctx_wait[old_ctx] || (ctx_go[old_ctx] && !done_q[{old_ctx, 1'b1}]);
+  wire q_ctx = q_old_block ? old_ctx : young_ctx;
+  wire t_ctx = t_old_block ? old_ctx : young_ctx;
+  wire q_ok = ctx_go[q_ctx] && !done_q[{q_ctx, 1'b0}] && q_win_free;
+  wire t_ok = ctx_go[t_ctx] && !done_q[{t_ctx, 1'b1}] && t_win_free;
+
+  reg prefer_t_q;
+  wire book_ready;
+  wire pick_t = t_ok && (!q_ok || prefer_t_q);
+  wire pick_q = q_ok && !pick_t;
+  wire req_free = !eng_rdma_req_valid || rdma_req_ready;
+  wire issue = (pick_q || pick_t) && req_free && book_ready;
+  wire [1:0] issue_index = pick_t ? {t_ctx, 1'b1} : {q_ctx, 1'b0};
+
+  wire issue_final = issued_q[issue_index] == last_chunk_q[issue_index];
+  wire       issue_short = reverse_q[issue_index] ? issued_q[issue_index] == {CHUNK_W{1'b0}} :
+                                                    issue_final;
+  wire [19:0] issue_len = issue_short ? {12'd0, last_len_q[issue_index]} + 1'b1 : CHUNK_BYTES;
+
+  assign q_win_alloc = issue && pick_q;
+  assign t_win_alloc = issue && pick_t;
+
+  genvar stream;
+  generate
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_stream
+      localparam [1:0] THIS_STREAM = stream;
+      localparam IS_TARGET = THIS_STREAM[0];
+
+      wire [63:0] init_addr = IS_TARGET ? init_taddr : init_qaddr;
+      wire [16:0] init_last = IS_TARGET ? init_t_last_byte : init_q_last_byte;
+      wire        init_reverse = !IS_TARGET && init_q_reverse;
+      wire        init_this = init_valid && init_ctx == THIS_STREAM[1];
+      wire        issue_this = issue && issue_index == THIS_STREAM;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          issued_q[stream]     <= {CHUNK_W{1'b0}};
+          done_q[stream]       <= 1'b1;
+          reverse_q[stream]    <= 1'b0;
+          last_chunk_q[stream] <= {CHUNK_W{1'b0}};
+          last_len_q[stream]   <= 8'd0;
+        end else if (init_this) begin
+          issued_q[stream]     <= {CHUNK_W{1'b0}};
+          done_q[stream]       <= 1'b0;
+          reverse_q[stream]    <= init_reverse;
+          last_chunk_q[stream] <= init_last[16:8];
+          last_len_q[stream]   <= init_last[7:0];
+        end else if (issue_this) begin
+          issued_q[stream] <= issued_q[stream] + 1'b1;
+          done_q[stream]   <= issue_final;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (init_this) begin
+          addr_hi_q[stream] <= init_addr[63:8] + (init_reverse ? {47'd0, init_last[16:8]} : {HI_W{1'b0}});
+          addr_lo_q[stream] <= init_addr[7:0];
+        end else if (issue_this) begin
+          addr_hi_q[stream] <= reverse_q[stream] ? addr_hi_q[stream] - 1'b1 : addr_hi_q[stream] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_rdma_req_valid <= 1'b0;
+      eng_rdma_req_addr  <= 64'd0;
+      eng_rdma_req_len   <= 20'd0;
+      prefer_t_q         <= 1'b0;
+    end else begin
+      if (issue) begin
+        eng_rdma_req_valid <= 1'b1;
+        eng_rdma_req_addr  <= {addr_hi_q[issue_index], addr_lo_q[issue_index]};
+        eng_rdma_req_len   <= issue_len;
+        prefer_t_q         <= pick_q;
+      end else if (rdma_req_ready) begin
+        eng_rdma_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // request bookkeeping, one entry per chunk in flight
+  wire                            book_valid;
+  wire [              BOOK_W-1:0] book_head;
+  wire                            rsp_take = rdma_rsp_valid && eng_rdma_rsp_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // occupancy is read by the checker only
+  wire [$clog2(BOOK_DEPTH+1)-1:0] book_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cln_fifo #(
+      .DATA_W(BOOK_W),
+      .DEPTH (BOOK_DEPTH)
+  ) u_book (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_ready (book_ready),
+      .in_data  (pick_t ? {1'b1, t_win_slot} : {1'b0, q_win_slot}),
+      .out_valid(book_valid),
+      .out_ready(rsp_take && rdma_rsp_last),
+      .out_data (book_head),
+      .count    (book_count)
+  );
+
+  // responses into the windows
+  reg [BEAT_SEL_W-1:0] rsp_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_rdma_rsp_ready <= 1'b0;
+      rsp_beat_q         <= {BEAT_SEL_W{1'b0}};
+      fetch_q_wr_valid   <= 1'b0;
+      fetch_t_wr_valid   <= 1'b0;
+    end else begin
+      eng_rdma_rsp_ready <= 1'b1;
+      fetch_q_wr_valid   <= rsp_take && book_valid && !book_head[SLOT_W];
+      fetch_t_wr_valid   <= rsp_take && book_valid && book_head[SLOT_W];
+      if (rsp_take) begin
+        rsp_beat_q <= rdma_rsp_last ? {BEAT_SEL_W{1'b0}} : rsp_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_take) begin
+      fetch_wr_slot  <= book_head[SLOT_W-1:0];
+      fetch_wr_beat  <= rsp_beat_q;
+      fetch_wr_data  <= rdma_rsp_data;
+      fetch_wr_error <= rdma_rsp_error;
+      fetch_wr_last  <= rdma_rsp_last;
+    end
+  end
+
+endmodule

@@ -1,0 +1,284 @@
+module cln_unpack_window #(
+    parameter SLOTS       = 4,
+    parameter SLOT_W      = 2,
+    parameter CHUNK_BEATS = 8,
+    parameter BEAT_SEL_W  = 3
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    output wire                  win_free,
+    output wire [    SLOT_W-1:0] win_alloc_slot,
+    input  wire                  fetch_alloc,
+    input  wire                  fetch_wr_valid,
+    input  wire [    SLOT_W-1:0] fetch_wr_slot,
+    input  wire [BEAT_SEL_W-1:0] fetch_wr_beat,
+    input  wire [         255:0] fetch_wr_data,
+    input  wire                  fetch_wr_error,
+    input  wire                  fetch_wr_last,
+    input  wire                  job_start,
+    input  wire [          11:0] job_last_beat,
+    input  wire [           6:0] job_first_field,
+    input  wire [          15:0] job_count,
+    input  wire [           1:0] job_width,
+    input  wire                  job_reverse,
+    input  wire                  job_complement,
+    input  wire                  job_drop,
+    input  wire [           8:0] job_issued,
+    input  wire                  sym_credit,
+    output reg                   win_sym_valid,
+    output reg  [           4:0] win_sym_data,
+    output reg                   win_sym_error,
+    output wire                  win_done
+);
+
+  // the shared definitions are included whole
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WIN_ADDR_W = SLOT_W + BEAT_SEL_W;
+  localparam BEAT_W = CLN_AXI_DATA_W;
+  localparam ENTRY_W = BEAT_W + 1;
+  localparam BEAT_DEPTH = 2;
+  localparam LAST_W = 12;
+  localparam POS_W = 7;
+  localparam CHUNK_W = 9;
+  localparam COUNT_W = 16;
+  localparam [SLOT_W:0] SLOTS_ALL = SLOTS;
+  localparam [31:0] BEAT_TOP_INT = CHUNK_BEATS - 1;
+  localparam [BEAT_SEL_W-1:0] BEAT_TOP = BEAT_TOP_INT[BEAT_SEL_W-1:0];
+  localparam [2:0] BEAT_DEPTH_ALL = BEAT_DEPTH;
+  localparam [1:0] WIDTH_TWO = 2'd0;
+  localparam [1:0] WIDTH_FOUR = 2'd1;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+
+  // slot ring
+  reg  [SLOT_W-1:0] alloc_ptr_q;
+  reg  [SLOT_W-1:0] read_ptr_q;
+  reg  [  SLOT_W:0] free_count_q;
+  reg  [ SLOTS-1:0] full_q;
+  wire              slot_release;
+
+  assign win_free       = free_count_q != {(SLOT_W + 1) {1'b0}};
+  assign win_alloc_slot = alloc_ptr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q  <= {SLOT_W{1'b0}};
+      read_ptr_q   <= {SLOT_W{1'b0}};
+      free_count_q <= SLOTS_ALL;
+      full_q       <= {SLOTS{1'b0}};
+    end else begin
+      if (fetch_alloc) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (slot_release) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      if (fetch_alloc && !slot_release) begin
+        free_count_q <= free_count_q - 1'b1;
+      end else if (slot_release && !fetch_alloc) begin
+        free_count_q <= free_count_q + 1'b1;
+      end
+      if (fetch_wr_valid && fetch_wr_last) begin
+        full_q[fetch_wr_slot] <= 1'b1;
+      end
+      if (slot_release) begin
+        full_q[read_ptr_q] <= 1'b0;
+      end
+    end
+  end
+
+  // job parameters
+  reg [LAST_W-1:0] last_beat_q;
+  reg [       1:0] width_q;
+  reg              reverse_q;
+  reg              complement_q;
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      last_beat_q  <= job_last_beat;
+      width_q      <= job_width;
+      reverse_q    <= job_reverse;
+      complement_q <= job_complement;
+    end
+  end
+
+  // beat reader
+  reg rd_active_q;
+  reg rd_pending_q;
+  reg [CHUNK_W-1:0] rd_chunk_q;
+  reg [BEAT_SEL_W-1:0] rd_beat_q;
+  wire [1:0] beat_count;
+  // read by the checker only, the reader never issues without room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire beat_fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [CHUNK_W-1:0] last_chunk = last_beat_q[LAST_W-1:BEAT_SEL_W];
+  wire chunk_partial = reverse_q ? rd_chunk_q == {CHUNK_W{1'b0}} : rd_chunk_q == last_chunk;
+  wire [BEAT_SEL_W-1:0] chunk_top = chunk_partial ? last_beat_q[BEAT_SEL_W-1:0] : BEAT_TOP;
+  wire chunk_end = reverse_q ? rd_beat_q == {BEAT_SEL_W{1'b0}} : rd_beat_q == chunk_top;
+  wire rd_room = {1'b0, beat_count} + {2'b00, rd_pending_q} < BEAT_DEPTH_ALL;
+  wire rd_fire = rd_active_q && !job_drop && full_q[read_ptr_q] && rd_room;
+  wire drop_release = job_drop && !job_start && rd_chunk_q != job_issued && full_q[read_ptr_q];
+
+  assign slot_release = (rd_fire && chunk_end) || drop_release;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_active_q  <= 1'b0;
+      rd_pending_q <= 1'b0;
+      rd_chunk_q   <= {CHUNK_W{1'b0}};
+      rd_beat_q    <= {BEAT_SEL_W{1'b0}};
+    end else begin
+      rd_pending_q <= rd_fire;
+      if (job_start) begin
+        rd_active_q <= 1'b1;
+        rd_chunk_q  <= {CHUNK_W{1'b0}};
+        rd_beat_q   <= job_reverse ? job_last_beat[BEAT_SEL_W-1:0] : {BEAT_SEL_W{1'b0}};
+      end else if (job_drop) begin
+        rd_active_q <= 1'b0;
+        if (drop_release) begin
+          rd_chunk_q <= rd_chunk_q + 1'b1;
+        end
+      end else if (rd_fire) begin
+        if (chunk_end) begin
+          rd_chunk_q <= rd_chunk_q + 1'b1;
+          rd_beat_q  <= reverse_q ? BEAT_TOP : {BEAT_SEL_W{1'b0}};
+          if (rd_chunk_q == last_chunk) begin
+            rd_active_q <= 1'b0;
+          end
+        end else begin
+          rd_beat_q <= reverse_q ? rd_beat_q - 1'b1 : rd_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // window ram
+  wire [ENTRY_W-1:0] ram_rd_data;
+
+  cln_ram_1r1w #(
+      .DATA_W(ENTRY_W),
+      .DEPTH (SLOTS * CHUNK_BEATS),
+      .ADDR_W(WIN_ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (fetch_wr_valid),
+      .wr_addr({fetch_wr_slot, fetch_wr_beat}),
+      .wr_data({fetch_wr_error, fetch_wr_data}),
+      .rd_en  (rd_fire),
+      .rd_addr({read_ptr_q, rd_beat_q}),
+      .rd_data(ram_rd_data)
+  );
+
+  // beats ahead of the extractor
+  wire               head_valid;
+  wire               head_pop;
+  wire [ENTRY_W-1:0] head_entry;
+
+  cln_fifo #(
+      .DATA_W(ENTRY_W),
+      .DEPTH (BEAT_DEPTH)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_pending_q),
+      .in_ready (beat_fifo_ready),
+      .in_data  (ram_rd_data),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head_entry),
+      .count    (beat_count)
+  );
+
+  // symbol extraction
+  reg ex_active_q;
+  reg [POS_W-1:0] ex_pos_q;
+  reg [COUNT_W-1:0] ex_left_q;
+
+  wire [BEAT_W-1:0] head_data = head_entry[BEAT_W-1:0];
+  wire head_error = head_entry[BEAT_W];
+  wire ex_fire = ex_active_q && !job_drop && head_valid && sym_credit;
+  wire ex_last = ex_left_q == COUNT_ONE;
+  wire                ex_edge_up = (width_q == WIDTH_TWO) ? &ex_pos_q[6:0] :
+                                   (width_q == WIDTH_FOUR) ? &ex_pos_q[5:0] : &ex_pos_q[4:0];
+  wire                ex_edge_down = (width_q == WIDTH_TWO) ? ~|ex_pos_q[6:0] :
+                                     (width_q == WIDTH_FOUR) ? ~|ex_pos_q[5:0] : ~|ex_pos_q[4:0];
+  wire ex_edge = reverse_q ? ex_edge_down : ex_edge_up;
+
+  assign head_pop = (ex_fire && (ex_edge || ex_last)) || (job_drop && head_valid);
+
+  wire [4:0] byte_sel = (width_q == WIDTH_TWO) ? ex_pos_q[6:2] :
+                        (width_q == WIDTH_FOUR) ? ex_pos_q[5:1] : ex_pos_q[4:0];
+  wire [7:0] sel_byte = head_data[8*byte_sel+:8];
+  reg [1:0] code_two;
+  reg [4:0] code_four;
+  reg [4:0] ex_sym;
+
+  always @(*) begin
+    case (ex_pos_q[1:0])
+      2'd0: code_two = sel_byte[7:6];
+      2'd1: code_two = sel_byte[5:4];
+      2'd2: code_two = sel_byte[3:2];
+      default: code_two = sel_byte[1:0];
+    endcase
+    case (ex_pos_q[0] ? sel_byte[3:0] : sel_byte[7:4])
+      4'h1: code_four = CLN_SYM_A;
+      4'h2: code_four = CLN_SYM_C;
+      4'h4: code_four = CLN_SYM_G;
+      4'h8: code_four = CLN_SYM_T;
+      default: code_four = CLN_SYM_N;
+    endcase
+    if (width_q == WIDTH_TWO) begin
+      ex_sym = {3'b000, code_two};
+    end else if (width_q == WIDTH_FOUR) begin
+      ex_sym = code_four;
+    end else begin
+      ex_sym = sel_byte[4:0];
+    end
+    if (complement_q && ex_sym != CLN_SYM_N) begin
+      ex_sym = {3'b000, ~ex_sym[1:0]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_active_q <= 1'b0;
+      ex_pos_q    <= {POS_W{1'b0}};
+      ex_left_q   <= {COUNT_W{1'b0}};
+    end else if (job_start) begin
+      ex_active_q <= 1'b1;
+      ex_pos_q    <= job_first_field;
+      ex_left_q   <= job_count;
+    end else if (job_drop) begin
+      ex_active_q <= 1'b0;
+    end else if (ex_fire) begin
+      ex_pos_q  <= reverse_q ? ex_pos_q - 1'b1 : ex_pos_q + 1'b1;
+      ex_left_q <= ex_left_q - 1'b1;
+      if (ex_last) begin
+        ex_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_sym_valid <= 1'b0;
+    end else begin
+      win_sym_valid <= ex_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex_fire) begin
+      win_sym_data  <= ex_sym;
+      win_sym_error <= head_error;
+    end
+  end
+
+  assign win_done = !rd_active_q && !ex_active_q && !rd_pending_q && !head_valid &&
+                    rd_chunk_q == job_issued;
+
+endmodule
