@@ -515,7 +515,9 @@ A write to ``PROF_CMD`` with go set either starts a commit or is refused at once
 ``BUSY`` when a commit is in progress on any slot or when the slot's shadow copy has a pin. A refused
 commit changes nothing else. Otherwise the image is read into the shadow copy, checked, and either rejected
 (the active copy is unchanged) or made active with the next generation in one cycle. Generations count
-1, 2, ... per slot and wrap from 65,535 to 1.
+1, 2, ... per slot and wrap from 65,535 to 1. ``PROF_STATUS[0]`` is set from the cycle after a command is
+accepted until the result fields hold that command's result, so a read that sees it clear also sees the
+result.
 
 .. list-table:: Commit results (``PROF_STATUS[7:4]``)
    :header-rows: 1

@@ -1,0 +1,92 @@
+module cln_wr_checker #(
+    parameter int NUM_ENGINES = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [  NUM_ENGINES-1:0] eng_res_valid,
+    input logic [  NUM_ENGINES-1:0] wr_res_ready,
+    input logic [5*NUM_ENGINES-1:0] eng_res_tag,
+    input logic [8*NUM_ENGINES-1:0] eng_res_status,
+    input logic                     disp_cpl_valid,
+    input logic                     wr_cpl_ready,
+    input logic                     wr_release_valid,
+    input logic [              7:0] wr_cpl_done,
+    input logic                     m_axi_awvalid,
+    input logic                     m_axi_awready,
+    input logic [             63:0] m_axi_awaddr,
+    input logic                     m_axi_wvalid,
+    input logic                     m_axi_wready,
+    input logic [            255:0] m_axi_wdata,
+    input logic                     m_axi_bvalid,
+    input logic                     m_axi_bready,
+    input logic                     wr_b_out_valid,
+    input logic [              4:0] wr_b_count,
+    input logic                     wr_valid_s1,
+    input logic                     wr_aged_s1,
+    input logic                     wr_move_s1,
+    input logic                     wr_skip,
+    input logic                     wr_b_take
+);
+
+  // the first reset cycle only starts the asynchronous reset, flops settle by the second
+  logic reset_held = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+  end
+
+  // quiet in reset
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_held |-> wr_res_ready == 0 && !wr_cpl_ready &&
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !wr_release_valid && wr_cpl_done == 0);
+
+  // result intake
+  take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {wr_cpl_ready, wr_res_ready}
+  ) && (wr_res_ready & ~eng_res_valid) == 0 && (wr_cpl_ready -> disp_cpl_valid));
+
+  tag_read_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_move_s1 |-> wr_valid_s1 && wr_aged_s1);
+
+  // engine results hold until taken
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    result_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_res_valid[engine] && !wr_res_ready[engine] |=> eng_res_valid[engine] &&
+        $stable(
+        eng_res_tag[5*engine+:5]
+    ) && $stable(
+        eng_res_status[8*engine+:8]
+    ));
+  end
+
+  // write channels
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ));
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ));
+
+  b_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready |-> wr_b_out_valid);
+
+  aw_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> wr_b_count != 0);
+
+  // release port
+  release_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_skip && wr_b_take));
+
+  done_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_done != 0 |-> $onehot(
+      wr_cpl_done
+  ) && wr_release_valid);
+
+endmodule
