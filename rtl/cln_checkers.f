@@ -1,4 +1,21 @@
+rtl/checkers/cln_array_checker.sv
+rtl/checkers/cln_axi_wr_checker.sv
+rtl/checkers/cln_axil_checker.sv
+rtl/checkers/cln_band_checker.sv
+rtl/checkers/cln_disp_checker.sv
+rtl/checkers/cln_engine_checker.sv
 rtl/checkers/cln_fifo_checker.sv
-rtl/checkers/cln_bind_common.sv
+rtl/checkers/cln_prof_checker.sv
 rtl/checkers/cln_rdma_checker.sv
+rtl/checkers/cln_regs_checker.sv
+rtl/checkers/cln_term_checker.sv
+rtl/checkers/cln_unpack_checker.sv
+rtl/checkers/cln_unpack_fetch_checker.sv
+rtl/checkers/cln_unpack_window_checker.sv
+rtl/checkers/cln_wr_checker.sv
+rtl/checkers/cln_bind_common.sv
+rtl/checkers/cln_bind_engine.sv
+rtl/checkers/cln_bind_host.sv
+rtl/checkers/cln_bind_prof.sv
 rtl/checkers/cln_bind_rdma.sv
+rtl/checkers/cln_bind_unpack.sv

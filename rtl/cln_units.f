@@ -4,3 +4,16 @@ rtl/host/cln_rdma_issue.v
 rtl/host/cln_rdma_seq.v
 rtl/host/cln_rdma_pack.v
 rtl/host/cln_rdma.v
+rtl/host/cln_regs.v
+rtl/host/cln_disp.v
+rtl/host/cln_wr.v
+rtl/prof/cln_prof.v
+rtl/engine/cln_unpack_fetch.v
+rtl/engine/cln_unpack_window.v
+rtl/engine/cln_unpack.v
+rtl/engine/cln_pe.v
+rtl/engine/cln_array.v
+rtl/engine/cln_band.v
+rtl/engine/cln_term.v
+rtl/engine/cln_engine.v
+rtl/cln_top.v

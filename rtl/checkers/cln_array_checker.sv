@@ -1,0 +1,41 @@
+module cln_array_checker #(
+    parameter int NUM_CELLS = 64
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 arr_adv,
+    input logic                 arr_pipe_adv,
+    input logic [NUM_CELLS-1:0] arr_live,
+    input logic [          5:0] arr_cur_center,
+    input logic [          5:0] arr_load_center,
+    input logic                 arr_load,
+    input logic                 arr_shadow_row_we,
+    input logic [          5:0] arr_shadow_row_idx,
+    input logic                 arr_shadow_sym_we,
+    input logic [          5:0] arr_shadow_sym_idx,
+    input logic [NUM_CELLS-1:0] arr_hv
+);
+
+  step_advances_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> arr_pipe_adv);
+
+  // start band
+  row_index_in_band :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_shadow_row_we |-> 32'(arr_shadow_row_idx) < NUM_CELLS);
+
+  sym_index_in_band :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_shadow_sym_we |-> 32'(arr_shadow_sym_idx) < NUM_CELLS);
+
+  load_center_in_band :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_load |-> 2 * arr_load_center <= NUM_CELLS);
+
+  center_in_band :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> 2 * arr_cur_center <= NUM_CELLS);
+
+  // only live cells hold values
+  valid_cells_live :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |=> (arr_hv & ~$past(
+      arr_live
+  )) == '0);
+
+endmodule

@@ -1,0 +1,106 @@
+module cln_band_checker #(
+    parameter int NUM_CELLS = 64,
+    parameter int ROW_W     = 256,
+    parameter int RES_DEPTH = 4
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           lane_job_valid,
+    input logic                           band_job_ready,
+    input logic [                    4:0] lane_job_tag,
+    input logic [                   15:0] lane_job_qlen,
+    input logic [                   15:0] lane_job_tlen,
+    input logic [                  111:0] lane_job_header,
+    input logic [                    7:0] lane_job_status,
+    input logic                           lane_qrow_valid,
+    input logic                           band_qrow_ready,
+    input logic [              ROW_W-1:0] lane_qrow_data,
+    input logic                           lane_qrow_error,
+    input logic                           lane_tsym_valid,
+    input logic                           band_tsym_ready,
+    input logic [                    4:0] lane_tsym_data,
+    input logic                           lane_tsym_error,
+    input logic                           band_flush,
+    input logic                           arr_adv,
+    input logic                           arr_load,
+    input logic                           arr_pipe_adv,
+    input logic [          NUM_CELLS-1:0] arr_live,
+    input logic [          NUM_CELLS-1:0] band_tok_mat,
+    input logic                           band_tok_row,
+    input logic                           cj_active_q,
+    input logic                           cj_more,
+    input logic [                   17:0] cj_step_q,
+    input logic [                   17:0] cj_last_q,
+    input logic                           nj_valid_q,
+    input logic                           nj_refuse_q,
+    input logic [                    6:0] nj_width_q,
+    input logic                           start_run,
+    input logic                           start_empty,
+    input logic [$clog2(RES_DEPTH+1)-1:0] band_credit_q
+);
+
+  function automatic logic contiguous(input logic [NUM_CELLS-1:0] mask);
+    return (((mask | (mask - 1'b1)) + 1'b1) & mask) == '0;
+  endfunction
+
+  // lane handshakes hold
+  job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_job_valid && !band_job_ready |=>
+      lane_job_valid && $stable(
+      {lane_job_tag, lane_job_qlen, lane_job_tlen, lane_job_header, lane_job_status}
+  ));
+
+  row_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_qrow_valid && !band_qrow_ready && !band_flush |=>
+      lane_qrow_valid && $stable(
+      {lane_qrow_data, lane_qrow_error}
+  ));
+
+  sym_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_tsym_valid && !band_tsym_ready && !band_flush |=>
+      lane_tsym_valid && $stable(
+      {lane_tsym_data, lane_tsym_error}
+  ));
+
+  flush_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) band_flush |-> !band_qrow_ready && !band_tsym_ready);
+
+  // steps
+  step_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) cj_active_q |-> cj_step_q <= cj_last_q);
+
+  step_needs_job :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> cj_active_q && arr_pipe_adv);
+
+  end_cell_live :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv && !cj_more |-> band_tok_row);
+
+  // job starts
+  one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_run && start_empty));
+
+  load_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_load |-> nj_valid_q && !nj_refuse_q);
+
+  credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(band_credit_q) <= RES_DEPTH);
+
+  width_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nj_valid_q && !nj_refuse_q |-> nj_width_q >= 7'd1 && 32'(nj_width_q) <= NUM_CELLS);
+
+  // live and matrix intervals
+  live_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> arr_live != '0 && contiguous(
+      arr_live
+  ));
+
+  matrix_inside_live :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> contiguous(
+      band_tok_mat
+  ) && (band_tok_mat & ~arr_live) == '0);
+
+endmodule

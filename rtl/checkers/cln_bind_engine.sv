@@ -1,0 +1,11 @@
+bind cln_engine cln_engine_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+
+bind cln_band cln_band_checker #(
+    .NUM_CELLS(NUM_CELLS),
+    .ROW_W    (ROW_W),
+    .RES_DEPTH(RES_DEPTH)
+) u_checker (.*);
+
+bind cln_array cln_array_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+
+bind cln_term cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);

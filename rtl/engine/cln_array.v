@@ -1,0 +1,188 @@
+module cln_array #(
+    parameter NUM_CELLS = 64,
+    parameter ROW_W     = 256
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    arr_adv,
+    input  wire                    arr_load,
+    input  wire                    arr_pipe_adv,
+    input  wire                    arr_move_cur,
+    input  wire                    arr_move_next,
+    input  wire                    arr_local,
+    input  wire [             7:0] arr_gap_open,
+    input  wire [             7:0] arr_gap_extend,
+    input  wire [             5:0] arr_cur_center,
+    input  wire [             5:0] arr_load_center,
+    input  wire [   NUM_CELLS-1:0] arr_live,
+    input  wire [       ROW_W-1:0] arr_row_data,
+    input  wire [             4:0] arr_sym_data,
+    input  wire                    arr_shadow_row_we,
+    input  wire [             5:0] arr_shadow_row_idx,
+    input  wire                    arr_shadow_sym_we,
+    input  wire [             5:0] arr_shadow_sym_idx,
+    output wire                    arr_res_valid,
+    output wire [ 9*NUM_CELLS-1:0] arr_h,
+    output wire [   NUM_CELLS-1:0] arr_hv,
+    output wire [20*NUM_CELLS-1:0] arr_rel,
+    output wire [ 4*NUM_CELLS-1:0] arr_ptr
+);
+
+  reg        arr_first_q;
+  reg        arr_res_tok_q;
+
+  wire [8:0] gap_o = {1'b0, arr_gap_open};
+  wire [8:0] gap_e = {1'b0, arr_gap_extend};
+  wire [8:0] gap_oe = gap_o + gap_e;
+  wire [8:0] start_gap = 9'd0 - gap_oe;
+  wire [8:0] start_h = arr_local ? 9'd0 : start_gap;
+
+  // job switch and residue token
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_first_q   <= 1'b0;
+      arr_res_tok_q <= 1'b0;
+    end else begin
+      if (arr_load) begin
+        arr_first_q <= 1'b1;
+      end else if (arr_adv) begin
+        arr_first_q <= 1'b0;
+      end
+      if (arr_pipe_adv) begin
+        arr_res_tok_q <= arr_adv;
+      end
+    end
+  end
+
+  assign arr_res_valid = arr_res_tok_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the edge cells leave one neighbour slice of these buses unread
+  wire [ 9*NUM_CELLS-1:0] view_h;
+  wire [   NUM_CELLS-1:0] view_hv;
+  wire [ 9*NUM_CELLS-1:0] view_i;
+  wire [   NUM_CELLS-1:0] view_iv;
+  wire [ 9*NUM_CELLS-1:0] view_d;
+  wire [   NUM_CELLS-1:0] view_dv;
+  wire [   NUM_CELLS-1:0] view_small;
+  wire [ROW_W*NUM_CELLS-1:0] row_q;
+  wire [ 5*NUM_CELLS-1:0] sym_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar idx;
+  generate
+    for (idx = 0; idx < NUM_CELLS; idx = idx + 1) begin : g_cell
+      localparam [5:0] CELL_IDX = idx;
+
+      wire [8:0] prev_view_h;
+      wire prev_view_hv;
+      wire [8:0] prev_view_i;
+      wire prev_view_iv;
+      wire [4:0] prev_sym;
+      wire [19:0] prev_rel;
+      wire [8:0] next_view_h;
+      wire next_view_hv;
+      wire [8:0] next_view_d;
+      wire next_view_dv;
+      wire prev_view_small;
+      wire next_view_small;
+      wire [ROW_W-1:0] next_row;
+      wire [19:0] next_rel;
+
+      // upper neighbour
+      if (idx == 0) begin : g_top
+        assign prev_view_h     = 9'd0;
+        assign prev_view_hv    = 1'b0;
+        assign prev_view_i     = 9'd0;
+        assign prev_view_iv    = 1'b0;
+        assign prev_view_small = 1'b1;
+        assign prev_sym        = arr_sym_data;
+        assign prev_rel        = 20'd0;
+      end else begin : g_inner_top
+        assign prev_view_h     = view_h[9*(idx-1)+:9];
+        assign prev_view_hv    = view_hv[idx-1];
+        assign prev_view_i     = view_i[9*(idx-1)+:9];
+        assign prev_view_iv    = view_iv[idx-1];
+        assign prev_view_small = view_small[idx-1];
+        assign prev_sym        = sym_q[5*(idx-1)+:5];
+        assign prev_rel        = arr_rel[20*(idx-1)+:20];
+      end
+
+      // lower neighbour
+      if (idx == NUM_CELLS - 1) begin : g_bottom
+        assign next_view_h     = 9'd0;
+        assign next_view_hv    = 1'b0;
+        assign next_view_d     = 9'd0;
+        assign next_view_dv    = 1'b0;
+        assign next_view_small = 1'b1;
+        assign next_row        = arr_row_data;
+        assign next_rel        = 20'd0;
+      end else begin : g_inner_bottom
+        assign next_view_h     = view_h[9*(idx+1)+:9];
+        assign next_view_hv    = view_hv[idx+1];
+        assign next_view_d     = view_d[9*(idx+1)+:9];
+        assign next_view_dv    = view_dv[idx+1];
+        assign next_view_small = view_small[idx+1];
+        assign next_row        = row_q[ROW_W*(idx+1)+:ROW_W];
+        assign next_rel        = arr_rel[20*(idx+1)+:20];
+      end
+
+      wire start_del = (arr_cur_center != 6'd0) && (CELL_IDX == arr_cur_center - 6'd1);
+      wire start_ins = CELL_IDX == arr_cur_center;
+
+      cln_pe #(
+          .ROW_W(ROW_W)
+      ) u_pe (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .pe_adv          (arr_adv),
+          .pe_load         (arr_load),
+          .pe_first        (arr_first_q),
+          .pe_move_cur     (arr_move_cur),
+          .pe_move_next    (arr_move_next),
+          .pe_local        (arr_local),
+          .pe_gap_o        (gap_o),
+          .pe_gap_e        (gap_e),
+          .pe_gap_oe       (gap_oe),
+          .pe_live         (arr_live[idx]),
+          .pe_load_origin  (CELL_IDX == arr_load_center),
+          .pe_start_del    (start_del),
+          .pe_start_ins    (start_ins),
+          .pe_start_h      (start_h),
+          .pe_start_gap    (start_gap),
+          .prev_view_h     (prev_view_h),
+          .prev_view_hv    (prev_view_hv),
+          .prev_view_i     (prev_view_i),
+          .prev_view_iv    (prev_view_iv),
+          .next_view_h     (next_view_h),
+          .next_view_hv    (next_view_hv),
+          .next_view_d     (next_view_d),
+          .next_view_dv    (next_view_dv),
+          .prev_view_small (prev_view_small),
+          .next_view_small (next_view_small),
+          .next_row        (next_row),
+          .prev_sym        (prev_sym),
+          .pe_shadow_row_we(arr_shadow_row_we && (arr_shadow_row_idx == CELL_IDX)),
+          .pe_shadow_row   (arr_row_data),
+          .pe_shadow_sym_we(arr_shadow_sym_we && (arr_shadow_sym_idx == CELL_IDX)),
+          .pe_shadow_sym   (arr_sym_data),
+          .prev_rel        (prev_rel),
+          .next_rel        (next_rel),
+          .view_h          (view_h[9*idx+:9]),
+          .view_hv         (view_hv[idx]),
+          .view_i          (view_i[9*idx+:9]),
+          .view_iv         (view_iv[idx]),
+          .view_d          (view_d[9*idx+:9]),
+          .view_dv         (view_dv[idx]),
+          .view_small      (view_small[idx]),
+          .pe_row_q        (row_q[ROW_W*idx+:ROW_W]),
+          .pe_sym_q        (sym_q[5*idx+:5]),
+          .pe_h_q          (arr_h[9*idx+:9]),
+          .pe_hv_q         (arr_hv[idx]),
+          .pe_rel_d        (arr_rel[20*idx+:20]),
+          .pe_ptr_q        (arr_ptr[4*idx+:4])
+      );
+    end
+  endgenerate
+
+endmodule

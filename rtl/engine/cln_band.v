@@ -1,0 +1,453 @@
+module cln_band #(
+    parameter NUM_CELLS = 64,
+    parameter ROW_W     = 256,
+    parameter RES_DEPTH = 4
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 lane_job_valid,
+    output wire                 band_job_ready,
+    input  wire [          4:0] lane_job_tag,
+    input  wire [          1:0] lane_job_mode,
+    input  wire                 lane_job_cigar,
+    input  wire                 lane_job_protein,
+    input  wire [         15:0] lane_job_qlen,
+    input  wire [         15:0] lane_job_tlen,
+    input  wire [        111:0] lane_job_header,
+    input  wire [          7:0] lane_job_status,
+    input  wire                 lane_qrow_valid,
+    output wire                 band_qrow_ready,
+    input  wire [    ROW_W-1:0] lane_qrow_data,
+    input  wire                 lane_qrow_error,
+    input  wire                 lane_tsym_valid,
+    output wire                 band_tsym_ready,
+    input  wire [          4:0] lane_tsym_data,
+    input  wire                 lane_tsym_error,
+    output wire                 band_flush,
+    output wire                 band_busy,
+    output wire                 arr_adv,
+    output wire                 arr_load,
+    output wire                 arr_pipe_adv,
+    output reg                  arr_move_cur,
+    output reg                  arr_move_next,
+    output reg                  arr_local,
+    output reg  [          7:0] arr_gap_open,
+    output reg  [          7:0] arr_gap_extend,
+    output reg  [          5:0] arr_cur_center,
+    output wire [          5:0] arr_load_center,
+    output reg  [NUM_CELLS-1:0] arr_live,
+    output wire [    ROW_W-1:0] arr_row_data,
+    output wire [          4:0] arr_sym_data,
+    output wire                 arr_shadow_row_we,
+    output wire [          5:0] arr_shadow_row_idx,
+    output wire                 arr_shadow_sym_we,
+    output wire [          5:0] arr_shadow_sym_idx,
+    output wire                 band_info_valid,
+    output wire [          1:0] band_info_seq,
+    output wire [          4:0] band_info_tag,
+    output wire [          1:0] band_info_mode,
+    output wire [          7:0] band_info_status,
+    output wire [         15:0] band_info_qlen,
+    output wire [         15:0] band_info_tlen,
+    output wire [         31:0] band_info_zdrop,
+    output wire [         31:0] band_info_min,
+    output wire                 band_tok_valid,
+    output wire                 band_tok_empty,
+    output wire                 band_tok_first,
+    output wire                 band_tok_last,
+    output wire                 band_tok_err,
+    output wire [         17:0] band_tok_step,
+    output wire [         18:0] band_tok_i0,
+    output wire [          5:0] band_tok_kend,
+    output wire                 band_tok_row,
+    output reg  [         24:0] band_tok_bound,
+    output wire [          7:0] band_tok_gap_extend,
+    output reg  [NUM_CELLS-1:0] band_tok_mat,
+    input  wire                 term_kmax_valid,
+    input  wire [          5:0] term_kmax,
+    input  wire                 term_stop,
+    input  wire [          1:0] term_stop_seq,
+    input  wire                 term_res_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam STEP_W = 18;
+  localparam POS_W = 19;
+  localparam CELL_W = 7;
+  localparam CREDIT_W = $clog2(RES_DEPTH + 1);
+  localparam [CREDIT_W-1:0] CREDIT_MAX = RES_DEPTH;
+  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+  localparam [CELL_W-1:0] CELLS_CNT = NUM_CELLS;
+  localparam [STEP_W-1:0] ADAPT_FIRST = CLN_STEER_LAG - 2;
+
+  // next job
+  reg nj_valid_q;
+  reg nj_refuse_q;
+  reg nj_items_q;
+  reg [1:0] nj_seq_q;
+  reg [4:0] nj_tag_q;
+  reg [1:0] nj_mode_q;
+  reg [7:0] nj_status_q;
+  reg [15:0] nj_qlen_q;
+  reg [15:0] nj_tlen_q;
+  reg [7:0] nj_gap_open_q;
+  reg [7:0] nj_gap_extend_q;
+  reg [CELL_W-1:0] nj_width_q;
+  reg nj_adaptive_q;
+  reg [7:0] nj_smax_q;
+  reg [31:0] nj_zdrop_q;
+  reg [31:0] nj_min_q;
+  reg [24:0] nj_bound_q;
+  reg [CELL_W-1:0] nj_rows_need_q;
+  reg [CELL_W-1:0] nj_syms_need_q;
+  reg [CELL_W-1:0] nj_rows_got_q;
+  reg [CELL_W-1:0] nj_syms_got_q;
+  reg nj_err_q;
+  reg nj_geo_q;
+  reg nj_move_q;
+  reg [NUM_CELLS-1:0] nj_live_q;
+  reg [NUM_CELLS-1:0] nj_mat_q;
+
+  // current job
+  reg cj_active_q;
+  reg [1:0] cj_seq_q;
+  reg [15:0] cj_qlen_q;
+  reg [15:0] cj_tlen_q;
+  reg [CELL_W-1:0] cj_width_q;
+  reg cj_adaptive_q;
+  reg [STEP_W-1:0] cj_step_q;
+  reg [STEP_W-1:0] cj_last_q;
+  reg [POS_W-1:0] cj_i0_q;
+  reg [POS_W-1:0] cj_next_i0_q;
+  reg [POS_W-1:0] cj_next_j0_q;
+  reg [16:0] cj_rows_left_q;
+  reg [16:0] cj_syms_left_q;
+  reg cj_err_q;
+  reg [7:0] cj_smax_q;
+
+  reg [CREDIT_W-1:0] band_credit_q;
+  reg [1:0] band_seq_q;
+
+  // job intake
+  wire job_take = lane_job_valid && band_job_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a width never exceeds the cells, and the bound needs half of the span
+  wire [7:0] hdr_width = lane_job_header[CLN_PROF_WIDTH_LSB+:8];
+  wire [7:0] hdr_flags = lane_job_header[CLN_PROF_FLAGS_LSB+:8];
+  wire [         7:0] hdr_smax = lane_job_protein ? lane_job_header[CLN_PROF_SMAX_ALL_LSB+:8] :
+      lane_job_header[CLN_PROF_SMAX_DNA_LSB+:8];
+  wire [5:0] hdr_center = hdr_width[6:1];
+  wire [7:0] hdr_smax_floor = hdr_smax[7] ? 8'd0 : hdr_smax;
+  wire [16:0] hdr_span = {1'b0, lane_job_qlen} + {1'b0, lane_job_tlen} - 17'd2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [24:0] hdr_bound = hdr_smax_floor * hdr_span[16:1];
+  wire [CELL_W-1:0] hdr_rows_room = CELLS_CNT - {1'b0, hdr_center};
+  wire [CELL_W-1:0] hdr_syms_room = {1'b0, hdr_center} + 7'd1;
+  wire hdr_adaptive = hdr_flags[CLN_PROF_FLAG_ADAPTIVE];
+  wire job_lane_ok = lane_job_status == CLN_ST_OK;
+  wire job_unbuilt = lane_job_cigar || (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
+
+  assign band_job_ready = !nj_valid_q;
+
+  // stream needs of the current job
+  wire cj_more = cj_step_q != cj_last_q;
+  wire row_need = cj_active_q && cj_more && (arr_move_next == CLN_MOVE_DOWN) && (cj_rows_left_q != 17'd0);
+  wire sym_need = cj_active_q && cj_more && (arr_move_next == CLN_MOVE_RIGHT) &&
+      (cj_syms_left_q != 17'd0);
+  wire item_ok = (!row_need || lane_qrow_valid) && (!sym_need || lane_tsym_valid);
+
+  wire stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
+  wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
+
+  assign arr_adv = cj_active_q && !stop_now && item_ok;
+  wire cj_done = arr_adv && !cj_more;
+  // a stalled step also freezes the residue and tree stages, so kmax in the term always belongs to step t-2
+  assign arr_pipe_adv = !cj_active_q || arr_adv || stop_now;
+
+  // job start
+  wire credit_ok = band_credit_q != CREDIT_MAX;
+  wire loop_free = !cj_active_q || cj_done || stop_now;
+  wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
+  wire start_run = nj_valid_q && !nj_refuse_q && nj_ready && credit_ok && loop_free;
+  wire start_empty = nj_valid_q && nj_refuse_q && credit_ok && !cj_active_q;
+  wire job_start = start_run || start_empty;
+
+  assign arr_load   = start_run;
+  assign band_flush = (stop_now && cj_items_left) || (start_empty && nj_items_q);
+
+  // shadow intake
+  wire rows_free = !cj_active_q || (cj_rows_left_q == 17'd0);
+  wire syms_free = !cj_active_q || (cj_syms_left_q == 17'd0);
+  wire shadow_row_want = nj_valid_q && !nj_refuse_q && rows_free && (nj_rows_got_q != nj_rows_need_q);
+  wire shadow_sym_want = nj_valid_q && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
+
+  assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || shadow_row_want);
+  assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || shadow_sym_want);
+  wire row_take = band_qrow_ready && lane_qrow_valid;
+  wire sym_take = band_tsym_ready && lane_tsym_valid;
+  wire shadow_row_take = row_take && shadow_row_want;
+  wire shadow_sym_take = sym_take && shadow_sym_want;
+
+  assign arr_row_data = lane_qrow_data;
+  assign arr_sym_data = lane_tsym_data;
+  assign arr_shadow_row_we = shadow_row_take;
+  assign arr_shadow_row_idx = nj_width_q[6:1] + nj_rows_got_q[5:0];
+  assign arr_shadow_sym_we = shadow_sym_take;
+  assign arr_shadow_sym_idx = nj_width_q[6:1] - nj_syms_got_q[5:0];
+  assign arr_load_center = nj_width_q[6:1];
+
+  // live and matrix intervals of one step, decoded to {matrix, live} masks
+  function automatic [2*NUM_CELLS-1:0] band_masks;
+    input [POS_W-1:0] i0;
+    input [POS_W-1:0] j0;
+    input [POS_W-1:0] qlen;
+    input [POS_W-1:0] tlen;
+    input [POS_W-1:0] width;
+    reg [POS_W-1:0] lo_col;
+    reg [POS_W-1:0] hi_row;
+    reg [POS_W-1:0] live_lo;
+    reg [POS_W-1:0] live_hi;
+    reg [POS_W-1:0] mat_lo;
+    reg [POS_W-1:0] mat_hi;
+    reg [POS_W-1:0] cell_pos;
+    integer cell_idx;
+    begin
+      lo_col  = j0 - tlen + 1'b1;
+      hi_row  = qlen - 1'b1 - i0;
+      live_lo = ($signed(~i0) > $signed(lo_col)) ? ~i0 : lo_col;
+      mat_lo  = ($signed(~i0 + 1'b1) > $signed(lo_col)) ? ~i0 + 1'b1 : lo_col;
+      live_hi = ($signed(hi_row) < $signed(j0 + 1'b1)) ? hi_row : j0 + 1'b1;
+      mat_hi  = ($signed(hi_row) < $signed(j0)) ? hi_row : j0;
+      live_hi = ($signed(width - 1'b1) < $signed(live_hi)) ? width - 1'b1 : live_hi;
+      mat_hi  = ($signed(width - 1'b1) < $signed(mat_hi)) ? width - 1'b1 : mat_hi;
+      for (cell_idx = 0; cell_idx < NUM_CELLS; cell_idx = cell_idx + 1) begin
+        cell_pos = cell_idx[POS_W-1:0];
+        band_masks[cell_idx] = ($signed(live_lo) <= $signed(cell_pos)) &&
+            ($signed(live_hi) >= $signed(cell_pos));
+        band_masks[NUM_CELLS+cell_idx] = ($signed(mat_lo) <= $signed(cell_pos)) &&
+            ($signed(mat_hi) >= $signed(cell_pos));
+      end
+    end
+  endfunction
+
+  // step t+1 of the running job
+  wire [POS_W-1:0] cj_qlen_pos = {3'd0, cj_qlen_q};
+  wire [POS_W-1:0] cj_tlen_pos = {3'd0, cj_tlen_q};
+  wire [POS_W-1:0] cj_width_pos = {{(POS_W - CELL_W) {1'b0}}, cj_width_q};
+  wire [2*NUM_CELLS-1:0] cj_masks = band_masks(
+      cj_next_i0_q, cj_next_j0_q, cj_qlen_pos, cj_tlen_pos, cj_width_pos
+  );
+
+  // move rules
+  wire rule_right = $signed(cj_next_i0_q + cj_width_pos) >= $signed(cj_qlen_pos);
+  wire rule_down = $signed(cj_next_j0_q + 1'b1) >= $signed(cj_tlen_pos);
+  wire adapt_on = (CLN_HAS_ADAPTIVE != 0) && cj_adaptive_q && (cj_step_q >= ADAPT_FIRST) &&
+      term_kmax_valid && (term_kmax != arr_cur_center);
+  wire adapt_move = (term_kmax > arr_cur_center) ? CLN_MOVE_DOWN : CLN_MOVE_RIGHT;
+  reg move_after;
+  always @(*) begin
+    if (rule_right) begin
+      move_after = CLN_MOVE_RIGHT;
+    end else if (rule_down) begin
+      move_after = CLN_MOVE_DOWN;
+    end else if (adapt_on) begin
+      move_after = adapt_move;
+    end else begin
+      move_after = !arr_move_next;
+    end
+  end
+
+  wire [POS_W-1:0] cj_next_i0_inc = cj_next_i0_q + 1'b1;
+  wire [POS_W-1:0] cj_next_j0_inc = cj_next_j0_q + 1'b1;
+
+  // step 0 and the move into step 1 of the next job, ready before it starts
+  wire [POS_W-1:0] nj_center_pos = {{(POS_W - 6) {1'b0}}, nj_width_q[6:1]};
+  wire [POS_W-1:0] nj_start_i0 = ~nj_center_pos + 1'b1;
+  wire [POS_W-1:0] nj_qlen_pos = {3'd0, nj_qlen_q};
+  wire [POS_W-1:0] nj_tlen_pos = {3'd0, nj_tlen_q};
+  wire [POS_W-1:0] nj_width_pos = {{(POS_W - CELL_W) {1'b0}}, nj_width_q};
+  wire nj_rule_right = $signed(nj_start_i0 + nj_width_pos) >= $signed(nj_qlen_pos);
+
+  always @(posedge clk) begin
+    {nj_mat_q, nj_live_q} <= band_masks(
+        nj_start_i0, nj_center_pos, nj_qlen_pos, nj_tlen_pos, nj_width_pos
+    );
+    nj_move_q <= nj_rule_right ? CLN_MOVE_RIGHT : CLN_MOVE_DOWN;
+  end
+
+  // next job registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nj_valid_q <= 1'b0;
+      nj_refuse_q <= 1'b0;
+      nj_items_q <= 1'b0;
+      nj_rows_need_q <= {CELL_W{1'b0}};
+      nj_syms_need_q <= {CELL_W{1'b0}};
+      nj_rows_got_q <= {CELL_W{1'b0}};
+      nj_syms_got_q <= {CELL_W{1'b0}};
+      nj_err_q <= 1'b0;
+      nj_geo_q <= 1'b0;
+      nj_width_q <= {CELL_W{1'b0}};
+      band_seq_q <= 2'd0;
+    end else begin
+      if (job_take) begin
+        nj_valid_q <= 1'b1;
+        nj_refuse_q <= !job_lane_ok || job_unbuilt;
+        nj_items_q <= job_lane_ok;
+        nj_width_q <= hdr_width[CELL_W-1:0];
+        nj_rows_need_q <= (lane_job_qlen < {9'd0, hdr_rows_room}) ? lane_job_qlen[CELL_W-1:0] :
+            hdr_rows_room;
+        nj_syms_need_q <= (lane_job_tlen < {9'd0, hdr_syms_room}) ? lane_job_tlen[CELL_W-1:0] :
+            hdr_syms_room;
+        nj_rows_got_q <= {CELL_W{1'b0}};
+        nj_syms_got_q <= {CELL_W{1'b0}};
+        nj_err_q <= 1'b0;
+        nj_geo_q <= 1'b0;
+        band_seq_q <= band_seq_q + 2'd1;
+      end else begin
+        nj_geo_q <= nj_valid_q;
+        if (job_start) begin
+          nj_valid_q <= 1'b0;
+        end
+        if (shadow_row_take) begin
+          nj_rows_got_q <= nj_rows_got_q + 7'd1;
+        end
+        if (shadow_sym_take) begin
+          nj_syms_got_q <= nj_syms_got_q + 7'd1;
+        end
+        if ((shadow_row_take && lane_qrow_error) || (shadow_sym_take && lane_tsym_error)) begin
+          nj_err_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_take) begin
+      nj_seq_q <= band_seq_q;
+      nj_tag_q <= lane_job_tag;
+      nj_mode_q <= lane_job_mode;
+      nj_status_q <= job_lane_ok ? CLN_ST_UNSUPPORTED : lane_job_status;
+      nj_qlen_q <= lane_job_qlen;
+      nj_tlen_q <= lane_job_tlen;
+      nj_gap_open_q <= lane_job_header[CLN_PROF_GO_LSB+:8];
+      nj_gap_extend_q <= lane_job_header[CLN_PROF_GE_LSB+:8];
+      nj_adaptive_q <= hdr_adaptive;
+      nj_smax_q <= hdr_smax_floor;
+      nj_zdrop_q <= lane_job_header[CLN_PROF_ZDROP_LSB+:32];
+      nj_min_q <= lane_job_header[CLN_PROF_MIN_LSB+:32];
+      nj_bound_q <= hdr_bound;
+    end
+  end
+
+  // current job registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cj_active_q <= 1'b0;
+      cj_step_q <= {STEP_W{1'b0}};
+      cj_last_q <= {STEP_W{1'b0}};
+      cj_rows_left_q <= 17'd0;
+      cj_syms_left_q <= 17'd0;
+      cj_err_q <= 1'b0;
+      arr_move_cur <= CLN_MOVE_RIGHT;
+      arr_move_next <= CLN_MOVE_RIGHT;
+      arr_live <= {NUM_CELLS{1'b0}};
+      band_tok_mat <= {NUM_CELLS{1'b0}};
+    end else begin
+      if (arr_load) begin
+        cj_active_q <= 1'b1;
+        cj_step_q <= {STEP_W{1'b0}};
+        cj_last_q <= {2'd0, nj_qlen_q} + {2'd0, nj_tlen_q} - 18'd2;
+        cj_rows_left_q <= {1'b0, nj_qlen_q} - {10'd0, nj_rows_got_q};
+        cj_syms_left_q <= {1'b0, nj_tlen_q} - {10'd0, nj_syms_got_q};
+        cj_err_q <= nj_err_q;
+        arr_move_cur <= CLN_MOVE_RIGHT;
+        arr_move_next <= nj_move_q;
+        arr_live <= nj_live_q;
+        band_tok_mat <= nj_mat_q;
+      end else if (stop_now || cj_done) begin
+        cj_active_q <= 1'b0;
+        cj_rows_left_q <= 17'd0;
+        cj_syms_left_q <= 17'd0;
+      end else if (arr_adv) begin
+        cj_step_q <= cj_step_q + 18'd1;
+        cj_err_q  <= (row_need && lane_qrow_error) || (sym_need && lane_tsym_error);
+        if (row_need) begin
+          cj_rows_left_q <= cj_rows_left_q - 17'd1;
+        end
+        if (sym_need) begin
+          cj_syms_left_q <= cj_syms_left_q - 17'd1;
+        end
+        arr_move_cur <= arr_move_next;
+        arr_move_next <= move_after;
+        arr_live <= cj_masks[NUM_CELLS-1:0];
+        band_tok_mat <= cj_masks[2*NUM_CELLS-1:NUM_CELLS];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arr_load) begin
+      cj_seq_q <= nj_seq_q;
+      cj_qlen_q <= nj_qlen_q;
+      cj_tlen_q <= nj_tlen_q;
+      cj_width_q <= nj_width_q;
+      cj_adaptive_q <= nj_adaptive_q;
+      cj_smax_q <= nj_smax_q;
+      band_tok_bound <= nj_bound_q;
+      cj_i0_q <= nj_start_i0;
+      cj_next_i0_q <= nj_start_i0 + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_DOWN};
+      cj_next_j0_q <= nj_center_pos + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_RIGHT};
+      arr_local <= nj_mode_q == CLN_MODE_LOCAL;
+      arr_gap_open <= nj_gap_open_q;
+      arr_gap_extend <= nj_gap_extend_q;
+      arr_cur_center <= nj_width_q[6:1];
+    end else if (arr_adv && cj_more) begin
+      band_tok_bound <= band_tok_bound - ((cj_last_q[0] == cj_step_q[0]) ? {17'd0, cj_smax_q} : 25'd0);
+      cj_i0_q <= cj_next_i0_q;
+      cj_next_i0_q <= (move_after == CLN_MOVE_DOWN) ? cj_next_i0_inc : cj_next_i0_q;
+      cj_next_j0_q <= (move_after == CLN_MOVE_RIGHT) ? cj_next_j0_inc : cj_next_j0_q;
+    end
+  end
+
+  // result credits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_credit_q <= {CREDIT_W{1'b0}};
+    end else if (job_start && !term_res_done) begin
+      band_credit_q <= band_credit_q + CREDIT_ONE;
+    end else if (term_res_done && !job_start) begin
+      band_credit_q <= band_credit_q - CREDIT_ONE;
+    end
+  end
+
+  assign band_busy = nj_valid_q || cj_active_q || (band_credit_q != {CREDIT_W{1'b0}});
+
+  // job record for the term unit
+  assign band_info_valid = job_start;
+  assign band_info_seq = nj_seq_q;
+  assign band_info_tag = nj_tag_q;
+  assign band_info_mode = nj_mode_q;
+  assign band_info_status = start_empty ? nj_status_q : CLN_ST_OK;
+  assign band_info_qlen = nj_qlen_q;
+  assign band_info_tlen = nj_tlen_q;
+  assign band_info_zdrop = nj_zdrop_q;
+  assign band_info_min = nj_min_q;
+
+  // step token
+  wire [POS_W-1:0] kend_pos = {3'd0, cj_qlen_q} - 1'b1 - cj_i0_q;
+  assign band_tok_valid = arr_adv;
+  assign band_tok_empty = start_empty;
+  assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
+  assign band_tok_last = !cj_more;
+  assign band_tok_err = cj_err_q;
+  assign band_tok_step = cj_step_q;
+  assign band_tok_i0 = cj_i0_q;
+  assign band_tok_kend = kend_pos[5:0];
+  assign band_tok_row = (kend_pos[POS_W-1:6] == {(POS_W - 6) {1'b0}}) && band_tok_mat[kend_pos[5:0]];
+  assign band_tok_gap_extend = arr_gap_extend;
+
+endmodule

@@ -1,0 +1,355 @@
+module cln_engine #(
+    parameter NUM_CELLS = 64
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         disp_job_valid,
+    output wire         eng_job_ready,
+    input  wire [  4:0] disp_job_tag,
+    input  wire [  1:0] disp_job_mode,
+    input  wire         disp_job_protein,
+    input  wire         disp_job_cigar,
+    input  wire         disp_job_qrc,
+    input  wire         disp_job_qenc,
+    input  wire         disp_job_tenc,
+    input  wire [  1:0] disp_job_qoff,
+    input  wire [  1:0] disp_job_toff,
+    input  wire [ 63:0] disp_job_qaddr,
+    input  wire [ 63:0] disp_job_taddr,
+    input  wire [ 15:0] disp_job_qlen,
+    input  wire [ 15:0] disp_job_tlen,
+    input  wire [  2:0] disp_job_slot,
+    input  wire         disp_job_copy,
+    output wire         eng_busy,
+    output wire [  6:0] eng_cells,
+    output wire         eng_tbl_req_valid,
+    input  wire         prof_tbl_req_ready,
+    output wire [  2:0] eng_tbl_req_slot,
+    output wire         eng_tbl_req_copy,
+    output wire [  5:0] eng_tbl_req_row,
+    input  wire         prof_tbl_rsp_valid,
+    input  wire [255:0] prof_tbl_rsp_data,
+    output wire         eng_rdma_req_valid,
+    input  wire         rdma_req_ready,
+    output wire [ 63:0] eng_rdma_req_addr,
+    output wire [ 19:0] eng_rdma_req_len,
+    input  wire         rdma_rsp_valid,
+    output wire         eng_rdma_rsp_ready,
+    input  wire [255:0] rdma_rsp_data,
+    input  wire [  5:0] rdma_rsp_bytes,
+    input  wire         rdma_rsp_last,
+    input  wire         rdma_rsp_error,
+    output wire         eng_res_valid,
+    input  wire         wr_res_ready,
+    output wire [  4:0] eng_res_tag,
+    output wire [  7:0] eng_res_status,
+    output wire [  7:0] eng_res_flags,
+    output wire [ 31:0] eng_res_score,
+    output wire [ 15:0] eng_res_qstart,
+    output wire [ 15:0] eng_res_qend,
+    output wire [ 15:0] eng_res_tstart,
+    output wire [ 15:0] eng_res_tend,
+    output wire [ 31:0] eng_res_words
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ROW_W = CLN_ROW_W;
+  localparam RES_DEPTH = 4;
+
+  // lane
+  wire                    lane_job_valid;
+  wire                    band_job_ready;
+  wire [             4:0] lane_job_tag;
+  wire [             1:0] lane_job_mode;
+  wire                    lane_job_cigar;
+  wire                    lane_job_protein;
+  wire [            15:0] lane_job_qlen;
+  wire [            15:0] lane_job_tlen;
+  wire [           111:0] lane_job_header;
+  wire [             7:0] lane_job_status;
+  wire                    lane_qrow_valid;
+  wire                    band_qrow_ready;
+  wire [       ROW_W-1:0] lane_qrow_data;
+  wire                    lane_qrow_error;
+  wire                    lane_tsym_valid;
+  wire                    band_tsym_ready;
+  wire [             4:0] lane_tsym_data;
+  wire                    lane_tsym_error;
+  wire                    band_flush;
+  wire                    lane_busy;
+
+  // band to array
+  wire                    arr_adv;
+  wire                    arr_load;
+  wire                    arr_pipe_adv;
+  wire                    arr_move_cur;
+  wire                    arr_move_next;
+  wire                    arr_local;
+  wire [             7:0] arr_gap_open;
+  wire [             7:0] arr_gap_extend;
+  wire [             5:0] arr_cur_center;
+  wire [             5:0] arr_load_center;
+  wire [   NUM_CELLS-1:0] arr_live;
+  wire [       ROW_W-1:0] arr_row_data;
+  wire [             4:0] arr_sym_data;
+  wire                    arr_shadow_row_we;
+  wire [             5:0] arr_shadow_row_idx;
+  wire                    arr_shadow_sym_we;
+  wire [             5:0] arr_shadow_sym_idx;
+
+  // array outputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the loop values and pointers are for the traceback unit
+  wire                    arr_res_valid;
+  wire [ 9*NUM_CELLS-1:0] arr_h;
+  wire [   NUM_CELLS-1:0] arr_hv;
+  wire [20*NUM_CELLS-1:0] arr_rel;
+  wire [ 4*NUM_CELLS-1:0] arr_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // band to term
+  wire                    band_busy;
+  wire                    band_info_valid;
+  wire [             1:0] band_info_seq;
+  wire [             4:0] band_info_tag;
+  wire [             1:0] band_info_mode;
+  wire [             7:0] band_info_status;
+  wire [            15:0] band_info_qlen;
+  wire [            15:0] band_info_tlen;
+  wire [            31:0] band_info_zdrop;
+  wire [            31:0] band_info_min;
+  wire                    band_tok_valid;
+  wire                    band_tok_empty;
+  wire                    band_tok_first;
+  wire                    band_tok_last;
+  wire                    band_tok_err;
+  wire [            17:0] band_tok_step;
+  wire [            18:0] band_tok_i0;
+  wire [             5:0] band_tok_kend;
+  wire                    band_tok_row;
+  wire [            24:0] band_tok_bound;
+  wire [             7:0] band_tok_gap_extend;
+  wire [   NUM_CELLS-1:0] band_tok_mat;
+  wire                    term_kmax_valid;
+  wire [             5:0] term_kmax;
+  wire                    term_stop;
+  wire [             1:0] term_stop_seq;
+  wire                    term_res_done;
+
+  cln_unpack #(
+      .ROW_W(ROW_W)
+  ) u_unpack (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .disp_job_valid    (disp_job_valid),
+      .eng_job_ready     (eng_job_ready),
+      .disp_job_tag      (disp_job_tag),
+      .disp_job_mode     (disp_job_mode),
+      .disp_job_protein  (disp_job_protein),
+      .disp_job_cigar    (disp_job_cigar),
+      .disp_job_qrc      (disp_job_qrc),
+      .disp_job_qenc     (disp_job_qenc),
+      .disp_job_tenc     (disp_job_tenc),
+      .disp_job_qoff     (disp_job_qoff),
+      .disp_job_toff     (disp_job_toff),
+      .disp_job_qaddr    (disp_job_qaddr),
+      .disp_job_taddr    (disp_job_taddr),
+      .disp_job_qlen     (disp_job_qlen),
+      .disp_job_tlen     (disp_job_tlen),
+      .disp_job_slot     (disp_job_slot),
+      .disp_job_copy     (disp_job_copy),
+      .eng_tbl_req_valid (eng_tbl_req_valid),
+      .prof_tbl_req_ready(prof_tbl_req_ready),
+      .eng_tbl_req_slot  (eng_tbl_req_slot),
+      .eng_tbl_req_copy  (eng_tbl_req_copy),
+      .eng_tbl_req_row   (eng_tbl_req_row),
+      .prof_tbl_rsp_valid(prof_tbl_rsp_valid),
+      .prof_tbl_rsp_data (prof_tbl_rsp_data),
+      .eng_rdma_req_valid(eng_rdma_req_valid),
+      .rdma_req_ready    (rdma_req_ready),
+      .eng_rdma_req_addr (eng_rdma_req_addr),
+      .eng_rdma_req_len  (eng_rdma_req_len),
+      .rdma_rsp_valid    (rdma_rsp_valid),
+      .eng_rdma_rsp_ready(eng_rdma_rsp_ready),
+      .rdma_rsp_data     (rdma_rsp_data),
+      .rdma_rsp_bytes    (rdma_rsp_bytes),
+      .rdma_rsp_last     (rdma_rsp_last),
+      .rdma_rsp_error    (rdma_rsp_error),
+      .lane_job_valid    (lane_job_valid),
+      .band_job_ready    (band_job_ready),
+      .lane_job_tag      (lane_job_tag),
+      .lane_job_mode     (lane_job_mode),
+      .lane_job_cigar    (lane_job_cigar),
+      .lane_job_protein  (lane_job_protein),
+      .lane_job_qlen     (lane_job_qlen),
+      .lane_job_tlen     (lane_job_tlen),
+      .lane_job_header   (lane_job_header),
+      .lane_job_status   (lane_job_status),
+      .lane_qrow_valid   (lane_qrow_valid),
+      .band_qrow_ready   (band_qrow_ready),
+      .lane_qrow_data    (lane_qrow_data),
+      .lane_qrow_error   (lane_qrow_error),
+      .lane_tsym_valid   (lane_tsym_valid),
+      .band_tsym_ready   (band_tsym_ready),
+      .lane_tsym_data    (lane_tsym_data),
+      .lane_tsym_error   (lane_tsym_error),
+      .band_flush        (band_flush),
+      .lane_busy         (lane_busy)
+  );
+
+  cln_band #(
+      .NUM_CELLS(NUM_CELLS),
+      .ROW_W    (ROW_W),
+      .RES_DEPTH(RES_DEPTH)
+  ) u_band (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lane_job_valid     (lane_job_valid),
+      .band_job_ready     (band_job_ready),
+      .lane_job_tag       (lane_job_tag),
+      .lane_job_mode      (lane_job_mode),
+      .lane_job_cigar     (lane_job_cigar),
+      .lane_job_protein   (lane_job_protein),
+      .lane_job_qlen      (lane_job_qlen),
+      .lane_job_tlen      (lane_job_tlen),
+      .lane_job_header    (lane_job_header),
+      .lane_job_status    (lane_job_status),
+      .lane_qrow_valid    (lane_qrow_valid),
+      .band_qrow_ready    (band_qrow_ready),
+      .lane_qrow_data     (lane_qrow_data),
+      .lane_qrow_error    (lane_qrow_error),
+      .lane_tsym_valid    (lane_tsym_valid),
+      .band_tsym_ready    (band_tsym_ready),
+      .lane_tsym_data     (lane_tsym_data),
+      .lane_tsym_error    (lane_tsym_error),
+      .band_flush         (band_flush),
+      .band_busy          (band_busy),
+      .arr_adv            (arr_adv),
+      .arr_load           (arr_load),
+      .arr_pipe_adv       (arr_pipe_adv),
+      .arr_move_cur       (arr_move_cur),
+      .arr_move_next      (arr_move_next),
+      .arr_local          (arr_local),
+      .arr_gap_open       (arr_gap_open),
+      .arr_gap_extend     (arr_gap_extend),
+      .arr_cur_center     (arr_cur_center),
+      .arr_load_center    (arr_load_center),
+      .arr_live           (arr_live),
+      .arr_row_data       (arr_row_data),
+      .arr_sym_data       (arr_sym_data),
+      .arr_shadow_row_we  (arr_shadow_row_we),
+      .arr_shadow_row_idx (arr_shadow_row_idx),
+      .arr_shadow_sym_we  (arr_shadow_sym_we),
+      .arr_shadow_sym_idx (arr_shadow_sym_idx),
+      .band_info_valid    (band_info_valid),
+      .band_info_seq      (band_info_seq),
+      .band_info_tag      (band_info_tag),
+      .band_info_mode     (band_info_mode),
+      .band_info_status   (band_info_status),
+      .band_info_qlen     (band_info_qlen),
+      .band_info_tlen     (band_info_tlen),
+      .band_info_zdrop    (band_info_zdrop),
+      .band_info_min      (band_info_min),
+      .band_tok_valid     (band_tok_valid),
+      .band_tok_empty     (band_tok_empty),
+      .band_tok_first     (band_tok_first),
+      .band_tok_last      (band_tok_last),
+      .band_tok_err       (band_tok_err),
+      .band_tok_step      (band_tok_step),
+      .band_tok_i0        (band_tok_i0),
+      .band_tok_kend      (band_tok_kend),
+      .band_tok_row       (band_tok_row),
+      .band_tok_bound     (band_tok_bound),
+      .band_tok_gap_extend(band_tok_gap_extend),
+      .band_tok_mat       (band_tok_mat),
+      .term_kmax_valid    (term_kmax_valid),
+      .term_kmax          (term_kmax),
+      .term_stop          (term_stop),
+      .term_stop_seq      (term_stop_seq),
+      .term_res_done      (term_res_done)
+  );
+
+  cln_array #(
+      .NUM_CELLS(NUM_CELLS),
+      .ROW_W    (ROW_W)
+  ) u_array (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .arr_adv           (arr_adv),
+      .arr_load          (arr_load),
+      .arr_pipe_adv      (arr_pipe_adv),
+      .arr_move_cur      (arr_move_cur),
+      .arr_move_next     (arr_move_next),
+      .arr_local         (arr_local),
+      .arr_gap_open      (arr_gap_open),
+      .arr_gap_extend    (arr_gap_extend),
+      .arr_cur_center    (arr_cur_center),
+      .arr_load_center   (arr_load_center),
+      .arr_live          (arr_live),
+      .arr_row_data      (arr_row_data),
+      .arr_sym_data      (arr_sym_data),
+      .arr_shadow_row_we (arr_shadow_row_we),
+      .arr_shadow_row_idx(arr_shadow_row_idx),
+      .arr_shadow_sym_we (arr_shadow_sym_we),
+      .arr_shadow_sym_idx(arr_shadow_sym_idx),
+      .arr_res_valid     (arr_res_valid),
+      .arr_h             (arr_h),
+      .arr_hv            (arr_hv),
+      .arr_rel           (arr_rel),
+      .arr_ptr           (arr_ptr)
+  );
+
+  cln_term #(
+      .NUM_CELLS(NUM_CELLS),
+      .RES_DEPTH(RES_DEPTH)
+  ) u_term (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arr_pipe_adv       (arr_pipe_adv),
+      .arr_rel            (arr_rel),
+      .band_info_valid    (band_info_valid),
+      .band_info_seq      (band_info_seq),
+      .band_info_tag      (band_info_tag),
+      .band_info_mode     (band_info_mode),
+      .band_info_status   (band_info_status),
+      .band_info_qlen     (band_info_qlen),
+      .band_info_tlen     (band_info_tlen),
+      .band_info_zdrop    (band_info_zdrop),
+      .band_info_min      (band_info_min),
+      .band_tok_valid     (band_tok_valid),
+      .band_tok_empty     (band_tok_empty),
+      .band_tok_first     (band_tok_first),
+      .band_tok_last      (band_tok_last),
+      .band_tok_err       (band_tok_err),
+      .band_tok_step      (band_tok_step),
+      .band_tok_i0        (band_tok_i0),
+      .band_tok_kend      (band_tok_kend),
+      .band_tok_row       (band_tok_row),
+      .band_tok_bound     (band_tok_bound),
+      .band_tok_gap_extend(band_tok_gap_extend),
+      .band_tok_mat       (band_tok_mat),
+      .term_kmax_valid    (term_kmax_valid),
+      .term_kmax          (term_kmax),
+      .term_stop          (term_stop),
+      .term_stop_seq      (term_stop_seq),
+      .term_res_done      (term_res_done),
+      .term_cells         (eng_cells),
+      .eng_res_valid      (eng_res_valid),
+      .wr_res_ready       (wr_res_ready),
+      .eng_res_tag        (eng_res_tag),
+      .eng_res_status     (eng_res_status),
+      .eng_res_flags      (eng_res_flags),
+      .eng_res_score      (eng_res_score),
+      .eng_res_qstart     (eng_res_qstart),
+      .eng_res_qend       (eng_res_qend),
+      .eng_res_tstart     (eng_res_tstart),
+      .eng_res_tend       (eng_res_tend),
+      .eng_res_words      (eng_res_words)
+  );
+
+  assign eng_busy = lane_busy || band_busy;
+
+endmodule

@@ -1,0 +1,272 @@
+module cln_pe #(
+    parameter ROW_W = 256
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             pe_adv,
+    input  wire             pe_load,
+    input  wire             pe_first,
+    input  wire             pe_move_cur,
+    input  wire             pe_move_next,
+    input  wire             pe_local,
+    input  wire [      8:0] pe_gap_o,
+    input  wire [      8:0] pe_gap_e,
+    input  wire [      8:0] pe_gap_oe,
+    input  wire             pe_live,
+    input  wire             pe_load_origin,
+    input  wire             pe_start_del,
+    input  wire             pe_start_ins,
+    input  wire [      8:0] pe_start_h,
+    input  wire [      8:0] pe_start_gap,
+    input  wire [      8:0] prev_view_h,
+    input  wire             prev_view_hv,
+    input  wire [      8:0] prev_view_i,
+    input  wire             prev_view_iv,
+    input  wire [      8:0] next_view_h,
+    input  wire             next_view_hv,
+    input  wire [      8:0] next_view_d,
+    input  wire             next_view_dv,
+    input  wire             prev_view_small,
+    input  wire             next_view_small,
+    input  wire [ROW_W-1:0] next_row,
+    input  wire [      4:0] prev_sym,
+    input  wire             pe_shadow_row_we,
+    input  wire [ROW_W-1:0] pe_shadow_row,
+    input  wire             pe_shadow_sym_we,
+    input  wire [      4:0] pe_shadow_sym,
+    input  wire [     19:0] prev_rel,
+    input  wire [     19:0] next_rel,
+    output wire [      8:0] view_h,
+    output wire             view_hv,
+    output wire [      8:0] view_i,
+    output wire             view_iv,
+    output wire [      8:0] view_d,
+    output wire             view_dv,
+    output wire             view_small,
+    output reg  [ROW_W-1:0] pe_row_q,
+    output reg  [      4:0] pe_sym_q,
+    output reg  [      8:0] pe_h_q,
+    output reg              pe_hv_q,
+    output wire [     19:0] pe_rel_d,
+    output reg  [      3:0] pe_ptr_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SUB_SEL_W = 5;
+
+  reg [      8:0] pe_i_q;
+  reg             pe_iv_q;
+  reg [      8:0] pe_d_q;
+  reg             pe_dv_q;
+  reg [      8:0] pe_diag_q;
+  reg             pe_diag_v_q;
+  reg             pe_diag_small_q;
+  reg [ROW_W-1:0] pe_shadow_row_q;
+  reg [      4:0] pe_shadow_sym_q;
+  reg [      8:0] pe_src_h_q;
+  reg [     19:0] pe_src_rel_q;
+
+  // previous step as seen by this step
+  assign view_h = pe_first ? pe_start_h : pe_h_q;
+  assign view_hv = pe_first ? (pe_start_del | pe_start_ins) : pe_hv_q;
+  assign view_i = pe_first ? pe_start_gap : pe_i_q;
+  assign view_iv = pe_first ? pe_start_ins : pe_iv_q;
+  assign view_d = pe_first ? pe_start_gap : pe_d_q;
+  assign view_dv = pe_first ? pe_start_del : pe_dv_q;
+
+  // local mode keeps H below 2^19, so the residue of the previous step is its exact value
+  assign view_small = pe_first || ((pe_rel_d[19:8] == 12'd0) && (!pe_rel_d[7] || (pe_rel_d[6:0] == 7'd0)));
+
+  // neighbour select
+  wire [8:0] up_h = pe_move_cur ? view_h : prev_view_h;
+  wire       up_hv = pe_move_cur ? view_hv : prev_view_hv;
+  wire [8:0] up_i = pe_move_cur ? view_i : prev_view_i;
+  wire       up_iv = pe_move_cur ? view_iv : prev_view_iv;
+  wire [8:0] left_h = pe_move_cur ? next_view_h : view_h;
+  wire       left_hv = pe_move_cur ? next_view_hv : view_hv;
+  wire [8:0] left_d = pe_move_cur ? next_view_d : view_d;
+  wire       left_dv = pe_move_cur ? next_view_dv : view_dv;
+  wire       up_small = pe_move_cur ? view_small : prev_view_small;
+  wire       left_small = pe_move_cur ? next_view_small : view_small;
+
+  // gap terms
+  wire [8:0] ins_open_h = up_h - pe_gap_oe;
+  wire [8:0] ins_ext_h = up_i - pe_gap_e;
+  wire [8:0] del_open_h = left_h - pe_gap_oe;
+  wire [8:0] del_ext_h = left_d - pe_gap_e;
+
+  // every compare is the sign of one 9-bit sum, formed from the registered operands
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the sign bit of each difference is used
+  wire [8:0] ins_oe_diff = up_h - up_i - pe_gap_o;
+  wire [8:0] del_oe_diff = left_h - left_d - pe_gap_o;
+  wire [8:0] diag_io_diff = pe_diag_q - up_h + pe_gap_oe;
+  wire [8:0] diag_ie_diff = pe_diag_q - up_i + pe_gap_e;
+  wire [8:0] diag_do_diff = pe_diag_q - left_h + pe_gap_oe;
+  wire [8:0] diag_de_diff = pe_diag_q - left_d + pe_gap_e;
+  wire [8:0] ins_del_oo_diff = up_h - left_h;
+  wire [8:0] ins_del_oe_diff = up_h - left_d - pe_gap_o;
+  wire [8:0] ins_del_eo_diff = up_i - left_h + pe_gap_o;
+  wire [8:0] ins_del_ee_diff = up_i - left_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // open or extend
+  wire       ins_open = !up_iv || (up_hv && !ins_oe_diff[8]);
+  wire       ins_v = up_hv || up_iv;
+  wire [8:0] ins_h = ins_open ? ins_open_h : ins_ext_h;
+  wire       del_open = !left_dv || (left_hv && !del_oe_diff[8]);
+  wire       del_v = left_hv || left_dv;
+  wire [8:0] del_h = del_open ? del_open_h : del_ext_h;
+
+  // h source
+  wire       diag_ge_ins_val = ins_open ? !diag_io_diff[8] : !diag_ie_diff[8];
+  wire       diag_ge_del_val = del_open ? !diag_do_diff[8] : !diag_de_diff[8];
+  reg        ins_ge_del_val;
+  always @(*) begin
+    case ({
+      ins_open, del_open
+    })
+      2'b11:   ins_ge_del_val = !ins_del_oo_diff[8];
+      2'b10:   ins_ge_del_val = !ins_del_oe_diff[8];
+      2'b01:   ins_ge_del_val = !ins_del_eo_diff[8];
+      default: ins_ge_del_val = !ins_del_ee_diff[8];
+    endcase
+  end
+  wire diag_ge_ins = !ins_v || (pe_diag_v_q && diag_ge_ins_val);
+  wire diag_ge_del = !del_v || (pe_diag_v_q && diag_ge_del_val);
+  wire ins_ge_del = !del_v || (ins_v && ins_ge_del_val);
+  wire take_diag = diag_ge_ins && diag_ge_del;
+  wire take_ins = !take_diag && ins_ge_del;
+
+  wire [8:0] best_h = take_diag ? pe_diag_q : (take_ins ? ins_h : del_h);
+  wire best_v = take_diag ? pe_diag_v_q : (take_ins ? ins_v : del_v);
+  wire [1:0] best_src = take_diag ? CLN_SRC_DIAG : (take_ins ? CLN_SRC_INS : CLN_SRC_DEL);
+
+  // local zero floor, a term with a source above 128 is positive
+  wire terms_small = (!pe_diag_v_q || pe_diag_small_q) && (!ins_v || up_small) && (!del_v || left_small);
+  wire floor_zero = pe_local && (!best_v || (terms_small && (best_h[8] || (best_h == 9'd0))));
+  wire [8:0] h_new = floor_zero ? 9'd0 : best_h;
+  wire hv_new = pe_live && (best_v || floor_zero);
+  wire [3:0] ptr_new = {ins_v && ins_open, del_v && del_open, floor_zero ? CLN_SRC_ZERO : best_src};
+
+  // loop registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_hv_q <= 1'b0;
+      pe_iv_q <= 1'b0;
+      pe_dv_q <= 1'b0;
+    end else if (pe_adv) begin
+      pe_hv_q <= hv_new;
+      pe_iv_q <= pe_live && ins_v;
+      pe_dv_q <= pe_live && del_v;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pe_adv) begin
+      pe_h_q   <= h_new;
+      pe_i_q   <= ins_h;
+      pe_d_q   <= del_h;
+      pe_ptr_q <= pe_live ? ptr_new : 4'd0;
+    end
+  end
+
+  // next step contents
+  wire [ROW_W-1:0] row_next = pe_load ? pe_shadow_row_q : (pe_move_next ? next_row : pe_row_q);
+  wire [4:0] sym_next = pe_load ? pe_shadow_sym_q : (pe_move_next ? pe_sym_q : prev_sym);
+
+  // substitution select
+  reg [CLN_SUB_W-1:0] sub_next;
+  integer symbol;
+  always @(*) begin
+    sub_next = {CLN_SUB_W{1'b0}};
+    for (symbol = 0; symbol < ROW_W / CLN_SUB_W; symbol = symbol + 1) begin
+      if (sym_next == symbol[SUB_SEL_W-1:0]) begin
+        sub_next = row_next[symbol*CLN_SUB_W+:CLN_SUB_W];
+      end
+    end
+  end
+
+  // diagonal term of the next step
+  reg [8:0] dsrc_h;
+  reg       dsrc_v;
+  reg       dsrc_small;
+  always @(*) begin
+    if (pe_load) begin
+      dsrc_h = 9'd0;
+      dsrc_v = pe_load_origin;
+      dsrc_small = 1'b1;
+    end else begin
+      case ({
+        pe_move_cur, pe_move_next
+      })
+        {
+          CLN_MOVE_RIGHT, CLN_MOVE_RIGHT
+        } : begin
+          dsrc_h = prev_view_h;
+          dsrc_v = prev_view_hv;
+          dsrc_small = prev_view_small;
+        end
+        {
+          CLN_MOVE_DOWN, CLN_MOVE_DOWN
+        } : begin
+          dsrc_h = next_view_h;
+          dsrc_v = next_view_hv;
+          dsrc_small = next_view_small;
+        end
+        default: begin
+          dsrc_h = view_h;
+          dsrc_v = view_hv;
+          dsrc_small = view_small;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_diag_v_q <= 1'b0;
+    end else if (pe_adv || pe_load) begin
+      pe_diag_v_q <= dsrc_v;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pe_adv || pe_load) begin
+      pe_diag_q <= dsrc_h + {sub_next[CLN_SUB_W-1], sub_next};
+      pe_diag_small_q <= dsrc_small;
+      pe_row_q <= row_next;
+      pe_sym_q <= sym_next;
+    end
+  end
+
+  // shadow start band
+  always @(posedge clk) begin
+    if (pe_shadow_row_we) begin
+      pe_shadow_row_q <= pe_shadow_row;
+    end
+    if (pe_shadow_sym_we) begin
+      pe_shadow_sym_q <= pe_shadow_sym;
+    end
+  end
+
+  // 20-bit residue beside the loop, its source is picked when the step is computed
+  wire [8:0] other_h = (pe_move_cur == CLN_MOVE_DOWN) ? next_view_h : prev_view_h;
+  wire [19:0] other_rel = (pe_move_cur == CLN_MOVE_DOWN) ? next_rel : prev_rel;
+  wire [8:0] src_h_next = view_hv ? view_h : other_h;
+  wire [19:0] src_rel_next = pe_first ? {{11{src_h_next[8]}}, src_h_next} : (view_hv ? pe_rel_d : other_rel);
+  wire [8:0] rel_step = pe_h_q - pe_src_h_q;
+
+  assign pe_rel_d = pe_src_rel_q + {{11{rel_step[8]}}, rel_step};
+
+  always @(posedge clk) begin
+    if (pe_adv) begin
+      pe_src_h_q   <= src_h_next;
+      pe_src_rel_q <= src_rel_next;
+    end
+  end
+
+endmodule
