@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNIT_DIRS = ["rtl/host", "rtl/prof", "rtl/engine"]
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "suite", "test"]
+
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1'b1", "+ 1'b0"),
+    (r"(?<!\+)\+(?![+:])", "-"),
+    (r"(?<![-<])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|busy|count|ptr|head|tail|credit|pin|tag|enable"
+                     r"|stall|last|done|req|grant|full|empty|park|move|step")
+SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|localparam|parameter|module|endmodule|end\b|begin\b"
+                  r"|\.|\)|\(|assert|cover|generate|endgenerate|genvar|integer|function|endfunction)")
+
+
+# reset polarity and loop bounds give build errors or trivial faults
+NO_FAULT = re.compile(r"if \(!?rst_n\)|\bfor \(")
+
+
+def candidates():
+    rows = []
+    for unit_dir in UNIT_DIRS:
+        for path in sorted((ROOT / unit_dir).glob("*.v")):
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if SKIP.match(text) or NO_FAULT.search(text) or not text.strip():
+                    continue
+                mutation = mutate(text)
+                if mutation is None:
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                rows.append((str(path.relative_to(ROOT)), number, kind, text, mutation))
+    return rows
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    if "<=" in code:
+        target, _, expression = code.partition("<=")
+        prefix = target + "<="
+    elif re.search(r"\bassign\b", code) or "=" in code:
+        target, _, expression = code.partition("=")
+        prefix = target + "="
+    else:
+        prefix, expression = "", code
+    for pattern, replacement in OPERATORS:
+        changed, count = re.subn(pattern, replacement, expression, count=1)
+        if count:
+            return (prefix + changed + text[len(code):]).rstrip()
+    return None
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True, check=True).stdout
+    source_file = ROOT / "build" / "mutant_seed.bin"
+    source_file.parent.mkdir(exist_ok=True)
+    source_file.write_bytes(source)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source_file}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def suite_for(path):
+    if "cln_rdma" in path:
+        return "rdma", ""
+    if "cln_pe" in path or "cln_array" in path:
+        return "array", ""
+    if "cln_regs" in path:
+        return "tests", "test_registers"
+    if "cln_prof" in path:
+        return "tests", "test_profile_commit_errors"
+    return "tests", "test_random_global"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="coastline")
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    taken = {(row[1], row[2]) for row in existing}
+    pool = [row for row in candidates() if (row[0], str(row[1])) not in taken]
+    keys = {f"{row[0]}:{row[1]}": row for row in pool}
+    half = args.count // 2
+    drawn = []
+    for kind, count in (("control", half), ("data", args.count - half)):
+        lines = [key for key, row in keys.items() if row[2] == kind]
+        drawn += [keys[key] for key in shuf(lines, count, f"{args.seed}-{kind}")]
+
+    rows = existing[:]
+    for path, number, kind, old, new in drawn:
+        suite, test = suite_for(path)
+        rows.append([f"m{len(rows) + 1:02d}", path, str(number), kind, old.strip(), new.strip(), suite, test])
+    TABLE.write_text("\t".join(COLUMNS) + "\n" + "".join("\t".join(row) + "\n" for row in rows))
+    print(f"{len(drawn)} rows added, {len(rows)} in {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WORK = ROOT / "build/mutants"
+COPIED = ["rtl", "dv", "Makefile"]
+
+# exit codes of dv/run.py
+TEST_FAILED = 1
+BUILD_FAILED = 2
+
+
+def load_rows():
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def apply(row, copy):
+    path = copy / row["file"]
+    if not path.exists():
+        return "line gone"
+    text = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(text) or text[number - 1].strip() != row["old"]:
+        return "line gone"
+    indent = text[number - 1][: len(text[number - 1]) - len(text[number - 1].lstrip())]
+    text[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(text))
+    return None
+
+
+def run(row, python):
+    copy = WORK / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, copy / name)
+    problem = apply(row, copy)
+    if problem:
+        return problem
+    command = [python, "dv/run.py", row["suite"]]
+    if row["test"]:
+        command += ["--testcase", row["test"]]
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    if result.returncode == TEST_FAILED:
+        return "killed"
+    if result.returncode == 0:
+        return "survived"
+    if result.returncode == BUILD_FAILED:
+        return "build error"
+    return f"run error {result.returncode}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--suites", default="", help="comma-separated suites whose rows run")
+    parser.add_argument("--python", default=sys.executable)
+    args = parser.parse_args()
+
+    rows = load_rows()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.suites:
+        rows = [row for row in rows if row["suite"] in args.suites.split(",")]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    outcomes = {}
+    for row in rows:
+        outcomes[row["id"]] = run(row, args.python)
+        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{outcomes[row['id']]}", flush=True)
+    survivors = [name for name, outcome in outcomes.items() if outcome != "killed"]
+    print(f"{len(rows) - len(survivors)} of {len(rows)} killed")
+    return 1 if survivors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
