@@ -17,16 +17,21 @@ BUILD_ARGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-O3",
-    "-CFLAGS", "-O2",
+    # one shared copy of each module keeps the four-engine top compiling in minutes
+    "-fno-inline",
+    "-CFLAGS", "-O1",
 ]
 PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+TESTCASES = []
 
 
 def discover():
-    paths = sorted(ROOT.glob("dv/units/*/config.py"))
+    suites = {path.parent.name: path for path in sorted(ROOT.glob("dv/units/*/config.py"))}
     if (ROOT / "dv/tests/config.py").is_file():
-        paths.append(ROOT / "dv/tests/config.py")
-    return {path.parent.name: path for path in paths}
+        suites["tests"] = ROOT / "dv/tests/config.py"
+    for path in sorted(ROOT.glob("dv/tests/builds/*/config.py")):
+        suites[f"tests_{path.parent.name}"] = path
+    return suites
 
 
 def load_config(name, path):
@@ -70,18 +75,18 @@ def run_suite(name, path):
         )
     except (RuntimeError, SystemExit, ValueError) as error:
         print(f"{name}: build failed ({error}), see {build_dir / 'build.log'}")
-        return None
+        return "build"
 
     # cocotb reads the simulator prefix from the environment
     os.environ["SIM_CMD_PREFIX"] = f"timeout {getattr(config, 'TIMEOUT_S', DEFAULT_TIMEOUT_S)}"
-    sys.path[:0] = [str(path.parent), str(ROOT / "dv"), str(ROOT / "dv" / "model")]
+    sys.path[:0] = [str(path.parent), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests")]
     results = build_dir / "results.xml"
     try:
         sim.test(
             test_module=config.TEST_MODULE,
             hdl_toplevel=config.TOPLEVEL,
             hdl_toplevel_lang="verilog",
-            testcase=getattr(config, "TESTCASES", None),
+            testcase=TESTCASES or getattr(config, "TESTCASES", None),
             seed=SEED,
             plusargs=PLUSARGS,
             build_dir=build_dir,
@@ -90,7 +95,7 @@ def run_suite(name, path):
     except (RuntimeError, SystemExit) as error:
         print(f"{name}: simulation ended abnormally ({error})")
     finally:
-        del sys.path[:3]
+        del sys.path[:4]
 
     if not results.is_file():
         print(f"{name}: no results file {results}")
@@ -102,8 +107,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*")
     parser.add_argument("--list", action="store_true")
-    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--testcase", action="append", default=[])
     args = parser.parse_args()
+    TESTCASES[:] = args.testcase
 
     suites = discover()
     if args.list:
@@ -121,8 +128,14 @@ def main():
 
     counts = {"PASS": 0, "FAIL": 0, "SKIP": 0, "XFAIL": 0, "XPASS": 0}
     lines = []
+    build_failed = False
     for name in selected:
         outcome = run_suite(name, suites[name])
+        if outcome == "build":
+            build_failed = True
+            counts["FAIL"] += 1
+            lines.append(f"ERROR  {name} did not build")
+            continue
         if outcome is None:
             counts["FAIL"] += 1
             lines.append(f"ERROR  {name}")
@@ -142,6 +155,8 @@ def main():
         print(f"known issues: {counts['XFAIL']} still failing, {counts['XPASS']} now passing")
     passed = counts["PASS"] + counts["XPASS"]
     print(f"{passed} passed, {counts['FAIL']} failed, {counts['SKIP']} skipped")
+    if build_failed:
+        return 2
     return 1 if counts["FAIL"] else 0
 
 

@@ -1,0 +1,8 @@
+TOPLEVEL = "cln_top"
+FILELISTS = ["rtl/cln_no_traceback.f", "rtl/cln_checkers.f"]
+SOURCES = []
+PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
+DEFINES = {}
+TEST_MODULE = "test_top"
+TESTCASES = ["test_worked_example"]
+TIMEOUT_S = 3600

@@ -1,0 +1,21 @@
+from pathlib import Path
+
+TOPLEVEL = "cln_top"
+FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
+SOURCES = []
+PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
+DEFINES = {}
+TEST_MODULE = "test_top,test_features"
+TIMEOUT_S = 5400
+
+# only the top ports need VPI access, and keeping the rest private makes the model several times smaller
+BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_top.vlt")]
+
+# specified features that the design does not carry yet
+KNOWN_FAIL = [
+    "test_cigar",
+    "test_cigar_modes",
+    "test_tiled_cigar",
+    "test_cigar_write_error",
+    "test_throughput",
+]
