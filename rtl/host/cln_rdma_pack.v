@@ -64,9 +64,9 @@ module cln_rdma_pack #(
 
   reg [DATA_W-1:0] pack_rot;
   reg [4:0] pack_source;
-  integer i;
 
-  always @(*) begin
+  always @(*) begin : rotate
+    integer i;
     for (i = 0; i < BYTES; i = i + 1) begin
       pack_source = i[4:0] + pack_offset_s1;
       pack_rot[i*8+:8] = pack_rd_data[pack_source*8+:8];
@@ -127,7 +127,8 @@ module cln_rdma_pack #(
   reg [DATA_W-1:0] pack_held;
   reg [DATA_W-1:0] pack_merged;
 
-  always @(*) begin
+  always @(*) begin : merge
+    integer i;
     pack_held = {DATA_W{1'b0}};
     for (i = 0; i < NUM_CLIENTS; i = i + 1) begin
       if (pack_client_s2[i]) begin
@@ -209,7 +210,8 @@ module cln_rdma_pack #(
 
   reg [BEAT_W-1:0] pack_beat;
 
-  always @(*) begin
+  always @(*) begin : select
+    integer i;
     pack_beat = {BEAT_W{1'b0}};
     for (i = 0; i < NUM_CLIENTS; i = i + 1) begin
       if (pack_grant[i]) begin
