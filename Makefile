@@ -2,9 +2,9 @@ PYTHON ?= build/venv/bin/python
 TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
 
-.PHONY: ci lint elab test test-model $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab test test-model mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-ci: lint elab test
+ci: lint elab test mutants-units
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -23,5 +23,12 @@ test: test-model
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+# rows of units whose own testbench passes run in CI, the rest with make mutants
+mutants-units:
+	$(PYTHON) dv/mutants/run.py --suites rdma,array
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 -include syn/pnr.mk

@@ -41,20 +41,22 @@ known-issues list in the README carries every such row.
      - high
      - Each queue has an epoch. Old-epoch jobs are squashed at every stage, their reads dropped on return,
        and the reset completes only when nothing of the old epoch remains.
-     - planned: ``test_queue_reset_every_stage``
+     - ``test_queue_reset`` (jobs of the reset queue in flight, pins returned). Planned:
+       ``test_queue_reset_every_stage``
    * - R5
      - A semi-global job has already found a qualifying cell, its band then decays, and early rejection
        throws the result away.
      - high
      - Early rejection applies only while no reportable result reaches the minimum.
-     - planned: ``test_rejection_after_qualifying``
+     - ``test_early_rejection`` (random jobs of all modes against the model). Planned:
+       ``test_rejection_after_qualifying``
    * - R6
      - Two commits to one slot a few cycles apart both fill the shadow copy, so jobs pin a mix of two images
        under one generation.
      - medium
      - A commit is refused while another is in progress or the shadow copy is pinned, and the swap is one
        cycle after the check.
-     - ``test_commit_busy``
+     - ``test_profile_commit_errors``, ``test_commit_under_traffic``
    * - R7
      - Local CIGAR jobs whose trace meets a zero cell inside the overlap, or whose alignment starts in a
        later tile than committed runs.
@@ -87,7 +89,7 @@ known-issues list in the README carries every such row.
        rejection test of one step at a time rejects a job the diagonal path would pass.
      - high
      - Rejection needs the bound to fail on two consecutive steps, because every path visits one of them.
-     - model self-test ``rejection_two_steps``, planned: ``test_rejection_two_steps``
+     - model self-test ``test_early_rejection_needs_two_steps``. Planned: ``test_rejection_two_steps``
    * - S2
      - A long local CIGAR job whose first tile holds only chance matches ends at that tile's best cell
        outside the overlap, far below the alignment the band holds later.
@@ -100,7 +102,8 @@ known-issues list in the README carries every such row.
        last-row cell with a false insertion instead of the clipped best cell.
      - medium
      - The last row counts as reached only from the first step whose band maximum lies on it.
-     - model self-test ``zdrop_read_end``, planned: ``test_zdrop_read_end``
+     - model self-test ``test_semi_zdrop_clips_before_last_row``, and ``test_zdrop`` against the model.
+       Planned: ``test_zdrop_read_end``
    * - S4
      - A gap that ends on a restart cell is charged two opens by the tiles but written as one merged run,
        so the CIGAR rescores higher than the reported score.
@@ -114,4 +117,4 @@ known-issues list in the README carries every such row.
      - medium
      - Every completion carries the descriptor's submission-ring index. The cookie is 0 after a descriptor
        read error.
-     - ``test_desc_read_error``
+     - ``test_descriptor_read_error``

@@ -129,6 +129,7 @@ def main():
     counts = {"PASS": 0, "FAIL": 0, "SKIP": 0, "XFAIL": 0, "XPASS": 0}
     lines = []
     build_failed = False
+    no_results = False
     for name in selected:
         outcome = run_suite(name, suites[name])
         if outcome == "build":
@@ -137,6 +138,7 @@ def main():
             lines.append(f"ERROR  {name} did not build")
             continue
         if outcome is None:
+            no_results = True
             counts["FAIL"] += 1
             lines.append(f"ERROR  {name}")
             continue
@@ -157,6 +159,8 @@ def main():
     print(f"{passed} passed, {counts['FAIL']} failed, {counts['SKIP']} skipped")
     if build_failed:
         return 2
+    if no_results:
+        return 3
     return 1 if counts["FAIL"] else 0
 
 

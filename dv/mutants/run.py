@@ -7,16 +7,18 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 WORK = ROOT / "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 
 # exit codes of dv/run.py
 TEST_FAILED = 1
 BUILD_FAILED = 2
+NO_RESULTS = 3
 
 
-def load_rows():
-    lines = TABLE.read_text().splitlines()
+def load_rows(path):
+    lines = path.read_text().splitlines()
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
@@ -59,6 +61,8 @@ def run(row, python):
         return "survived"
     if result.returncode == BUILD_FAILED:
         return "build error"
+    if result.returncode == NO_RESULTS:
+        return "no result, time-out or crash"
     return f"run error {result.returncode}"
 
 
@@ -69,7 +73,8 @@ def main():
     parser.add_argument("--python", default=sys.executable)
     args = parser.parse_args()
 
-    rows = load_rows()
+    rows = load_rows(TABLE)
+    waived = {row["id"]: row["reason"] for row in load_rows(WAIVERS)}
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if args.suites:
@@ -81,8 +86,10 @@ def main():
     for row in rows:
         outcomes[row["id"]] = run(row, args.python)
         print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{outcomes[row['id']]}", flush=True)
-    survivors = [name for name, outcome in outcomes.items() if outcome != "killed"]
-    print(f"{len(rows) - len(survivors)} of {len(rows)} killed")
+    survivors = [name for name, outcome in outcomes.items() if outcome != "killed" and name not in waived]
+    for name in sorted(set(outcomes) & set(waived)):
+        print(f"{name}\twaived: {waived[name]}")
+    print(f"{len(rows) - len(survivors)} of {len(rows)} killed or waived")
     return 1 if survivors else 0
 
 
