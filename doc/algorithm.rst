@@ -121,7 +121,9 @@ Local
 ~~~~~
 
 Every H is floored at zero. The job stops at the first step at which Z-drop holds, or after step N + M − 2,
-and reports the best matrix cell seen (largest H, earliest step, lowest k). The alignment starts after the
+and reports the best matrix cell seen (largest H, earliest step, lowest k). The engine decides the zero
+floor from the 20-bit residues, so a local job whose band maximum reaches 2^19 completes with
+``UNSUPPORTED``. The alignment starts after the
 last zero-floor cell on its traced path. When the best score is 0 the job reports score 0, all spans 0 and
 an empty CIGAR. A score-only local job reports query start and target start as 0.
 

@@ -297,8 +297,9 @@ rows and target symbols, exactly N rows and M symbols, in order.
      - in
      - the job has stopped, so the lane drops the rest of its streams
 
-A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``. Its cell updates
-still count to its last step. The band uses the
+A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``, which wins over every
+other status. Its cell updates still count to its last step. A symbol of the start band counts as used at
+step 0. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
 
