@@ -239,6 +239,13 @@ Results and completions
    * - ``disp_tag_raddr[63:0]``, ``disp_tag_rsize[31:0]``
      - out
      - result buffer of the job
+   * - ``disp_tag_abort[31:0]``, ``disp_tag_squash[31:0]``
+     - out
+     - per tag, the job's queue was aborted (its result becomes ``ABORTED``) or reset (its completion is
+       dropped and the tag released without a write)
+   * - ``disp_q_reset_done[q]``
+     - out
+     - the queue reset is complete, so the writer clears the ring tail, phase and fatal bit
    * - ``wr_release_valid``, ``wr_release_tag[4:0]``
      - in
      - the completion entry's write response returned. The dispatcher frees the tag and the credit

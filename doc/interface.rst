@@ -172,7 +172,7 @@ Queue q has its registers at 0x100 + 0x40·q.
    * - 0x18
      - ``SQ_HEAD``
      - RO
-     - [15:0] index of the next descriptor to be fetched
+     - [15:0] index of the next descriptor whose data has not yet arrived
    * - 0x1C
      - ``CQ_HEAD``
      - RW
@@ -209,8 +209,8 @@ Rings
 
 A submission ring holds 2^n descriptors of 64 bytes. The host writes descriptors at the tail and then
 writes ``SQ_TAIL``. The ring is empty when ``SQ_HEAD`` equals ``SQ_TAIL`` and holds at most 2^n − 1
-descriptors. A descriptor slot may be reused once ``SQ_HEAD`` has passed it, because the block copies the
-descriptor when it fetches it.
+descriptors. A descriptor slot may be reused once ``SQ_HEAD`` has passed it, because ``SQ_HEAD`` advances
+only when the descriptor's data has arrived in the block.
 
 A completion ring holds 2^m entries of 32 bytes. The block writes an entry at ``CQ_TAIL`` and advances
 ``CQ_TAIL`` when the entry's write response returns. Bit 255 of an entry is its phase. The phase is 1 on
@@ -562,18 +562,20 @@ Queue controls
        when none remain
    * - abort
      - nothing more is fetched until the abort is done. Jobs that are fetched but not started, and jobs
-       that are running, end with ``ABORTED``, each with exactly one completion. ``STATUS[2]`` clears
-       when none of the queue's jobs remain
+       that are running, end with ``ABORTED``, each with exactly one completion. A running job finishes
+       on its engine and its result is replaced. ``STATUS[2]`` clears when none of the queue's jobs
+       remain
    * - reset
      - enable and drain clear, nothing more is fetched, and every job of the queue is squashed at whatever
        stage it is in, without a completion, releasing its pin, tag and credit. Reads for squashed jobs are
        discarded when they return. ``STATUS[3]`` clears once no squashed job, read or write remains. From
-       then on no write is made for those jobs, and the ring indices and phase are back at their reset
-       values
+       then on no write is made for those jobs, and ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD``, ``CQ_TAIL``
+       and the phase are back at their reset values. The weight is kept
    * - weight
      - fetches per visit of the round-robin pointer
 
-A completion entry whose write returns an error sets the queue's fatal bit and ``IRQ_STATUS[10]``. A fatal
+A completion entry whose write returns an error sets the queue's fatal bit and ``IRQ_STATUS[10]``. The
+tail still moves past that entry, and ``COUNT`` and coalescing do not count it. A fatal
 queue fetches nothing more and its remaining jobs complete as usual, until a queue reset clears the bit.
 
 Parking
@@ -602,8 +604,8 @@ Concurrent requests
    * - requests that meet
      - outcome
    * - ``SQ_TAIL`` write and a descriptor fetch
-     - the dispatcher sees the new tail from the cycle after the write is accepted. A fetch already
-       issued is unaffected
+     - the dispatcher sees the new tail two cycles after the later of the AW and W handshakes. A fetch
+       already issued is unaffected
    * - ``CQ_HEAD`` write and a completion
      - the credit check uses the head as last written. The order is free, and a late head only delays
        fetching
