@@ -649,7 +649,7 @@ class Host:
             if wrong and entry["status"] == status:
                 expected = job.expected(entry["gen"], status)
                 wrong = differences(entry, expected)
-        engine_free = expected["status"] in NO_ENGINE
+        engine_free = job.check_status() != DEFS.ST_OK
         if engine_free and entry["engine"] != 0:
             wrong.append(f"engine {entry['engine']} (expected 0)")
         if entry["engine"] >= env.num_engines:
@@ -662,7 +662,8 @@ class Host:
         if entry["status"] == DEFS.ST_OK and job.cigar:
             self.check_cigar(job, gen)
 
-        if entry["status"] in (DEFS.ST_OK, DEFS.ST_BELOW_MIN, DEFS.ST_CIGAR_OVERFLOW):
+        counted = (DEFS.ST_OK, DEFS.ST_BELOW_MIN, DEFS.ST_CIGAR_OVERFLOW, DEFS.ST_UNSUPPORTED)
+        if entry["status"] in counted:
             self.cells += job.outcome(gen).cells
         elif not engine_free:
             self.cells_known = False
@@ -718,10 +719,6 @@ class Host:
             self.env.check(not leftover, f"queue {queue.index} still holds {len(leftover)} jobs")
         await self.env.cycles(self.env.port.write_latency + 64)
         self.env.check(self.env.port.idle(), "m_axi still busy after every job completed")
-
-
-NO_ENGINE = (DEFS.ST_BAD_MODE, DEFS.ST_BAD_LENGTH, DEFS.ST_BAD_PROFILE, DEFS.ST_BAD_BUFFER,
-             DEFS.ST_DESC_READ_ERR)
 
 
 def differences(entry, expected):

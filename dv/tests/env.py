@@ -48,6 +48,19 @@ DEFS = parse_defs(ROOT / "rtl/include/cln_defs.vh")
 STATUS_NAMES = {value: name[3:] for name, value in vars(DEFS).items() if name.startswith("ST_")}
 
 
+def build_defines():
+    defines = {name.split("=")[0] for name in config.DEFINES}
+    pending = list(config.FILELISTS)
+    while pending:
+        tokens = (ROOT / pending.pop()).read_text().split()
+        for index, token in enumerate(tokens):
+            if token == "-f" and index + 1 < len(tokens):
+                pending.append(tokens[index + 1])
+            elif token.startswith("+define+"):
+                defines.update(name.split("=")[0] for name in token.split("+")[2:])
+    return defines
+
+
 def status_name(code):
     return STATUS_NAMES.get(code, f"{code:#04x}")
 
@@ -470,9 +483,10 @@ class Env:
         self.summaries = [self.port.summary]
         self.num_engines = config.PARAMETERS.get("NUM_ENGINES", 4)
         self.num_cells = config.PARAMETERS.get("NUM_CELLS", 64)
-        self.build = {"traceback": "CLN_NO_TRACEBACK" not in config.DEFINES,
-                      "protein": "CLN_NO_PROTEIN" not in config.DEFINES,
-                      "adaptive": "CLN_NO_ADAPTIVE" not in config.DEFINES,
+        defines = build_defines()
+        self.build = {"traceback": "CLN_NO_TRACEBACK" not in defines,
+                      "protein": "CLN_NO_PROTEIN" not in defines,
+                      "adaptive": "CLN_NO_ADAPTIVE" not in defines,
                       "engines": self.num_engines, "cells": self.num_cells}
 
     def fail(self, message):

@@ -56,8 +56,9 @@ module cln_band #(
     output wire                 band_tok_first,
     output wire                 band_tok_last,
     output wire                 band_tok_err,
-    output wire [         17:0] band_tok_step,
-    output wire [         18:0] band_tok_i0,
+    output wire [         15:0] band_tok_step,
+    output wire [         15:0] band_tok_i0,
+    output reg  [         18:0] band_tok_diag,
     output wire [          5:0] band_tok_kend,
     output wire                 band_tok_row,
     output reg  [         24:0] band_tok_bound,
@@ -399,6 +400,7 @@ module cln_band #(
       cj_smax_q <= nj_smax_q;
       band_tok_bound <= nj_bound_q;
       cj_i0_q <= nj_start_i0;
+      band_tok_diag <= nj_start_i0 - nj_center_pos;
       cj_next_i0_q <= nj_start_i0 + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_DOWN};
       cj_next_j0_q <= nj_center_pos + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_RIGHT};
       arr_local <= nj_mode_q == CLN_MODE_LOCAL;
@@ -408,6 +410,7 @@ module cln_band #(
     end else if (arr_adv && cj_more) begin
       band_tok_bound <= band_tok_bound - ((cj_last_q[0] == cj_step_q[0]) ? {17'd0, cj_smax_q} : 25'd0);
       cj_i0_q <= cj_next_i0_q;
+      band_tok_diag <= (arr_move_next == CLN_MOVE_DOWN) ? band_tok_diag + 1'b1 : band_tok_diag - 1'b1;
       cj_next_i0_q <= (move_after == CLN_MOVE_DOWN) ? cj_next_i0_inc : cj_next_i0_q;
       cj_next_j0_q <= (move_after == CLN_MOVE_RIGHT) ? cj_next_j0_inc : cj_next_j0_q;
     end
@@ -444,8 +447,8 @@ module cln_band #(
   assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
   assign band_tok_last = !cj_more;
   assign band_tok_err = cj_err_q;
-  assign band_tok_step = cj_step_q;
-  assign band_tok_i0 = cj_i0_q;
+  assign band_tok_step = cj_step_q[15:0];
+  assign band_tok_i0 = cj_i0_q[15:0];
   assign band_tok_kend = kend_pos[5:0];
   assign band_tok_row = (kend_pos[POS_W-1:6] == {(POS_W - 6) {1'b0}}) && band_tok_mat[kend_pos[5:0]];
   assign band_tok_gap_extend = arr_gap_extend;

@@ -126,8 +126,9 @@ module cln_engine #(
   wire                    band_tok_first;
   wire                    band_tok_last;
   wire                    band_tok_err;
-  wire [            17:0] band_tok_step;
-  wire [            18:0] band_tok_i0;
+  wire [            15:0] band_tok_step;
+  wire [            15:0] band_tok_i0;
+  wire [            18:0] band_tok_diag;
   wire [             5:0] band_tok_kend;
   wire                    band_tok_row;
   wire [            24:0] band_tok_bound;
@@ -260,6 +261,7 @@ module cln_engine #(
       .band_tok_err       (band_tok_err),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
+      .band_tok_diag      (band_tok_diag),
       .band_tok_kend      (band_tok_kend),
       .band_tok_row       (band_tok_row),
       .band_tok_bound     (band_tok_bound),
@@ -326,6 +328,7 @@ module cln_engine #(
       .band_tok_err       (band_tok_err),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
+      .band_tok_diag      (band_tok_diag),
       .band_tok_kend      (band_tok_kend),
       .band_tok_row       (band_tok_row),
       .band_tok_bound     (band_tok_bound),

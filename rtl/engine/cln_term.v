@@ -20,8 +20,9 @@ module cln_term #(
     input  wire                    band_tok_first,
     input  wire                    band_tok_last,
     input  wire                    band_tok_err,
-    input  wire [            17:0] band_tok_step,
-    input  wire [            18:0] band_tok_i0,
+    input  wire [            15:0] band_tok_step,
+    input  wire [            15:0] band_tok_i0,
+    input  wire [            18:0] band_tok_diag,
     input  wire [             5:0] band_tok_kend,
     input  wire                    band_tok_row,
     input  wire [            24:0] band_tok_bound,
@@ -54,7 +55,6 @@ module cln_term #(
   localparam CMP_W = 16;
   localparam SCORE_W = CLN_SCORE_W;
   localparam IDX_W = 6;
-  localparam STEP_W = 18;
   localparam POS_W = 19;
   localparam SKEW_W = 28;
   localparam GAP_W = SCORE_W + 3;
@@ -109,8 +109,9 @@ module cln_term #(
   reg                 s1_first_q;
   reg                 s1_last_q;
   reg                 s1_err_q;
-  reg [   STEP_W-1:0] s1_step_q;
-  reg [    POS_W-1:0] s1_i0_q;
+  reg [         15:0] s1_step_q;
+  reg [         15:0] s1_i0_q;
+  reg [    POS_W-1:0] s1_diag_q;
   reg [          5:0] s1_kend_q;
   reg                 s1_row_q;
   reg [         24:0] s1_bound_q;
@@ -134,6 +135,7 @@ module cln_term #(
       s1_err_q <= band_tok_err;
       s1_step_q <= band_tok_step;
       s1_i0_q <= band_tok_i0;
+      s1_diag_q <= band_tok_diag;
       s1_kend_q <= band_tok_kend;
       s1_row_q <= band_tok_row;
       s1_bound_q <= band_tok_bound;
@@ -170,9 +172,8 @@ module cln_term #(
     end
   end
 
-  // e * (i - j) of the band maximum is e * (2 * i0 - t) + 2 * e * kmax
-  wire [POS_W:0] skew_base = {s1_i0_q, 1'b0} - {2'b00, s1_step_q};
-  wire [SKEW_W-1:0] skew_base_scaled = $signed(skew_base) * $signed({1'b0, s1_gap_extend_q});
+  // e * (i - j) of the band maximum is e * (i0 - j0) + 2 * e * kmax
+  wire [SKEW_W-1:0] skew_base_scaled = $signed(s1_diag_q) * $signed({1'b0, s1_gap_extend_q});
 
   // t1 stage
   reg t1_valid_q;
@@ -206,8 +207,8 @@ module cln_term #(
       t1_first_q <= s1_first_q;
       t1_last_q <= s1_last_q;
       t1_err_q <= s1_err_q;
-      t1_step_q <= s1_step_q[15:0];
-      t1_i0_q <= s1_i0_q[15:0];
+      t1_step_q <= s1_step_q;
+      t1_i0_q <= s1_i0_q;
       t1_kend_q <= s1_kend_q;
       t1_row_q <= s1_row_q;
       t1_bound_q <= s1_bound_q;
@@ -414,10 +415,14 @@ module cln_term #(
   wire [SCORE_W-1:0] abs_row = p2_abs_max_q + {{(SCORE_W - REL_W) {p2_row_offset_q[REL_W-1]}}, p2_row_offset_q};
   wire [SCORE_W-1:0] reach_score = p2_abs_max_q + {7'd0, p2_bound_q};
 
-  // distance of the band maximum below the best cell, for z-drop
-  wire [SKEW_W-1:0] skew_gap = p2_skew_q - best_skew_q;
-  wire [GAP_W-1:0] score_gap = {{(GAP_W - SCORE_W) {best_h_q[SCORE_W-1]}}, best_h_q} -
-      {{(GAP_W - SCORE_W) {p2_abs_max_q[SCORE_W-1]}}, p2_abs_max_q};
+  // margin of the band maximum below the best cell, less e times the skew, for z-drop
+  wire [GAP_W-1:0] best_ext = {{(GAP_W - SCORE_W) {best_h_q[SCORE_W-1]}}, best_h_q};
+  wire [GAP_W-1:0] max_ext = {{(GAP_W - SCORE_W) {p2_abs_max_q[SCORE_W-1]}}, p2_abs_max_q};
+  wire [GAP_W-1:0] skew_ext = {{(GAP_W - SKEW_W) {p2_skew_q[SKEW_W-1]}}, p2_skew_q};
+  wire [GAP_W-1:0] best_skew_ext = {{(GAP_W - SKEW_W) {best_skew_q[SKEW_W-1]}}, best_skew_q};
+  wire [GAP_W-1:0] margin_below = best_ext - max_ext - skew_ext + best_skew_ext;
+  wire [GAP_W-1:0] margin_above = best_ext - max_ext + skew_ext - best_skew_ext;
+  wire skew_above = $signed(p2_skew_q) >= $signed(best_skew_q);
 
   // earliest step wins ties
   wire improve = p2_has_q && (!best_v || ($signed(p2_abs_max_q) > $signed(best_h_q)));
@@ -466,8 +471,9 @@ module cln_term #(
   reg               p3_has_q;
   reg               p3_improve_q;
   reg               p3_best_v_old_q;
-  reg [  GAP_W-1:0] p3_score_gap_q;
-  reg [ SKEW_W-1:0] p3_skew_gap_q;
+  reg [  GAP_W-1:0] p3_margin_q;
+  reg [  GAP_W-1:0] p3_margin_alt_q;
+  reg               p3_skew_above_q;
   reg [SCORE_W-1:0] p3_abs_max_q;
   reg [SCORE_W-1:0] p3_reach_score_q;
   reg               p3_best_v_q;
@@ -500,8 +506,9 @@ module cln_term #(
     p3_has_q <= p2_has_q;
     p3_improve_q <= improve;
     p3_best_v_old_q <= best_v;
-    p3_score_gap_q <= score_gap;
-    p3_skew_gap_q <= skew_gap;
+    p3_margin_q <= margin_below;
+    p3_margin_alt_q <= margin_above;
+    p3_skew_above_q <= skew_above;
     p3_abs_max_q <= p2_abs_max_q;
     p3_reach_score_q <= reach_score;
     p3_best_v_q <= best_v_new;
@@ -539,10 +546,7 @@ module cln_term #(
   wire step_live = p3_valid_q && (p3_first_q || !job_drop_q);
 
   // z-drop can only hold on a step that leaves the best cell as it was
-  wire [GAP_W-1:0] skew_ext = {{(GAP_W - SKEW_W) {p3_skew_gap_q[SKEW_W-1]}}, p3_skew_gap_q};
-  wire [GAP_W-1:0] drop_less = p3_score_gap_q - skew_ext;
-  wire [GAP_W-1:0] drop_more = p3_score_gap_q + skew_ext;
-  wire [GAP_W-1:0] drop_margin = p3_skew_gap_q[SKEW_W-1] ? drop_more : drop_less;
+  wire [GAP_W-1:0] drop_margin = p3_skew_above_q ? p3_margin_q : p3_margin_alt_q;
   wire zdrop = !p3_global && (p3_zdrop != 32'd0) && p3_has_q && !p3_improve_q && p3_best_v_old_q &&
       ($signed(
       drop_margin
