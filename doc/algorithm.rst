@@ -190,31 +190,50 @@ The walk starts at the result cell in state H and follows the pointers:
 * state D: emits D, then moves to (i, j − 1) in state H when the deletion open flag is set, otherwise
   in state D.
 
-The walk ends at the origin or at a zero-floor cell. Runs of one operation are merged, and the CIGAR is the
+Steps −1 and −2 have no pointer rows, so their pointers are fixed: (−1, 0) points to deletion and
+(0, −1) to insertion, each with its open flag set, and in local mode both point to the zero floor. The
+walk ends at the origin or at a zero-floor cell. Runs of one operation are merged, and the CIGAR is the
 reversed walk. The query start is the row after the cell where the walk ended, and likewise for the target.
 Because the pointers are those of the band, the CIGAR rescored under the pinned profile equals the score.
 
 Tiles
 -----
 
-Score-only jobs never restart. A CIGAR job whose band stays within 1,024 steps uses one tile and its CIGAR
-comes from one walk as above. A CIGAR job of more steps is split into tiles of 512 target columns by
-512 query rows with a 128-column overlap. A tile that the band leaves is traced from its exit cell in global
-mode and from its best cell otherwise, until the path first lies within the tile's first 384 rows and
-columns. The cell there is the restart cell, and the next tile starts from it with the H, I or D value that
-the path holds at that cell. When that value came from I or D, the next tile also loads the same gap state
-with it, so that the gap continues without a second open. In local mode a zero-floor cell inside the overlap
-becomes the restart cell with H = 0 and nothing of the tile is committed, and a zero-floor cell in the
-committed part of a later tile starts the CIGAR again from the beginning of the result buffer.
+A CIGAR job reports exactly what the same job without CIGAR reports: the same score, result cell, spans,
+status, flags and cell updates. Its CIGAR is the walk above over the pointers of that same band, at any
+length and in every mode. Only the start of a local job differs, because the walk finds it.
 
-A tiled job's band is the chain of tile bands, each anchored at its restart cell. It holds the optimal path
-only when that path passes through every restart cell, and otherwise it may score lower or end earlier than
-the same job without CIGAR.
+A tile is 1,024 consecutive steps, the capacity of the pointer store. Tile k holds steps 1,024k to
+1,024k + 1,023. A CIGAR job whose steps all fall in tile 0 (its last step is at most 1,023) runs once. The
+array writes the pointer row of every step as it computes it, and the walk starts from the result cell as
+soon as the job ends.
+
+A longer CIGAR job runs in two passes.
+
+* The forward pass runs the job as a score-only job, with steering, Z-drop, early rejection and the
+  minimum score, and so fixes the result cell, score, spans, status and flags. Before the first step of
+  every tile it saves a checkpoint, which is the complete state that the cells and the band controller
+  carry from one step to the next: both H vectors that the next two steps read, the I and D vectors, the
+  live bits, the wide residues, the band position and every move already decided.
+* The backward pass takes the tiles from the one that holds the result cell down to tile 0. For each it
+  restores the tile's checkpoint, recomputes the tile with steering and without any stop condition, and
+  writes its pointer rows. The walk crosses into the tile below once its rows are written. Because a
+  restore is exact, every recomputed row equals the row of a single pass, and the CIGAR is that of a
+  single pass. The walk ends at the origin or, in local mode, at a zero-floor cell, and tiles below that
+  cell are not recomputed.
+
+A job has at most T = ⌈(N + M − 1) / 1,024⌉ tiles. The checkpoint store holds 32 checkpoints. When T is at
+most 32 the forward pass saves a checkpoint for every tile. Otherwise it saves one for every eighth tile,
+and the backward pass takes each group of eight tiles last to first, recomputes the group from its
+checkpoint to save the checkpoints of its tiles, and then recomputes and walks those tiles.
+
+Z-drop and early rejection are decided in the forward pass only. A recompute never changes a result.
 
 Cell updates
 ------------
 
-A job's cell updates are the matrix cells of its steps 0 to the step that ends it. The block sums them in
+A job's cell updates are the matrix cells of its steps 0 to the step that ends it, counted in its single
+or forward pass only. Recomputed steps do not count. The block sums them in
 ``CELLS_LO`` and ``CELLS_HI``. The peak is 64 cell updates per engine per cycle.
 
 Worked example

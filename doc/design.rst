@@ -67,6 +67,9 @@ Units
    * - ``cln_term``
      - ``rtl/engine/cln_term.v``
      - band maximum tree, absolute scores, best cell, stop conditions, result
+   * - ``cln_tb``
+     - ``rtl/engine/cln_tb.v``
+     - pointer store, move bits, walker, CIGAR words, start cell of local jobs
 
 Top parameters are ``NUM_ENGINES`` (4) and ``NUM_CELLS`` (64). Build options come from the defines
 ``CLN_NO_TRACEBACK``, ``CLN_NO_PROTEIN`` and ``CLN_NO_ADAPTIVE``, which ``rtl/include/cln_defs.vh`` turns
@@ -221,6 +224,12 @@ Results and completions
    * - ``eng_res_qstart``, ``eng_res_qend``, ``eng_res_tstart``, ``eng_res_tend``
      - in
      - 16 bits each per engine
+   * - ``eng_cig_valid[n]``, ``wr_cig_ready[n]``
+     - in, out
+     - CIGAR word handshake
+   * - ``eng_cig_tag``, ``eng_cig_first``, ``eng_cig_word``
+     - in
+     - 5, 1 and 32 bits per engine: the job, its first word, and the word as written to memory
    * - ``disp_cpl_valid``, ``wr_cpl_ready``
      - out, in
      - completion without an engine (descriptor check or descriptor read error)
@@ -309,6 +318,80 @@ other status. Its cell updates still count to its last step. A symbol of the sta
 step 0. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
+
+Traceback unit
+~~~~~~~~~~~~~~
+
+``cln_tb`` sits between the termination unit and the writer. Every result of the engine passes through
+it in order. A CIGAR job with status ``OK`` and a positive score, or any score outside local mode, is
+walked first. Its words leave on the CIGAR stream last run first, one word per run, and its result follows
+its last word with the word count and, for a local job, the start cell. Every other result passes
+unchanged. The words of one job are never interleaved with those of another job of the same engine.
+
+The array sends the pointer row of every step of a CIGAR job, one cycle after the step's advance. Rows of a
+job's steps above 1,023 are not sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``tb_row_valid``
+     - in
+     - pointer row of one step of a CIGAR job, never stalled
+   * - ``tb_row_first``
+     - in
+     - the row is step 0 of a new job
+   * - ``tb_row_move``
+     - in
+     - the move into this step (step 0 counts as right)
+   * - ``tb_row_ptr[4*NUM_CELLS-1:0]``
+     - in
+     - cell k in bits [4k + 3 : 4k], as defined in :doc:`algorithm`
+   * - ``tb_start_ok``
+     - out
+     - a CIGAR job may start, because the end of the store that it will take is free
+   * - ``tb_row_stall``
+     - out
+     - the band must not advance a CIGAR job in this cycle
+   * - ``term_res_valid``, ``tb_res_ready``
+     - in, out
+     - result handshake from the termination unit
+   * - ``term_res_tag``, ``term_res_status``, ``term_res_flags``, ``term_res_score``
+     - in
+     - as on the engine result port
+   * - ``term_res_qend``, ``term_res_tend``
+     - in
+     - ends of the spans, so the result cell is (qend − 1, tend − 1)
+   * - ``term_res_rows``
+     - in
+     - the job sent pointer rows and holds an end of the store until its result passes
+   * - ``term_res_walk``
+     - in
+     - the result is to be walked
+   * - ``term_res_step[16:0]``, ``term_res_k[5:0]``
+     - in
+     - step and band index of the result cell
+
+The store holds 1,024 rows. Successive CIGAR jobs take its two ends in turn: step t of a job at the low end
+is row t, and at the high end row 1,023 − t. Row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256] at
+64 cells, and word w lies in bank w mod 2 at address ⌊w / 2⌋, so one read of each bank at address a
+returns rows 4a to 4a + 3. The array collects the two rows of a word and writes the word whole, so the last
+word of a job with an odd number of rows carries one row and zeros, and an end is reserved in whole words.
+The move of step t is kept in a 1,024-entry flop array at the row's index.
+
+A CIGAR job may start at an end only after the walk of the job that last used that end has finished
+(``tb_start_ok``). The array never writes a word that the walker has still to read (``tb_row_stall``).
+Both stalls hold the band before the step advances, so a row is never refused.
+
+The walker reads four rows per cycle and retires up to two moves per cycle, a diagonal move spanning two
+rows and a gap move one. It keeps the cell as its row, its band index and its absolute (i, j), and follows
+the band index back through the move bits: a diagonal move from band index k in step t lands on index
+k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on k − 1 + d(t) and a deletion on k + d(t) in step
+t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
+pointers of :doc:`algorithm`.
 
 Read DMA
 ~~~~~~~~

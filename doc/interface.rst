@@ -253,7 +253,7 @@ Descriptors and all other memory structures are little-endian.
      - byte address of the byte that holds target symbol 0
    * - 24
      - result address (64)
-     - CIGAR words are written from here, 4-byte aligned
+     - start of the CIGAR buffer, 4-byte aligned
    * - 32
      - query length (32)
      - symbols, 1 to 65,535
@@ -461,12 +461,23 @@ local jobs report query start and target start as 0 because no traceback locates
 CIGAR words
 -----------
 
-A CIGAR job writes its words from the result address, one 32-bit little-endian word each, in forward order.
 A word holds the run length in [31:4] and the operation in [3:0]: 0 is M (a query symbol against a target
 symbol, match or mismatch), 1 is I (a query symbol against a gap) and 2 is D (a target symbol against a
-gap). Consecutive runs have different operations. A job never writes beyond result address + result size.
-When its CIGAR would not fit, it writes no word, and completes with ``CIGAR_OVERFLOW`` and the number of
-words it needed. Every CIGAR word write receives its response before the completion entry is written.
+gap). Consecutive runs have different operations. The words are 32-bit little-endian and in forward order,
+and the last word lies at the end of the result buffer. With W = ⌊result size / 4⌋ words of room and a
+CIGAR of C words, word c (0 ≤ c < C) is written at result address + 4 (W − C + c). The completion entry
+gives C, so the CIGAR starts at result address + 4 (W − C). A local job that scores 0 has C = 0 and writes
+nothing.
+
+When C exceeds W the job completes with ``CIGAR_OVERFLOW``, its score, its spans and C. The buffer then
+holds the last W words of the CIGAR, word c at result address + 4 (W − C + c) for c ≥ C − W. No write
+falls outside result address to result address + 4W − 1, and bytes of the buffer below the CIGAR are not
+written.
+
+A job whose CIGAR write returns SLVERR or DECERR completes with ``WRITE_ERR``, score, spans and words 0.
+The words of the buffer are then undefined, the job makes no further write to its buffer, and its
+completion entry is written as usual. Every CIGAR word write of a job receives its response before the
+job's completion entry is written.
 
 Profile image
 -------------

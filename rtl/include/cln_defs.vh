@@ -62,6 +62,14 @@ localparam CLN_SCORE_W = 32;
 localparam CLN_PTR_W = 4;
 localparam CLN_STEER_LAG = 4;
 
+// pointer store and tiles
+localparam CLN_TILE_STEPS = 1024;
+localparam CLN_PTR_ROWS = 1024;
+localparam CLN_PTR_ROW_IDX_W = 10;
+localparam CLN_STEP_W = 17;
+localparam CLN_CKPT_ENTRIES = 32;
+localparam CLN_CKPT_GROUP = 8;
+
 // dna symbol codes
 localparam [4:0] CLN_SYM_A = 5'd0;
 localparam [4:0] CLN_SYM_C = 5'd1;
