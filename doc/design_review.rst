@@ -19,8 +19,9 @@ known-issues list in the README carries every such row.
      - A long CIGAR job, a short one and then another long one on one engine. The third job writes pointer
        rows that the walker has not yet read for the first, which is then traced through foreign pointers.
      - high
-     - A tile starts at an end of the pointer store only after the walker has finished the tile that last used
-       that end, and the array never overwrites a row the walker still has to read. It stalls instead.
+     - Successive jobs take the two ends of the pointer store in turn. A job starts at an end only after the
+       walker has finished the job that last used that end, and the array never writes a word the walker
+       still has to read. It stalls instead.
      - planned: ``test_cigar_long_then_short`` (rescoring every CIGAR)
    * - R2
      - One-port pointer banks with 256-bit rows cannot take an array write and two walker reads per cycle,
@@ -61,15 +62,16 @@ known-issues list in the README carries every such row.
      - Local CIGAR jobs whose trace meets a zero cell inside the overlap, or whose alignment starts in a
        later tile than committed runs.
      - high
-     - A zero cell in the overlap becomes the restart cell with H = 0. A zero cell in the committed part of a
-       later tile starts the CIGAR again from the start of the result buffer.
-     - planned: ``test_local_tile_zero_cells``
+     - Moot under the exact scheme of S2, which has no restart cells. The walk ends at the first zero-floor
+       cell of the single-pass walk, whichever tile holds it.
+     - planned: ``test_local_long_cigar``, ``test_tiled_cigar`` (local jobs)
    * - R8
      - On a diagonal path both restart lines are in the band with different cells, and one line can hold up
        to 385 cells.
      - medium
-     - Two one-port memories of 385 entries, one per line, each written at most once per step.
-     - planned: ``test_cigar_gaps_at_restart_lines``
+     - Moot under the exact scheme of S2, which keeps no boundary lines. Tile boundaries are carried by the
+       checkpoints of whole band states.
+     - planned: ``test_gap_across_tile``
    * - R9
      - A 250 by 400 job that leaves the matrix through its exit ramp and refills the band per job reaches
        only 78.9% of peak.
@@ -81,9 +83,9 @@ known-issues list in the README carries every such row.
      - A tiled CIGAR job whose optimal path misses a restart cell scores lower than the unbanded optimum
        although the band covered that path.
      - medium
-     - No fix. A tiled job's band is the chain of its tile bands, and the invariant is checked where the
-       optimal path passes every restart cell.
-     - planned: ``test_banded_equals_unbanded`` over score-only, single-tile and tiled jobs
+     - Moot under the exact scheme of S2. A CIGAR job has the band of the same job without CIGAR, so the
+       invariant holds for every job whose band holds the optimal path.
+     - planned: ``test_tiled_cigar`` (every CIGAR job compared with the same job without CIGAR)
    * - S1
      - Identical 100-symbol sequences with a minimum just below the score. Step 1 holds only gap cells, so a
        rejection test of one step at a time rejects a job the diagonal path would pass.
@@ -94,9 +96,10 @@ known-issues list in the README carries every such row.
      - A long local CIGAR job whose first tile holds only chance matches ends at that tile's best cell
        outside the overlap, far below the alignment the band holds later.
      - high
-     - Open. The tiled CIGAR scheme must not end a local or extension job at an early tile. Listed as a
-       known issue until the traceback unit lands.
-     - planned: ``test_local_long_cigar``
+     - The overlap restart is replaced by an exact scheme. A long CIGAR job runs a score-only forward pass
+       that saves a checkpoint at every tile start, then recomputes the tiles backward from the checkpoints
+       while the walker traces from the result cell. The 128-column overlap is dropped.
+     - planned: ``test_local_long_cigar``, ``test_tiled_cigar``
    * - S3
      - Z-drop near the end of a read, after the band's bottom cell has touched the last row, reported a
        last-row cell with a false insertion instead of the clipped best cell.
@@ -108,9 +111,8 @@ known-issues list in the README carries every such row.
      - A gap that ends on a restart cell is charged two opens by the tiles but written as one merged run,
        so the CIGAR rescores higher than the reported score.
      - medium
-     - When the restart value came from a gap state, the next tile loads that gap state too, so the gap
-       continues without a second open.
-     - planned: ``test_gap_across_restart``
+     - Moot under the exact scheme of S2, which carries the whole band state across a tile boundary.
+     - planned: ``test_gap_across_tile``
    * - S5
      - A descriptor whose read fails gets a completion without its cookie, and completions are unordered,
        so the host cannot tell which job failed.
@@ -118,3 +120,39 @@ known-issues list in the README carries every such row.
      - Every completion carries the descriptor's submission-ring index. The cookie is 0 after a descriptor
        read error.
      - ``test_descriptor_read_error``
+   * - T1
+     - A 1,500 by 1,500 global CIGAR job whose walker stands on the first row of tile 2 with a diagonal
+       pointer needs a move of tile 1. Either the recompute of tile 1 waits for that row and hangs, or it
+       overwrites the row and the walk lands one cell off.
+     - high
+     - Successive tiles are written from alternate ends. The walker keeps its position and the boundary
+       moves before it leaves a tile, and the recompute and symbol fetch of the previous tile run during
+       the walk of the current one.
+     - planned: ``test_gap_across_tile``, ``test_tiled_cigar`` (cycles per tile reported)
+   * - T2
+     - A checkpoint of one H, I and D vector does not restore the band, because step 1,024 needs H of step
+       1,022 and the moves already decided, and 5 kbit cannot be written to a one-port store in one cycle.
+     - medium
+     - The checkpoint is the whole state before a tile's first step, captured in a staging register once
+       the maximum tree has drained, written over several cycles and restored through the same register.
+     - planned: ``test_recompute_rows``
+   * - T3
+     - A long CIGAR job gets a write error while its last tile is walked. The writer completes it and frees
+       the tag, while runs of further tiles land in a later job's CIGAR.
+     - high
+     - Every way a job ends stops its backward pass and walk and frees both stores. The tag and pin are
+       released only after the engine reports the job gone.
+     - planned: ``test_backward_pass_end``
+   * - T4
+     - A long CIGAR job's tile refetch queues behind the prefetch of the job bound after it, which waits for
+       the long job, and the reorder buffer fills.
+     - high
+     - A bound job prefetches only its starting band, a read is issued only with reorder-buffer and window
+       space reserved, and a running job's refetch goes ahead of any prefetch.
+     - planned: ``test_refetch_with_prefetch``
+   * - T5
+     - A long CIGAR job evaluates every cell in the forward pass, the refill and the recompute, so the
+       cell counters read up to three times the model's count.
+     - medium
+     - Cell updates are counted in the forward or single pass only.
+     - planned: ``test_tiled_cigar`` (cell counters against the model)
