@@ -2,7 +2,7 @@ import numpy as np
 
 from driver import (GLOBAL, LOCAL, SEMI, GO, PROFILE_RESULTS, Host, dna_profile, model_align, model_checks,
                     model_profile, mutate, race_logic_profile, random_dna)
-from env import DEFS, testcase
+from env import BEAT_BYTES, DEFS, testcase
 
 MODES = (GLOBAL, SEMI, LOCAL)
 MODE_NAMES = {GLOBAL: "global", SEMI: "semi-global", LOCAL: "local"}
@@ -137,7 +137,8 @@ def check_invariants(env, job, profile, stats):
     tops = {step["step"]: step["i0"] for step in result.trace}
     banded = banded_score(job.query, job.target, profile, job.mode, tops)
     label = f"{len(job.query)}x{len(job.target)} {MODE_NAMES[job.mode]}"
-    env.check(banded == entry["score"], f"{label} scored {entry['score']}, the band recurrence gives {banded}")
+    env.check(banded == entry["score"],
+              f"{label} scored {entry['score']}, the band recurrence gives {banded}")
     unbanded = model_checks.gotoh(job.query, job.target, profile, job.mode)[0]
     env.check(banded <= unbanded, f"{label} band score {banded} above the unbanded optimum {unbanded}")
     if banded == unbanded:
@@ -163,7 +164,8 @@ async def start(env, profiles, queues=(0,), **options):
 async def finish(env, host, jobs):
     await host.finish()
     env.check(all(job.entry is not None for job in jobs), "a descriptor got no completion")
-    env.check(len(host.completed) == len(jobs), f"{len(host.completed)} completions for {len(jobs)} descriptors")
+    env.check(len(host.completed) == len(jobs),
+              f"{len(host.completed)} completions for {len(jobs)} descriptors")
     await host.check_cells()
 
 
@@ -205,8 +207,8 @@ async def test_rejection_after_qualifying(env):
         core = random_dna(rng, 100)
         qualifying.append(host.job(0, core, core + random_dna(rng, 300), mode=SEMI))
         qualifying.append(host.job(0, core + random_dna(rng, 100), core + random_dna(rng, 300), mode=LOCAL))
-        qualifying.append(host.job(0, random_dna(rng, 20) + core, random_dna(rng, 20) + core + random_dna(rng, 280),
-                                   mode=LOCAL))
+        flanked = random_dna(rng, 20) + core + random_dna(rng, 280)
+        qualifying.append(host.job(0, random_dna(rng, 20) + core, flanked, mode=LOCAL))
 
     # unrelated pairs under the same profile are still rejected
     unrelated = [host.job(0, random_dna(rng, 150), random_dna(rng, 300), mode=mode) for mode in (SEMI, LOCAL)]
@@ -366,8 +368,8 @@ async def test_commit_pinned_slot(env):
     await host.run(during, batch=3)
     await host.wait_jobs(during)
     running = sum(1 for job in long_jobs if job.entry is None)
-    env.check(running == long_count, f"only {running} of {long_count} long jobs still ran when the short jobs "
-              "had finished")
+    env.check(running == long_count,
+              f"only {running} of {long_count} long jobs still ran when the short jobs had finished")
 
     # once the pins drain the slot takes a commit again
     await host.wait_jobs(long_jobs)
@@ -418,37 +420,61 @@ async def test_park_handback_keeps_pin(env):
     after = host.job(0, query, mutate(rng, query, 0.1), slot=slot)
     await host.submit(after)
     await host.wait_jobs([bound, after])
-    env.check(long_job.entry is None, "the long job finished before the job bound behind it")
-    env.check(bound.entry["engine"] != engine, f"the bound job ran on the parked engine {engine}")
-    env.check(bound.entry["gen"] == 1, f"the handed-back job reports generation {bound.entry['gen']}, it "
-              "pinned generation 1")
-    env.check(after.entry["gen"] == 2, f"a job bound after the commit reports generation {after.entry['gen']}")
+    seen = (f"the job bound behind the long job on engine {engine} ran on engine {bound.entry['engine']} "
+            f"under generation {bound.entry['gen']}, and the long job was "
+            f"{'still running' if long_job.entry is None else 'already complete'}")
+    env.check(bound.entry["engine"] != engine and long_job.entry is None, seen)
+    env.check(bound.entry["gen"] == 1, seen + ", it pinned generation 1")
+    env.check(after.entry["gen"] == 2,
+              f"a job bound after the commit reports generation {after.entry['gen']}")
     await host.poll(DEFS.REG_PROF_PINS + 4 * slot, lambda value: value >> 8 * old_copy & 0x3F == 0)
     await host.poll(DEFS.REG_ENG_STATUS, lambda value: value & 1 << engine)
     await host.park(0)
     await finish(env, host, [long_job, bound, after])
 
 
+def watch_read_data(env):
+    # cycle of every read beat by its 32-byte line, to see when a job's first symbols arrived
+    port = env.port
+    arrivals = {}
+    step = port.step_read_data
+
+    def watched(cycle):
+        if port.driven["rvalid"] and port.r_beat is not None and port.sample("rready"):
+            burst = port.r_beat
+            arrivals.setdefault(burst.first + BEAT_BYTES * burst.sent, []).append(cycle)
+        step(cycle)
+
+    port.step_read_data = watched
+    return arrivals
+
+
+def first_arrival(arrivals, addr, since):
+    cycles = arrivals.get(addr & ~(BEAT_BYTES - 1), ())
+    return min((cycle for cycle in cycles if cycle >= since), default=None)
+
+
 def traffic_image(rng):
     return dna_profile(match=rng.randint(1, 5), mismatch=-rng.randint(1, 6), gap_open=rng.randint(0, 8),
                        gap_extend=rng.randint(1, 3), band_width=rng.choice((64, 64, 48, 33, 16, 1)),
                        n_score=rng.randint(-3, 0), adaptive=rng.random() < 0.3,
-                       zdrop=rng.choice((0, 0, 0, 25)), min_score=rng.choice((model_profile.MIN_SCORE_FLOOR,) * 3
-                                                                              + (30,)))
+                       zdrop=rng.choice((0, 0, 0, 25)),
+                       min_score=rng.choice((model_profile.MIN_SCORE_FLOOR,) * 3 + (30,)))
 
 
 def failing_image(rng):
     kind = rng.randrange(3)
     if kind == 0:
-        profile = dna_profile(match=rng.randint(60, 127), mismatch=-rng.randint(60, 128), gap_open=rng.randint(4, 20),
-                              gap_extend=rng.randint(2, 6))
+        profile = dna_profile(match=rng.randint(120, 127), mismatch=-rng.randint(120, 128),
+                              gap_open=rng.randint(4, 20), gap_extend=rng.randint(2, 6))
     elif kind == 1:
         # out-of-range entries outside the dna rows still fail the check
         profile = traffic_image(rng)
-        profile.table[rng.randrange(5, 32), rng.randrange(32)] = 127
-        profile.table[rng.randrange(32), rng.randrange(5, 32)] = -128
+        profile.table[rng.randrange(5, 32), rng.randrange(5)] = 127
+        profile.table[rng.randrange(5), rng.randrange(5, 32)] = -128
     else:
-        profile = dna_profile(match=2, mismatch=-4, gap_open=rng.randint(40, 200), gap_extend=rng.randint(20, 50))
+        profile = dna_profile(match=2, mismatch=-4, gap_open=rng.randint(50, 200),
+                              gap_extend=rng.randint(20, 50))
     return profile
 
 
@@ -464,6 +490,7 @@ async def test_reconfiguration(env):
         await host.setup_queue(index, sq_log2=rng.randint(3, 5), cq_log2=rng.randint(3, 5),
                                weight=rng.randint(1, 4), head_batch=rng.choice((1, 2)))
     lite = env.watch_lite()
+    arrivals = watch_read_data(env)
     jobs = []
     state = {"stop": False}
 
@@ -493,15 +520,18 @@ async def test_reconfiguration(env):
         while issued < 200:
             if long_job is None or long_job.entry is not None:
                 query = random_dna(rng, 1200)
-                long_job = host.job(rng.randrange(DEFS.NUM_QUEUES), query, mutate(rng, query, 0.05), slot=long_slot)
+                long_job = host.job(rng.randrange(DEFS.NUM_QUEUES), query, mutate(rng, query, 0.05),
+                                    slot=long_slot)
                 jobs.append(long_job)
                 await host.submit(long_job)
                 swapped = False
             _, long_pins, _ = await host.copies(long_slot)
             if not swapped and long_pins and long_job.entry is None:
                 # swap the long job's copy into the shadow, then commit to the slot again
-                result = await host.tracked_commit(long_slot, dna_profile(rng.randint(1, 4), -rng.randint(1, 5), 3, 1))
-                env.check(result == "DONE", f"commit to slot {long_slot} with a free shadow copy ended {result}")
+                profile = dna_profile(rng.randint(1, 4), -rng.randint(1, 5), 3, 1)
+                result = await host.tracked_commit(long_slot, profile)
+                env.check(result == "DONE",
+                          f"commit to slot {long_slot} with a free shadow copy ended {result}")
                 issued += 1
                 swapped = True
                 for _ in range(rng.randint(1, 2)):
@@ -541,9 +571,10 @@ async def test_reconfiguration(env):
             request = max(cycle for cycle, addr, _ in lite.writes if addr == DEFS.REG_ENG_PARK)
             await host.poll(DEFS.REG_ENG_STATUS, lambda value: value & mask == mask, interval=0)
             seen = max(cycle for cycle, addr in lite.reads if addr == DEFS.REG_ENG_STATUS)
-            parks.append((mask, request, seen, in_flight))
             await env.cycles(rng.randrange(600))
             await host.write(DEFS.REG_ENG_PARK, 0)
+            unpark = max(cycle for cycle, addr, _ in lite.writes if addr == DEFS.REG_ENG_PARK)
+            parks.append((mask, request, seen, unpark, in_flight))
             await host.poll(DEFS.REG_ENG_STATUS, lambda value: not value & everyone, interval=0)
 
     feeders = [host.spawn(feed(index)) for index in range(DEFS.NUM_QUEUES)]
@@ -556,22 +587,6 @@ async def test_reconfiguration(env):
         await feeder
     await finish(env, host, jobs)
 
-    # a park waits for the jobs that were on its engines at the request. The remaining cycles of a job are
-    # estimated as its whole step count (N + M - 1 steps, fewer when it stopped early), as if it had just
-    # started
-    worst = None
-    for mask, request, seen, in_flight in parks:
-        remaining = [job.outcome(job.entry["gen"]).result.last_step + 1 for job in in_flight
-                     if mask >> job.entry["engine"] & 1 and job.entry_cycle >= request]
-        bound = max(remaining, default=0) + PARK_SLACK
-        took = seen - request
-        if worst is None or took - bound > worst[0] - worst[1]:
-            worst = (took, bound, mask)
-        env.check(took <= bound, f"park of engines {mask:#x} took {took} cycles, bound {bound}")
-    longest = max(parks, key=lambda park: park[2] - park[1])
-    print(f"PARK parks={len(parks)} longest={longest[2] - longest[1]} cycles, closest to its bound: {worst[0]} "
-          f"of {worst[1]} cycles")
-
     stats = {}
     for job in jobs[::8]:
         check_invariants(env, job, host.profiles[(job.slot, job.entry["gen"])], stats)
@@ -579,11 +594,52 @@ async def test_reconfiguration(env):
     env.log.info("%d jobs, commits %s with %d refused on a pinned shadow copy, band held the optimal path "
                  "in %d sampled jobs", len(jobs), results, counts["pinned_busy"], stats.get("held", 0))
     env.check(counts["issued"] == 200, f"{counts['issued']} commits issued")
-    env.check(results.get("REJECTED", 0) >= 20 and counts["pinned_busy"] >= 10 and results.get("DONE", 0) >= 100,
-              f"commit mix {results} with {counts['pinned_busy']} refusals on a pinned shadow copy")
+    mixed = results.get("REJECTED", 0) >= 20 and results.get("DONE", 0) >= 100 and counts["pinned_busy"] >= 10
+    env.check(mixed, f"commit mix {results} with {counts['pinned_busy']} refusals on a pinned shadow copy")
     gens = {job.entry["gen"] for job in jobs}
     env.check(len(gens) > 20, f"jobs reported only {len(gens)} generations")
     pins = [await host.read(DEFS.REG_PROF_PINS + 4 * slot) for slot in range(DEFS.NUM_SLOTS)]
     env.check(not any(pins), f"pins left after every job completed: {pins}")
     status = await host.read(DEFS.REG_ENG_STATUS)
     env.check(status == 0, f"ENG_STATUS reads {status:#x} with every engine unparked and idle")
+
+    # A park waits for the job running on its engine. Its remaining cycles are estimated as the job's step
+    # count (N + M - 1 steps, fewer when it stopped early) plus the wait for its first symbols when they
+    # arrived after the request, as if it started the moment they arrived. The jobs on a parked engine are
+    # those it completed between the request and shortly after the unpark, because a job bound after the
+    # unpark waits a memory round trip for its symbols. Any later one of them had not started at the
+    # request and should have been handed back.
+    late = []
+    kept = []
+    worst = None
+    for mask, request, seen, unpark, in_flight in parks:
+        held = sorted((job for job in in_flight if mask >> job.entry["engine"] & 1
+                       and request <= job.entry_cycle <= unpark + PARK_SLACK),
+                      key=lambda job: job.entry_cycle)
+        remaining = []
+        for job in held:
+            steps = job.outcome(job.entry["gen"]).result.last_step + 1
+            arrived = [first_arrival(arrivals, addr, job.submit_cycle) for addr in (job.qaddr, job.taddr)]
+            wait = max(0, max(arrived) - request) if None not in arrived else 0
+            remaining.append(steps + wait)
+        engines = [job.entry["engine"] for job in held]
+        behind = [job for index, job in enumerate(held) if job.entry["engine"] in engines[:index]]
+        bound = max(remaining, default=0) + PARK_SLACK
+        serial = max((sum(cycles for cycles, engine in zip(remaining, engines) if engine == index)
+                      for index in set(engines)), default=0) + PARK_SLACK
+        took = seen - request
+        if worst is None or took - bound > worst[0] - worst[1]:
+            worst = (took, bound, mask)
+        if took > bound:
+            late.append(f"engines {mask:#x} at cycle {request} took {took} cycles for a bound of {bound}, "
+                        f"{len(held)} jobs ran on them, {len(behind)} of them behind another, "
+                        f"{'within' if took <= serial else 'beyond'} {serial} cycles for all of them in turn")
+        if behind:
+            kept.append(len(behind))
+    longest = max(parks, key=lambda park: park[2] - park[1])
+    print(f"PARK parks={len(parks)} longest={longest[2] - longest[1]} cycles, worst against its bound: "
+          f"{worst[0]} of {worst[1]} cycles, {len(kept)} parks kept {sum(kept)} bound jobs on their engines")
+    for line in late:
+        env.log.error("late park: %s", line)
+    env.check(not late, f"{len(late)} of {len(parks)} parks took longer than their bound, and {len(kept)} "
+              "kept jobs that had not started on their parked engines")
