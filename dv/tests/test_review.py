@@ -420,15 +420,16 @@ async def test_park_handback_keeps_pin(env):
     after = host.job(0, query, mutate(rng, query, 0.1), slot=slot)
     await host.submit(after)
     await host.wait_jobs([bound, after])
-    seen = (f"the job bound behind the long job on engine {engine} ran on engine {bound.entry['engine']} "
-            f"under generation {bound.entry['gen']}, and the long job was "
-            f"{'still running' if long_job.entry is None else 'already complete'}")
-    env.check(bound.entry["engine"] != engine and long_job.entry is None, seen)
-    env.check(bound.entry["gen"] == 1, seen + ", it pinned generation 1")
-    env.check(after.entry["gen"] == 2,
-              f"a job bound after the commit reports generation {after.entry['gen']}")
+    long_done = long_job.entry is not None
     await host.poll(DEFS.REG_PROF_PINS + 4 * slot, lambda value: value >> 8 * old_copy & 0x3F == 0)
     await host.poll(DEFS.REG_ENG_STATUS, lambda value: value & 1 << engine)
+    env.check(after.entry["gen"] == 2,
+              f"a job bound after the commit reports generation {after.entry['gen']}")
+    seen = (f"the job bound behind the long job on engine {engine} ran on engine {bound.entry['engine']} "
+            f"under generation {bound.entry['gen']}, and the long job was "
+            f"{'already complete' if long_done else 'still running'}")
+    env.check(bound.entry["gen"] == 1, seen + ", it pinned generation 1")
+    env.check(bound.entry["engine"] != engine and not long_done, seen)
     await host.park(0)
     await finish(env, host, [long_job, bound, after])
 
@@ -611,7 +612,7 @@ async def test_reconfiguration(env):
     # request and should have been handed back.
     late = []
     kept = []
-    worst = None
+    worst = longest = None
     for mask, request, seen, unpark, in_flight in parks:
         held = sorted((job for job in in_flight if mask >> job.entry["engine"] & 1
                        and request <= job.entry_cycle <= unpark + PARK_SLACK),
@@ -630,15 +631,16 @@ async def test_reconfiguration(env):
         took = seen - request
         if worst is None or took - bound > worst[0] - worst[1]:
             worst = (took, bound, mask)
+        if longest is None or took > longest[0]:
+            longest = (took, bound, mask)
         if took > bound:
             late.append(f"engines {mask:#x} at cycle {request} took {took} cycles for a bound of {bound}, "
                         f"{len(held)} jobs ran on them, {len(behind)} of them behind another, "
                         f"{'within' if took <= serial else 'beyond'} {serial} cycles for all of them in turn")
         if behind:
             kept.append(len(behind))
-    longest = max(parks, key=lambda park: park[2] - park[1])
-    print(f"PARK parks={len(parks)} longest={longest[2] - longest[1]} cycles, worst against its bound: "
-          f"{worst[0]} of {worst[1]} cycles, {len(kept)} parks kept {sum(kept)} bound jobs on their engines")
+    print(f"PARK parks={len(parks)} longest={longest[0]} cycles of a bound of {longest[1]}, worst against its "
+          f"bound {worst[0]} of {worst[1]} cycles, {len(kept)} parks kept {sum(kept)} bound jobs on their engines")
     for line in late:
         env.log.error("late park: %s", line)
     env.check(not late, f"{len(late)} of {len(parks)} parks took longer than their bound, and {len(kept)} "
