@@ -604,11 +604,11 @@ async def test_reconfiguration(env):
     status = await host.read(DEFS.REG_ENG_STATUS)
     env.check(status == 0, f"ENG_STATUS reads {status:#x} with every engine unparked and idle")
 
-    # A park waits for the job running on its engine. Its remaining cycles are estimated as the job's step
+    # a park waits for the job running on its engine, whose remaining cycles are estimated as its step
     # count (N + M - 1 steps, fewer when it stopped early) plus the wait for its first symbols when they
-    # arrived after the request, as if it started the moment they arrived. The jobs on a parked engine are
+    # arrived after the request, as if it started the moment they arrived. The jobs of a parked engine are
     # those it completed between the request and shortly after the unpark, because a job bound after the
-    # unpark waits a memory round trip for its symbols. Any later one of them had not started at the
+    # unpark waits a memory round trip for its symbols. Any but the first of them had not started at the
     # request and should have been handed back.
     late = []
     kept = []
@@ -639,8 +639,9 @@ async def test_reconfiguration(env):
                         f"{'within' if took <= serial else 'beyond'} {serial} cycles for all of them in turn")
         if behind:
             kept.append(len(behind))
-    print(f"PARK parks={len(parks)} longest={longest[0]} cycles of a bound of {longest[1]}, worst against its "
-          f"bound {worst[0]} of {worst[1]} cycles, {len(kept)} parks kept {sum(kept)} bound jobs on their engines")
+    print(f"PARK parks={len(parks)} longest={longest[0]} cycles of a bound of {longest[1]}, worst against "
+          f"its bound {worst[0]} of {worst[1]} cycles, {len(kept)} parks kept {sum(kept)} bound jobs on "
+          "their engines")
     for line in late:
         env.log.error("late park: %s", line)
     env.check(not late, f"{len(late)} of {len(parks)} parks took longer than their bound, and {len(kept)} "
