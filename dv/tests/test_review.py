@@ -10,6 +10,7 @@ REJECTED = 1 << DEFS.FLAG_REJECTED
 CLIPPED = 1 << DEFS.FLAG_CLIPPED
 ZDROP = 1 << DEFS.FLAG_ZDROP
 PARK_SLACK = 32
+UNPARK_WINDOW = 64
 NEG = float("-inf")
 
 
@@ -615,7 +616,7 @@ async def test_reconfiguration(env):
     worst = longest = None
     for mask, request, seen, unpark, in_flight in parks:
         held = sorted((job for job in in_flight if mask >> job.entry["engine"] & 1
-                       and request <= job.entry_cycle <= unpark + PARK_SLACK),
+                       and request <= job.entry_cycle <= unpark + UNPARK_WINDOW),
                       key=lambda job: job.entry_cycle)
         remaining = []
         for job in held:
