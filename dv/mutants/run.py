@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
@@ -30,14 +32,18 @@ def apply(row, copy):
     text = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(text) or text[number - 1].strip() != row["old"]:
-        return "line gone"
+        # a line that only moved is still the drawn line, as long as its text is unique in the file
+        matches = [index + 1 for index, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
     indent = text[number - 1][: len(text[number - 1]) - len(text[number - 1].lstrip())]
     text[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(text))
     return None
 
 
-def run(row, python):
+def run(row, python, build_jobs):
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -50,7 +56,7 @@ def run(row, python):
     problem = apply(row, copy)
     if problem:
         return problem
-    command = [python, "dv/run.py", row["suite"]]
+    command = [python, "dv/run.py", row["suite"], "-j", str(build_jobs)]
     if row["test"]:
         command += ["--testcase", row["test"]]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
@@ -71,6 +77,7 @@ def main():
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--suites", default="", help="comma-separated suites whose rows run")
     parser.add_argument("--python", default=sys.executable)
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants run side by side")
     args = parser.parse_args()
 
     rows = load_rows(TABLE)
@@ -83,9 +90,13 @@ def main():
         print("no mutant rows selected")
         return 1
     outcomes = {}
-    for row in rows:
-        outcomes[row["id"]] = run(row, args.python)
-        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{outcomes[row['id']]}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        build_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+        futures = {pool.submit(run, row, args.python, build_jobs): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcomes[row["id"]] = future.result()
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{outcomes[row['id']]}", flush=True)
     survivors = [name for name, outcome in outcomes.items() if outcome != "killed" and name not in waived]
     for name in sorted(set(outcomes) & set(waived)):
         print(f"{name}\twaived: {waived[name]}")
