@@ -188,6 +188,13 @@ module cln_top #(
   wire [16*NUM_ENGINES-1:0] eng_res_tstart;
   wire [16*NUM_ENGINES-1:0] eng_res_tend;
   wire [32*NUM_ENGINES-1:0] eng_res_words;
+  wire [   NUM_ENGINES-1:0] eng_cig_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   NUM_ENGINES-1:0] wr_cig_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 5*NUM_ENGINES-1:0] eng_cig_tag;
+  wire [   NUM_ENGINES-1:0] eng_cig_first;
+  wire [32*NUM_ENGINES-1:0] eng_cig_word;
   wire                      disp_cpl_valid;
   wire                      wr_cpl_ready;
   wire [               4:0] disp_cpl_tag;
@@ -205,6 +212,12 @@ module cln_top #(
   wire [              31:0] disp_tag_squash;
   wire                      wr_release_valid;
   wire [               4:0] wr_release_tag;
+
+  // cigar streams idle until the engines drive them
+  assign eng_cig_valid = {NUM_ENGINES{1'b0}};
+  assign eng_cig_tag   = {5 * NUM_ENGINES{1'b0}};
+  assign eng_cig_first = {NUM_ENGINES{1'b0}};
+  assign eng_cig_word  = {32 * NUM_ENGINES{1'b0}};
 
   cln_regs #(
       .NUM_ENGINES(NUM_ENGINES),
@@ -362,6 +375,11 @@ module cln_top #(
       .eng_res_tstart   (eng_res_tstart),
       .eng_res_tend     (eng_res_tend),
       .eng_res_words    (eng_res_words),
+      .eng_cig_valid    (eng_cig_valid),
+      .wr_cig_ready     (wr_cig_ready),
+      .eng_cig_tag      (eng_cig_tag),
+      .eng_cig_first    (eng_cig_first),
+      .eng_cig_word     (eng_cig_word),
       .disp_cpl_valid   (disp_cpl_valid),
       .wr_cpl_ready     (wr_cpl_ready),
       .disp_cpl_tag     (disp_cpl_tag),

@@ -21,6 +21,13 @@ module cln_wr #(
     input  wire [16*NUM_ENGINES-1:0] eng_res_tend,
     input  wire [32*NUM_ENGINES-1:0] eng_res_words,
 
+    // cigar word streams
+    input  wire [   NUM_ENGINES-1:0] eng_cig_valid,
+    output wire [   NUM_ENGINES-1:0] wr_cig_ready,
+    input  wire [ 5*NUM_ENGINES-1:0] eng_cig_tag,
+    input  wire [   NUM_ENGINES-1:0] eng_cig_first,
+    input  wire [32*NUM_ENGINES-1:0] eng_cig_word,
+
     // completions from the dispatcher
     input  wire       disp_cpl_valid,
     output wire       wr_cpl_ready,
@@ -115,6 +122,12 @@ module cln_wr #(
       end
     end
   endfunction
+
+  // cigar words are accepted and dropped until the payload path is in place
+  assign wr_cig_ready = {NUM_ENGINES{1'b1}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   wr_cig_unused = |{eng_cig_valid, eng_cig_tag, eng_cig_first, eng_cig_word};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // result intake
   reg  [   SOURCE_W-1:0] wr_arb_ptr_q;
