@@ -13,9 +13,11 @@ rtl/checkers/cln_unpack_checker.sv
 rtl/checkers/cln_unpack_fetch_checker.sv
 rtl/checkers/cln_unpack_window_checker.sv
 rtl/checkers/cln_wr_checker.sv
+rtl/checkers/cln_wr_lane_checker.sv
 rtl/checkers/cln_bind_common.sv
 rtl/checkers/cln_bind_engine.sv
 rtl/checkers/cln_bind_host.sv
 rtl/checkers/cln_bind_prof.sv
 rtl/checkers/cln_bind_rdma.sv
+rtl/checkers/cln_bind_wr.sv
 rtl/checkers/cln_bind_unpack.sv

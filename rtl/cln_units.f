@@ -6,6 +6,7 @@ rtl/host/cln_rdma_pack.v
 rtl/host/cln_rdma.v
 rtl/host/cln_regs.v
 rtl/host/cln_disp.v
+rtl/host/cln_wr_lane.v
 rtl/host/cln_wr.v
 rtl/prof/cln_prof.v
 rtl/engine/cln_unpack_fetch.v

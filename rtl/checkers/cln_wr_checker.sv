@@ -1,32 +1,62 @@
 module cln_wr_checker #(
     parameter int NUM_ENGINES = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [  NUM_ENGINES-1:0] eng_res_valid,
-    input logic [  NUM_ENGINES-1:0] wr_res_ready,
-    input logic [5*NUM_ENGINES-1:0] eng_res_tag,
-    input logic [8*NUM_ENGINES-1:0] eng_res_status,
-    input logic                     disp_cpl_valid,
-    input logic                     wr_cpl_ready,
-    input logic                     wr_release_valid,
-    input logic [              7:0] wr_cpl_done,
-    input logic                     m_axi_awvalid,
-    input logic                     m_axi_awready,
-    input logic [             63:0] m_axi_awaddr,
-    input logic                     m_axi_wvalid,
-    input logic                     m_axi_wready,
-    input logic [            255:0] m_axi_wdata,
-    input logic                     m_axi_bvalid,
-    input logic                     m_axi_bready,
-    input logic                     wr_b_out_valid,
-    input logic [              4:0] wr_b_count,
-    input logic                     wr_valid_s1,
-    input logic                     wr_aged_s1,
-    input logic                     wr_move_s1,
-    input logic                     wr_skip,
-    input logic                     wr_b_take
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [   NUM_ENGINES-1:0] eng_res_valid,
+    input logic [   NUM_ENGINES-1:0] wr_res_ready,
+    input logic [ 5*NUM_ENGINES-1:0] eng_res_tag,
+    input logic [ 8*NUM_ENGINES-1:0] eng_res_status,
+    input logic [   NUM_ENGINES-1:0] eng_cig_valid,
+    input logic [   NUM_ENGINES-1:0] wr_cig_ready,
+    input logic [ 5*NUM_ENGINES-1:0] eng_cig_tag,
+    input logic [   NUM_ENGINES-1:0] eng_cig_first,
+    input logic [32*NUM_ENGINES-1:0] eng_cig_word,
+    input logic                      disp_cpl_valid,
+    input logic                      wr_cpl_ready,
+    input logic                      wr_release_valid,
+    input logic [               7:0] wr_cpl_done,
+    input logic                      m_axi_awvalid,
+    input logic                      m_axi_awready,
+    input logic [              63:0] m_axi_awaddr,
+    input logic                      m_axi_wvalid,
+    input logic                      m_axi_wready,
+    input logic [             255:0] m_axi_wdata,
+    input logic                      m_axi_bvalid,
+    input logic                      m_axi_bready,
+    input logic                      wr_b_out_valid,
+    input logic [               5:0] wr_b_count,
+    input logic                      wr_valid_s1,
+    input logic                      wr_aged_s1,
+    input logic                      wr_move_s1,
+    input logic                      wr_skip,
+    input logic                      wr_b_entry_take,
+    input logic                      wr_b_payload_take,
+    input logic [               4:0] wr_b_tag,
+    input logic                      wr_issue_payload,
+    input logic [               4:0] wr_issue_tag,
+    input logic                      wr_move_s3,
+    input logic [               4:0] wr_tag_s3,
+    input logic [               4:0] wr_tag_s2
 );
+
+  localparam int NUM_TAGS = 32;
+
+  // payload writes without a response, per tag
+  logic [5:0] open_q[NUM_TAGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        open_q[tag] <= '0;
+      end
+    end else begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        open_q[tag] <= open_q[tag] + 6'(wr_issue_payload && wr_issue_tag == 5'(tag)) -
+            6'(wr_b_payload_take && wr_b_tag == 5'(tag));
+      end
+    end
+  end
 
   // the first reset cycle only starts the asynchronous reset, flops settle by the second
   logic reset_held = 1'b0;
@@ -49,8 +79,42 @@ module cln_wr_checker #(
   tag_read_aged :
   assert property (@(posedge clk) disable iff (!rst_n) wr_move_s1 |-> wr_valid_s1 && wr_aged_s1);
 
-  // engine results hold until taken
+  // engine results hold until taken, and wait for the payload of their job
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    logic [4:0] last_tag_q;
+    logic       started_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_tag_q <= '0;
+        started_q  <= 1'b0;
+      end else if (eng_cig_valid[engine] && wr_cig_ready[engine]) begin
+        last_tag_q <= eng_cig_tag[5*engine+:5];
+        started_q  <= 1'b1;
+      end
+    end
+
+    word_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_cig_valid[engine] && !wr_cig_ready[engine] |=> eng_cig_valid[engine] &&
+        $stable(
+        eng_cig_tag[5*engine+:5]
+    ) && $stable(
+        eng_cig_first[engine]
+    ) && $stable(
+        eng_cig_word[32*engine+:32]
+    ));
+
+    word_of_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_cig_valid[engine] && !eng_cig_first[engine] |->
+        started_q && eng_cig_tag[5*engine+:5] == last_tag_q);
+
+    result_after_words :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_res_ready[engine] |->
+        !(eng_cig_valid[engine] && eng_cig_tag[5*engine+:5] == eng_res_tag[5*engine+:5]) &&
+        open_q[eng_res_tag[5*engine+:5]] == 0);
+
     result_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         eng_res_valid[engine] && !wr_res_ready[engine] |=> eng_res_valid[engine] &&
@@ -80,9 +144,19 @@ module cln_wr_checker #(
   aw_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> wr_b_count != 0);
 
+  // completion entries and squash releases follow the payload responses
+  entry_after_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_move_s3 |-> open_q[wr_tag_s3] == 0);
+
+  skip_after_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_skip |-> open_q[wr_tag_s2] == 0);
+
+  payload_response_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_b_payload_take |-> open_q[wr_b_tag] != 0);
+
   // release port
   release_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wr_skip && wr_b_take));
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_skip && wr_b_entry_take));
 
   done_with_release :
   assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_done != 0 |-> $onehot(

@@ -43,10 +43,8 @@ module cln_wr #(
     input  wire [15:0] disp_tag_gen,
     input  wire [ 1:0] disp_tag_engine,
     // result buffer of the job, for the cigar payload writes
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [63:0] disp_tag_raddr,
     input  wire [31:0] disp_tag_rsize,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [31:0] disp_tag_abort,
     input  wire [31:0] disp_tag_squash,
 
@@ -89,8 +87,10 @@ module cln_wr #(
   localparam NUM_SOURCES = NUM_ENGINES + 1;
   localparam SOURCE_W = $clog2(NUM_SOURCES);
   localparam TAG_W = CLN_TAG_W;
-  localparam B_DEPTH = 16;
-  localparam B_W = CLN_QUEUE_W + TAG_W;
+  localparam NUM_TAGS = CLN_NUM_TAGS;
+  localparam B_DEPTH = 32;
+  localparam B_COUNT_W = $clog2(B_DEPTH + 1);
+  localparam B_W = 1 + CLN_QUEUE_W + TAG_W;
   localparam [31:0] SOURCE_COUNT = NUM_SOURCES;
   localparam [SOURCE_W-1:0] SOURCE_LAST = SOURCE_COUNT[SOURCE_W-1:0] - 1'b1;
   localparam [NUM_ENGINES-1:0] ENGINE_ONE = 1;
@@ -123,11 +123,79 @@ module cln_wr #(
     end
   endfunction
 
-  // cigar words are accepted and dropped until the payload path is in place
-  assign wr_cig_ready = {NUM_ENGINES{1'b1}};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                   wr_cig_unused = |{eng_cig_valid, eng_cig_tag, eng_cig_first, eng_cig_word};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // payload lanes, one per engine
+  wire [    NUM_ENGINES-1:0] wr_lane_clear;
+  wire [    NUM_ENGINES-1:0] wr_lane_rd_req;
+  wire [  5*NUM_ENGINES-1:0] wr_lane_rd_tag;
+  wire [    NUM_ENGINES-1:0] wr_lane_rd_grant;
+  wire [    NUM_ENGINES-1:0] wr_lane_valid;
+  wire [    NUM_ENGINES-1:0] wr_lane_take;
+  wire [  5*NUM_ENGINES-1:0] wr_lane_tag;
+  wire [ 64*NUM_ENGINES-1:0] wr_lane_addr;
+  wire [256*NUM_ENGINES-1:0] wr_lane_data;
+  wire [ 32*NUM_ENGINES-1:0] wr_lane_strb;
+  reg  [       NUM_TAGS-1:0] wr_pend_q;
+  reg                        wr_release_valid_q;
+  reg  [          TAG_W-1:0] wr_release_tag_q;
+  reg  [       NUM_TAGS-1:0] wr_err_q;
+  wire [       NUM_TAGS-1:0] wr_lane_kill = disp_tag_squash | disp_tag_abort | wr_err_q;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_ENGINES; lane = lane + 1) begin : g_lane
+      cln_wr_lane u_lane (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .eng_cig_valid (eng_cig_valid[lane]),
+          .wr_cig_ready  (wr_cig_ready[lane]),
+          .eng_cig_tag   (eng_cig_tag[5*lane+:5]),
+          .eng_cig_first (eng_cig_first[lane]),
+          .eng_cig_word  (eng_cig_word[32*lane+:32]),
+          .eng_res_valid (eng_res_valid[lane]),
+          .eng_res_tag   (eng_res_tag[5*lane+:5]),
+          .lane_res_clear(wr_lane_clear[lane]),
+          .lane_rd_req   (wr_lane_rd_req[lane]),
+          .lane_rd_tag   (wr_lane_rd_tag[5*lane+:5]),
+          .lane_rd_grant (wr_lane_rd_grant[lane]),
+          .disp_tag_raddr(disp_tag_raddr),
+          .disp_tag_rsize(disp_tag_rsize),
+          .lane_kill     (wr_lane_kill),
+          .lane_out_valid(wr_lane_valid[lane]),
+          .lane_out_take (wr_lane_take[lane]),
+          .lane_out_tag  (wr_lane_tag[5*lane+:5]),
+          .lane_out_addr (wr_lane_addr[64*lane+:64]),
+          .lane_out_data (wr_lane_data[256*lane+:256]),
+          .lane_out_strb (wr_lane_strb[32*lane+:32])
+      );
+    end
+  endgenerate
+
+  // buffer lookups go ahead of stage 1, which needs the port for a single cycle
+  wire [NUM_ENGINES-1:0] wr_lane_rd_first = wr_lane_rd_req & (~wr_lane_rd_req + 1'b1);
+  wire                   wr_lane_rd_any = |wr_lane_rd_req;
+  reg  [            4:0] wr_lane_rd_pick;
+
+  assign wr_lane_rd_grant = wr_lane_rd_first;
+
+  integer reader;
+  always @* begin
+    wr_lane_rd_pick = 5'd0;
+    for (reader = 0; reader < NUM_ENGINES; reader = reader + 1) begin
+      if (wr_lane_rd_first[reader]) begin
+        wr_lane_rd_pick = wr_lane_rd_tag[5*reader+:5];
+      end
+    end
+  end
+
+  // a result is taken only once every payload write of its job has its response
+  reg [NUM_ENGINES-1:0] wr_res_clear;
+
+  integer waiting;
+  always @* begin
+    for (waiting = 0; waiting < NUM_ENGINES; waiting = waiting + 1) begin
+      wr_res_clear[waiting] = wr_lane_clear[waiting] && !wr_pend_q[eng_res_tag[5*waiting+:5]];
+    end
+  end
 
   // result intake
   reg  [   SOURCE_W-1:0] wr_arb_ptr_q;
@@ -147,7 +215,7 @@ module cln_wr #(
   reg  [           31:0] wr_take_words;
   wire                   wr_move_s1;
 
-  wire [NUM_SOURCES-1:0] wr_requests = {disp_cpl_valid, eng_res_valid};
+  wire [NUM_SOURCES-1:0] wr_requests = {disp_cpl_valid, eng_res_valid & wr_res_clear};
   wire                   wr_take = !wr_valid_s1 && |wr_requests;
   wire [   SOURCE_W-1:0] wr_grant = next_source(wr_requests, wr_arb_ptr_q);
   wire                   wr_take_cpl = wr_grant == SOURCE_LAST;
@@ -182,6 +250,7 @@ module cln_wr #(
 
   // the abort mark is sampled once, as the result reaches the writer
   wire wr_take_abort = disp_tag_abort[wr_take_tag];
+  wire wr_take_error = wr_err_q[wr_take_tag];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,7 +266,7 @@ module cln_wr #(
         wr_valid_s1 <= 1'b0;
         wr_aged_s1  <= 1'b0;
       end else if (wr_valid_s1) begin
-        wr_aged_s1 <= 1'b1;
+        wr_aged_s1 <= !wr_lane_rd_any;
       end
     end
   end
@@ -207,6 +276,12 @@ module cln_wr #(
       wr_tag_s1 <= wr_take_tag;
       if (wr_take_abort) begin
         wr_status_s1 <= CLN_ST_ABORTED;
+        wr_flags_s1  <= 8'd0;
+        wr_score_s1  <= 32'd0;
+        wr_spans_s1  <= 64'd0;
+        wr_words_s1  <= 32'd0;
+      end else if (wr_take_error) begin
+        wr_status_s1 <= CLN_ST_WRITE_ERR;
         wr_flags_s1  <= 8'd0;
         wr_score_s1  <= 32'd0;
         wr_spans_s1  <= 64'd0;
@@ -222,28 +297,29 @@ module cln_wr #(
   end
 
   // tag table read, the data is valid from the second cycle in stage 1
-  assign wr_tag_rd_tag = wr_tag_s1;
+  assign wr_tag_rd_tag = wr_lane_rd_any ? wr_lane_rd_pick : wr_tag_s1;
+  wire             wr_overflow_s1 = wr_words_s1 > {2'd0, disp_tag_rsize[31:2]};
 
-  reg             wr_valid_s2;
-  reg [TAG_W-1:0] wr_tag_s2;
-  reg [      7:0] wr_status_s2;
-  reg [      7:0] wr_flags_s2;
-  reg [     31:0] wr_score_s2;
-  reg [     63:0] wr_spans_s2;
-  reg [     31:0] wr_words_s2;
-  reg [     63:0] wr_cookie_s2;
-  reg [      2:0] wr_queue_s2;
-  reg [     15:0] wr_sqidx_s2;
-  reg [      2:0] wr_slot_s2;
-  reg [     15:0] wr_gen_s2;
-  reg [      1:0] wr_engine_s2;
+  reg              wr_valid_s2;
+  reg  [TAG_W-1:0] wr_tag_s2;
+  reg  [      7:0] wr_status_s2;
+  reg  [      7:0] wr_flags_s2;
+  reg  [     31:0] wr_score_s2;
+  reg  [     63:0] wr_spans_s2;
+  reg  [     31:0] wr_words_s2;
+  reg  [     63:0] wr_cookie_s2;
+  reg  [      2:0] wr_queue_s2;
+  reg  [     15:0] wr_sqidx_s2;
+  reg  [      2:0] wr_slot_s2;
+  reg  [     15:0] wr_gen_s2;
+  reg  [      1:0] wr_engine_s2;
 
   assign wr_move_s1 = wr_valid_s1 && wr_aged_s1 && !wr_valid_s2;
 
   always @(posedge clk) begin
     if (wr_move_s1) begin
       wr_tag_s2 <= wr_tag_s1;
-      wr_status_s2 <= wr_status_s1;
+      wr_status_s2 <= wr_overflow_s1 ? CLN_ST_CIGAR_OVERFLOW : wr_status_s1;
       wr_flags_s2 <= wr_flags_s1;
       wr_score_s2 <= wr_score_s1;
       wr_spans_s2 <= wr_spans_s1;
@@ -320,47 +396,84 @@ module cln_wr #(
     end
   end
 
-  // write issue
-  reg            wr_awvalid_q;
-  reg  [   63:0] wr_awaddr_q;
-  reg            wr_wvalid_q;
-  reg  [  255:0] wr_wdata_q;
-  wire           wr_b_in_ready;
-  wire           wr_b_out_valid;
+  // write issue, payload beats and completion entries share the channel in round robin
+  reg wr_awvalid_q;
+  reg [63:0] wr_awaddr_q;
+  reg wr_wvalid_q;
+  reg [255:0] wr_wdata_q;
+  reg [31:0] wr_wstrb_q;
+  reg [SOURCE_W-1:0] wr_issue_ptr_q;
+  reg [63:0] wr_issue_addr;
+  reg [255:0] wr_issue_data;
+  reg [31:0] wr_issue_strb;
+  reg [TAG_W-1:0] wr_issue_tag;
+  wire wr_b_in_ready;
+  wire wr_b_out_valid;
   wire [B_W-1:0] wr_b_out;
 
   // fifo occupancy used only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    4:0] wr_b_count;
+  wire [B_COUNT_W-1:0] wr_b_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wr_move_s3 = wr_valid_s3 && !wr_awvalid_q && !wr_wvalid_q && wr_b_in_ready;
+  wire                    wr_issue_free = (!wr_awvalid_q || m_axi_awready) &&
+      (!wr_wvalid_q || m_axi_wready) && wr_b_in_ready;
+  wire [NUM_SOURCES-1:0] wr_issue_requests = {wr_valid_s3, wr_lane_valid};
+  wire wr_issue = wr_issue_free && |wr_issue_requests;
+  wire [SOURCE_W-1:0] wr_issue_grant = next_source(wr_issue_requests, wr_issue_ptr_q);
+  wire wr_issue_entry = wr_issue_grant == SOURCE_LAST;
+
+  assign wr_move_s3 = wr_issue && wr_issue_entry;
+  assign wr_lane_take = wr_issue && !wr_issue_entry ? ENGINE_ONE << wr_issue_grant :
+      {NUM_ENGINES{1'b0}};
+
+  integer source;
+  always @* begin
+    wr_issue_addr = {wr_hi_s3 + {46'd0, wr_lo_s3[12]}, wr_lo_s3[11:0], 5'd0};
+    wr_issue_data = wr_entry_s3;
+    wr_issue_strb = {CLN_AXI_STRB_W{1'b1}};
+    wr_issue_tag  = wr_tag_s3;
+    for (source = 0; source < NUM_ENGINES; source = source + 1) begin
+      if (wr_issue_grant == source[SOURCE_W-1:0]) begin
+        wr_issue_addr = wr_lane_addr[64*source+:64];
+        wr_issue_data = wr_lane_data[256*source+:256];
+        wr_issue_strb = wr_lane_strb[32*source+:32];
+        wr_issue_tag  = wr_lane_tag[5*source+:5];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_awvalid_q <= 1'b0;
-      wr_wvalid_q  <= 1'b0;
+      wr_awvalid_q   <= 1'b0;
+      wr_wvalid_q    <= 1'b0;
+      wr_issue_ptr_q <= {SOURCE_W{1'b0}};
     end else begin
-      if (wr_move_s3) begin
-        wr_awvalid_q <= 1'b1;
-      end else if (m_axi_awready) begin
-        wr_awvalid_q <= 1'b0;
-      end
-      if (wr_move_s3) begin
-        wr_wvalid_q <= 1'b1;
-      end else if (m_axi_wready) begin
-        wr_wvalid_q <= 1'b0;
+      if (wr_issue) begin
+        wr_awvalid_q   <= 1'b1;
+        wr_wvalid_q    <= 1'b1;
+        wr_issue_ptr_q <= wr_issue_entry ? {SOURCE_W{1'b0}} : wr_issue_grant + 1'b1;
+      end else begin
+        if (m_axi_awready) begin
+          wr_awvalid_q <= 1'b0;
+        end
+        if (m_axi_wready) begin
+          wr_wvalid_q <= 1'b0;
+        end
       end
     end
   end
 
+  // the 47-bit add of the entry address stays on the stage 3 side of the mux
   always @(posedge clk) begin
-    if (wr_move_s3) begin
-      wr_awaddr_q <= {wr_hi_s3 + {46'd0, wr_lo_s3[12]}, wr_lo_s3[11:0], 5'd0};
-      wr_wdata_q  <= wr_entry_s3;
+    if (wr_issue) begin
+      wr_awaddr_q <= wr_issue_addr;
+      wr_wdata_q  <= wr_issue_data;
+      wr_wstrb_q  <= wr_issue_strb;
     end
   end
 
+  // every beat is its own burst under ID 0
   assign m_axi_awid = {CLN_AXI_ID_W{1'b0}};
   assign m_axi_awaddr = wr_awaddr_q;
   assign m_axi_awlen = 8'd0;
@@ -371,7 +484,7 @@ module cln_wr #(
   assign m_axi_awprot = 3'd0;
   assign m_axi_awvalid = wr_awvalid_q;
   assign m_axi_wdata = wr_wdata_q;
-  assign m_axi_wstrb = {CLN_AXI_STRB_W{1'b1}};
+  assign m_axi_wstrb = wr_wstrb_q;
   assign m_axi_wlast = 1'b1;
   assign m_axi_wvalid = wr_wvalid_q;
 
@@ -382,31 +495,64 @@ module cln_wr #(
   ) u_b_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (wr_move_s3),
+      .in_valid (wr_issue),
       .in_ready (wr_b_in_ready),
-      .in_data  ({wr_queue_s3, wr_tag_s3}),
+      .in_data  ({!wr_issue_entry, wr_queue_s3, wr_issue_tag}),
       .out_valid(wr_b_out_valid),
       .out_ready(m_axi_bvalid && m_axi_bready),
       .out_data (wr_b_out),
       .count    (wr_b_count)
   );
 
-  // a skip owns the release port for its cycle
-  assign m_axi_bready = wr_b_out_valid && !wr_skip;
-
+  wire             wr_b_payload = wr_b_out[B_W-1];
   wire [      2:0] wr_b_queue = wr_b_out[TAG_W+:CLN_QUEUE_W];
   wire [TAG_W-1:0] wr_b_tag = wr_b_out[0+:TAG_W];
-  wire             wr_b_take = m_axi_bvalid && m_axi_bready;
-  wire             wr_b_live = wr_b_take && !disp_tag_squash[wr_b_tag];
-  wire             wr_b_error = m_axi_bresp != CLN_RESP_OKAY;
+
+  // a skip owns the release port for its cycle
+  assign m_axi_bready = wr_b_out_valid && !(wr_skip && !wr_b_payload);
+
+  wire wr_b_take = m_axi_bvalid && m_axi_bready;
+  wire wr_b_entry_take = wr_b_take && !wr_b_payload;
+  wire wr_b_payload_take = wr_b_take && wr_b_payload;
+  wire wr_b_live = wr_b_entry_take && !disp_tag_squash[wr_b_tag];
+  wire wr_b_error = m_axi_bresp != CLN_RESP_OKAY;
+  wire wr_issue_payload = wr_issue && !wr_issue_entry;
+
+  // payload writes in flight and failed payload writes, per tag
+  reg [B_COUNT_W*NUM_TAGS-1:0] wr_pend_count_q;
+
+  genvar tag;
+  generate
+    for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin : g_tag
+      wire [B_COUNT_W-1:0] wr_count = wr_pend_count_q[B_COUNT_W*tag+:B_COUNT_W];
+      wire wr_up = wr_issue_payload && wr_issue_tag == tag;
+      wire wr_down = wr_b_payload_take && wr_b_tag == tag;
+      wire [B_COUNT_W-1:0] wr_count_next = wr_up && !wr_down ? wr_count + 1'b1 :
+          wr_down && !wr_up ? wr_count - 1'b1 : wr_count;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_pend_count_q[B_COUNT_W*tag+:B_COUNT_W] <= {B_COUNT_W{1'b0}};
+          wr_pend_q[tag] <= 1'b0;
+          wr_err_q[tag] <= 1'b0;
+        end else begin
+          wr_pend_count_q[B_COUNT_W*tag+:B_COUNT_W] <= wr_count_next;
+          wr_pend_q[tag] <= wr_count_next != {B_COUNT_W{1'b0}};
+          if (wr_down && wr_b_error) begin
+            wr_err_q[tag] <= 1'b1;
+          end else if (wr_release_valid_q && wr_release_tag_q == tag) begin
+            wr_err_q[tag] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // ring state
-  reg  [    127:0] wr_tail_q;
-  reg  [      7:0] wr_phase_q;
-  reg  [      7:0] wr_cpl_done_q;
-  reg  [      7:0] wr_fatal_q;
-  reg              wr_release_valid_q;
-  reg  [TAG_W-1:0] wr_release_tag_q;
+  reg [127:0] wr_tail_q;
+  reg [  7:0] wr_phase_q;
+  reg [  7:0] wr_cpl_done_q;
+  reg [  7:0] wr_fatal_q;
 
   genvar queue;
   generate
@@ -464,8 +610,8 @@ module cln_wr #(
       wr_release_valid_q <= 1'b0;
       wr_release_tag_q   <= {TAG_W{1'b0}};
     end else begin
-      wr_release_valid_q <= wr_b_take || wr_skip;
-      if (wr_b_take) begin
+      wr_release_valid_q <= wr_b_entry_take || wr_skip;
+      if (wr_b_entry_take) begin
         wr_release_tag_q <= wr_b_tag;
       end else if (wr_skip) begin
         wr_release_tag_q <= wr_tag_s2;
