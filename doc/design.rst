@@ -47,7 +47,7 @@ Units
      - ``rtl/host/cln_rdma.v``
      - AXI4 read master for every client, reorder buffer, byte extraction
    * - ``cln_wr``
-     - ``rtl/host/cln_wr.v``
+     - ``rtl/host/cln_wr.v``, ``rtl/host/cln_wr_lane.v``
      - completion ring tails and phases, CIGAR payload writes, completion entries, releases
    * - ``cln_prof``
      - ``rtl/prof/cln_prof.v``
@@ -491,6 +491,77 @@ block, because a beat of a burst issued before the reset would land in a slot th
 A request must not run past the top of the 64-bit address space. The line address is split at bit 32, and
 the upper half switches to a precomputed increment when the lower part wraps, to keep the 57-bit add out
 of the burst loop. The rotate works on the RAM output register and the merge on the following stage.
+
+Result writer
+~~~~~~~~~~~~~
+
+``cln_wr`` writes the CIGAR words of every walked job into its result buffer and then the job's completion
+entry, both through the AXI4 write master. It also keeps the completion ring tails, phases and fatal bits,
+and releases job tags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_wr``
+     - result intake, tag table reads, status replacement, entry allocation, write issue, response queue,
+       payload counts and error bits per tag, ring state, releases
+   * - ``cln_wr_lane``
+     - one per engine: word intake, buffer setup, beat assembly
+
+A lane waits for the first word of a job before it accepts it, reads the job's result address and size
+from the tag table and forms the address of buffer word W − 1 over four cycles. The upper 32 address bits
+are kept apart and change only when the buffer crosses a 4 GB boundary. The lane then accepts one word per
+cycle and places each word one slot below the one before, so word n lands at result address + 4 (W − 1 − n).
+A beat leaves the lane when its slot 0 is filled, when the last word of room is filled, or when the job ends,
+which the lane sees as the job's result on the engine's port or as the next job's first word. The lane holds
+one beat under assembly and one beat waiting for the channel, and accepts no word while the second is full.
+Words past the room are accepted and dropped. The first word of a job is accepted 6 cycles after it is
+presented when the tag table port is free.
+
+The tag table has one read port. A lane lookup takes it ahead of stage 1, which reads again in the next free
+cycle. A lane looks up once per job, so stage 1 is delayed by a few cycles at most.
+
+Every write is a single-beat burst under ID 0, so a payload beat can leave as soon as it is assembled, no
+burst can cross a 4 KB boundary, and responses return in issue order. WSTRB marks the words of a payload beat,
+and a beat that the words fill is written whole. The issue arbiter serves the four lanes and the entry stage in
+round robin and loads AW and W together in every cycle in which both registers are empty or being emptied.
+The response queue holds 32 writes, each with its tag and a bit that tells payload from entry, so up to 32
+writes are in flight.
+
+Each tag has a count of payload writes without a response and an error bit that a failed payload response
+sets. An engine result is offered to the intake only when its tag's count is zero and its engine's lane holds
+no word of the job, whether on the stream, under assembly or waiting for the channel. A result therefore
+reaches stage 1 only after every payload write of its job has its response, and a stalled word stream or a
+slow response holds back the result of its own engine alone. Beats of a tag that is aborted, squashed or has
+its error bit set are discarded instead of issued, and the lane drops that tag's remaining words.
+
+.. list-table:: Status replacement, first match
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - condition
+     - status
+     - entry fields
+   * - abort mark of the tag when the result is taken
+     - ``ABORTED``
+     - score, spans, words and flags 0
+   * - error bit of the tag when the result is taken
+     - ``WRITE_ERR``
+     - score, spans, words and flags 0
+   * - ``eng_res_words`` above ⌊result size / 4⌋ in stage 1
+     - ``CIGAR_OVERFLOW``
+     - as the engine reported them
+   * - otherwise
+     - the engine's
+     - as the engine reported them
+
+The error bit of a tag is cleared when the tag is released. A squashed result is released from stage 2
+without a write. Because the intake has already waited for the job's payload responses, the dispatcher never
+sees the release, and with it the end of a queue reset, while a payload write of that job is in flight. An
+entry that was issued before its tag was squashed releases the tag on its own response, as before.
 
 Timing
 ------

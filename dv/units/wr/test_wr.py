@@ -63,6 +63,9 @@ async def test_write_error(dut):
     await bench.drain()
     for job in victims:
         assert job.entry["status"] == 0x22, f"job {job.number} status {job.entry['status']:#x}"
+    late = sum(job.words_after_error for job in victims)
+    assert late, "no word arrived after a write error"
+    dut._log.info(f"{late} words of failed jobs arrived after the error")
 
 
 @cocotb.test()
@@ -90,7 +93,10 @@ async def test_squash_and_abort(dut):
     await bench.drain()
     squashed = [job for job in bench.jobs if job.squash_cycle is not None]
     aborted = [job for job in bench.jobs if job.entry and job.entry["status"] == 0x02]
-    assert squashed and aborted, f"{len(squashed)} squashed, {len(aborted)} aborted"
+    open_writes = sum(job.open_at_squash for job in squashed)
+    assert squashed and aborted and open_writes, (f"{len(squashed)} squashed, {len(aborted)} aborted, "
+                                                  f"{open_writes} payload writes open at a squash")
+    dut._log.info(f"{len(squashed)} squashed, {len(aborted)} aborted, {open_writes} writes open at a squash")
 
 
 @cocotb.test()

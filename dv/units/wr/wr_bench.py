@@ -83,6 +83,8 @@ class Job:
         self.entry_seen = False
         self.released = False
         self.error_beats = set()
+        self.open_at_squash = 0
+        self.words_after_error = 0
         bench.jobs.append(self)
 
     @property
@@ -235,6 +237,8 @@ class Engine:
             self.word_valid = False
             job = self.word_job
             job.sent_words += 1
+            if job.error_cycle is not None:
+                job.words_after_error += 1
             if job.sent_words == len(job.words):
                 job.words_done = True
                 self.results.append(job)
@@ -396,6 +400,7 @@ class Bench:
         for job in self.tags:
             if job is not None and job.queue == queue:
                 job.squash_cycle = self.cycle + 1
+                job.open_at_squash = job.open_writes
                 self.squash |= 1 << job.tag
 
     # memory side
