@@ -517,7 +517,8 @@ are kept apart and change only when the buffer crosses a 4 GB boundary. The lane
 cycle and places each word one slot below the one before, so word n lands at result address + 4 (W − 1 − n).
 A beat leaves the lane when its slot 0 is filled, when the last word of room is filled, or when the job ends,
 which the lane sees as the job's result on the engine's port or as the next job's first word. The lane holds
-one beat under assembly and one beat waiting for the channel, and accepts no word while the second is full.
+one beat under assembly and one beat waiting for the channel, and while the second is full it accepts only
+words that do not complete a beat.
 Words past the room are accepted and dropped. The first word of a job is accepted 6 cycles after it is
 presented when the tag table port is free.
 

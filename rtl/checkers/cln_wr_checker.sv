@@ -67,7 +67,8 @@ module cln_wr_checker #(
 
   // quiet in reset
   reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held |-> wr_res_ready == 0 && !wr_cpl_ready &&
+  assert property (@(posedge clk) !rst_n && reset_held |-> wr_res_ready == 0 && wr_cig_ready == 0 &&
+      !wr_cpl_ready &&
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !wr_release_valid && wr_cpl_done == 0);
 
   // result intake

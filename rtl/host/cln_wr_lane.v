@@ -71,14 +71,18 @@ module cln_wr_lane (
   wire         lane_new_job = eng_cig_valid && eng_cig_first &&
       (lane_state_q == ST_IDLE || (lane_run && lane_taken_q));
 
-  assign wr_cig_ready = lane_run && !lane_out_valid_q && !(eng_cig_first && lane_taken_q);
-
-  wire lane_accept = eng_cig_valid && wr_cig_ready;
   wire lane_killed = lane_kill[lane_tag_q];
-  wire lane_write = lane_accept && lane_room_q != 30'd0 && !lane_killed;
+  wire lane_room = lane_room_q != 30'd0 && !lane_killed;
   wire [2:0] lane_slot = lane_next_q[2:0];
   wire [58:0] lane_beat = {lane_high_q, lane_next_q[29:3]};
   wire lane_complete = lane_slot == 3'd0 || lane_room_q == 30'd1;
+
+  // only a word that completes a beat needs the output register
+  assign wr_cig_ready = lane_run && !(eng_cig_first && lane_taken_q) &&
+      !(lane_out_valid_q && lane_room && lane_complete);
+
+  wire lane_accept = eng_cig_valid && wr_cig_ready;
+  wire lane_write = lane_accept && lane_room;
 
   // a beat leaves at its lowest word, at the end of the room, or when the job ends
   wire         lane_flush = lane_hold_valid_q && !lane_out_valid_q && !lane_accept && !lane_killed &&

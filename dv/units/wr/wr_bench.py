@@ -391,14 +391,15 @@ class Bench:
         return True
 
     def abort_job(self, job):
-        job.abort_cycle = self.cycle + 1
+        if job.abort_cycle is None:
+            job.abort_cycle = self.cycle + 1
         self.abort |= 1 << job.tag
 
     def squash_queue(self, queue):
         """Squash every job of the queue, as a queue reset does, and finish the reset once all are released."""
         self.resetting = self.resetting | {queue}
         for job in self.tags:
-            if job is not None and job.queue == queue:
+            if job is not None and job.queue == queue and job.squash_cycle is None:
                 job.squash_cycle = self.cycle + 1
                 job.open_at_squash = job.open_writes
                 self.squash |= 1 << job.tag
