@@ -207,7 +207,8 @@ class AxiWriteSlave:
         }
 
     def idle(self):
-        return not self.addresses and not self.data and not self.responses and self.b_valid is None and not self.outstanding
+        return (not self.addresses and not self.data and not self.responses and self.b_valid is None
+                and not self.outstanding)
 
 
 class Engine:
@@ -299,8 +300,11 @@ class Bench:
         self.reset_done = 0
         self.memory = {}
         self.failures = []
-        self.cq_base = [0x10_0000_0000 + 0x1_0000 * queue for queue in range(NUM_QUEUES)]
-        self.cq_log2 = [self.rng.randint(2, 5) for _ in range(NUM_QUEUES)]
+        # odd queues straddle a 128 KB line, where the entry address carries into its upper part
+        self.cq_base = [0x10_0000_0000 + 0x2_0000 * (queue + 1) - (0x100 if queue % 2 else 0x1_0000)
+                        for queue in range(NUM_QUEUES)]
+        self.cq_log2 = [self.rng.randint(4, 5) if queue % 2 else self.rng.randint(2, 5)
+                        for queue in range(NUM_QUEUES)]
         self.cq_written = [0] * NUM_QUEUES
         self.in_flight = [0] * NUM_QUEUES
         self.buffers = []

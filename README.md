@@ -53,7 +53,7 @@ The test command is `make ci`. It runs four targets:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the reference model's self-tests, the read DMA and array testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
+| `make test` | the reference model's self-tests, the read DMA, array and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 
 `.ci/run` creates a Python 3.11 virtual environment in `build/venv` from `dv/requirements.txt` and calls
