@@ -512,7 +512,7 @@ and releases job tags.
      - one per engine: word intake, buffer setup, beat assembly
 
 A lane waits for the first word of a job before it accepts it, reads the job's result address and size
-from the tag table and forms the address of buffer word W − 1 over four cycles. The upper 32 address bits
+from the tag table and forms the address of buffer word W − 1 in the three cycles after the read. The upper 32 address bits
 are kept apart and change only when the buffer crosses a 4 GB boundary. The lane then accepts one word per
 cycle and places each word one slot below the one before, so word n lands at result address + 4 (W − 1 − n).
 A beat leaves the lane when its slot 0 is filled, when the last word of room is filled, or when the job ends,

@@ -464,7 +464,6 @@ module cln_wr #(
     end
   end
 
-  // the 47-bit add of the entry address stays on the stage 3 side of the mux
   always @(posedge clk) begin
     if (wr_issue) begin
       wr_awaddr_q <= wr_issue_addr;
