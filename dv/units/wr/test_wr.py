@@ -136,3 +136,16 @@ async def test_channel_rate(dut):
     beats = sum(len(job.writes) for job in bench.jobs) + len(bench.jobs)
     dut._log.info(f"{beats} writes in {bench.cycle - start} cycles, {slave.max_outstanding} in flight at most")
     assert slave.max_outstanding >= 8, f"{slave.max_outstanding} writes in flight at most"
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    bench = Bench(dut, 88)
+    await bench.start()
+    bench.slave.latency = lambda: bench.rng.choice((0, 30, 100))
+    bench.mixed_jobs(200)
+    await bench.run(lambda: bench.cycle > 600, 2000)
+    assert bench.slave.outstanding and any(not engine.idle() for engine in bench.engines), "traffic over early"
+    await bench.reset(3)
+    bench.mixed_jobs(150)
+    await bench.drain()

@@ -621,6 +621,31 @@ class Bench:
         await FallingEdge(self.dut.clk)
         self.sample()
 
+    async def reset(self, cycles):
+        """Reset in mid-traffic, abandoning every job and write, as the memory system is reset with the block."""
+        await RisingEdge(self.dut.clk)
+        self.in_reset = True
+        self.write_signal("rst_n", 0)
+        self.engines = [Engine(self, index) for index in range(NUM_ENGINES)]
+        self.slave = AxiWriteSlave(self)
+        self.cpl_jobs.clear()
+        self.cpl_job = None
+        self.tags = [None] * NUM_TAGS
+        self.jobs = []
+        self.memory = {}
+        self.abort = self.squash = self.reset_done = 0
+        self.resetting = set()
+        self.cq_written = [0] * NUM_QUEUES
+        self.in_flight = [0] * NUM_QUEUES
+        self.apply()
+        self.cycle += 1
+        for count in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.sample()
+            if count + 1 < cycles:
+                await RisingEdge(self.dut.clk)
+                self.cycle += 1
+
     async def run(self, until, limit):
         start = self.cycle
         while True:
