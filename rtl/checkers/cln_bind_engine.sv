@@ -9,3 +9,5 @@ bind cln_band cln_band_checker #(
 bind cln_array cln_array_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 
 bind cln_term cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+
+bind cln_tb cln_tb_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);

@@ -15,11 +15,14 @@ module cln_ram_1r1w #(
   // macro selection
 `ifdef CLN_ASAP7_MACROS
   localparam MACRO_ADDR_W = (DEPTH <= 64) ? 6 : 7;
-  localparam USE_MACRO = (DATA_W * DEPTH > 4096) && (DEPTH <= 128) && (ADDR_W <= MACRO_ADDR_W);
+  localparam BANKS = (DEPTH <= 128) ? 1 : (DEPTH + 127) / 128;
+  localparam USE_MACRO = (DATA_W * DEPTH > 4096) && (BANKS <= 4) && (ADDR_W <= MACRO_ADDR_W + 2);
 `else
   localparam MACRO_ADDR_W = 6;
+  localparam BANKS = 1;
   localparam USE_MACRO = 0;
 `endif
+  localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam MACRO_W = 64;
   localparam TAIL_W = DATA_W % MACRO_W;
   // a narrow remainder stays in flops instead of taking a mostly empty macro
@@ -32,18 +35,21 @@ module cln_ram_1r1w #(
   genvar tile;
   generate
     if (USE_MACRO) begin : g_macro
-      wire [ MACRO_ADDR_W-1:0] macro_wr_addr;
-      wire [ MACRO_ADDR_W-1:0] macro_rd_addr;
-      wire [TILES*MACRO_W-1:0] macro_wr_data;
-      wire [TILES*MACRO_W-1:0] macro_rd_data;
+      wire [       MACRO_ADDR_W-1:0] macro_wr_addr;
+      wire [       MACRO_ADDR_W-1:0] macro_rd_addr;
+      wire [              BANKS-1:0] macro_wr_en;
+      wire [              BANKS-1:0] macro_rd_en;
+      wire [      TILES*MACRO_W-1:0] macro_wr_data;
+      wire [BANKS*TILES*MACRO_W-1:0] bank_rd_data;
+      wire [      TILES*MACRO_W-1:0] macro_rd_data;
 
       // address and data padding
       if (ADDR_W < MACRO_ADDR_W) begin : g_addr_pad
         assign macro_wr_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
         assign macro_rd_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
       end else begin : g_addr
-        assign macro_wr_addr = wr_addr;
-        assign macro_rd_addr = rd_addr;
+        assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
+        assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
       end
 
       if (TILES * MACRO_W > TILED_W) begin : g_data_pad
@@ -52,31 +58,54 @@ module cln_ram_1r1w #(
         assign macro_wr_data = wr_data[TILED_W-1:0];
       end
 
+      // depth banks, the read select is kept with the read data
+      if (BANKS > 1) begin : g_banks
+        wire [BANK_W-1:0] wr_bank = wr_addr[ADDR_W-1:MACRO_ADDR_W];
+        wire [BANK_W-1:0] rd_bank = rd_addr[ADDR_W-1:MACRO_ADDR_W];
+        reg  [BANK_W-1:0] rd_bank_q;
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_bank_q <= rd_bank;
+          end
+        end
+
+        for (tile = 0; tile < BANKS; tile = tile + 1) begin : g_sel
+          assign macro_wr_en[tile] = wr_en && (wr_bank == tile);
+          assign macro_rd_en[tile] = rd_en && (rd_bank == tile);
+        end
+        assign macro_rd_data = bank_rd_data[TILES*MACRO_W*rd_bank_q+:TILES*MACRO_W];
+      end else begin : g_one_bank
+        assign macro_wr_en   = wr_en;
+        assign macro_rd_en   = rd_en;
+        assign macro_rd_data = bank_rd_data;
+      end
+
       // register file tiles
       // the tiles must hold their read data while ren_in is low, as the behavioural array does
-      for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
+      for (tile = 0; tile < BANKS * TILES; tile = tile + 1) begin : g_tile
         if (MACRO_ADDR_W == 6) begin : g_64
           fakeregfile_64x64 u_regfile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (rd_en),
+              .ren_in   (macro_rd_en[tile/TILES]),
               .raddr_in (macro_rd_addr),
-              .rdata_out(macro_rd_data[tile*MACRO_W+:MACRO_W]),
-              .wen_in   (wr_en),
+              .rdata_out(bank_rd_data[tile*MACRO_W+:MACRO_W]),
+              .wen_in   (macro_wr_en[tile/TILES]),
               .waddr_in (macro_wr_addr),
-              .wdata_in (macro_wr_data[tile*MACRO_W+:MACRO_W]),
+              .wdata_in (macro_wr_data[(tile%TILES)*MACRO_W+:MACRO_W]),
               .wmask_in ({MACRO_W{1'b1}})
           );
         end else begin : g_128
           fakeregfile_128x64 u_regfile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (rd_en),
+              .ren_in   (macro_rd_en[tile/TILES]),
               .raddr_in (macro_rd_addr),
-              .rdata_out(macro_rd_data[tile*MACRO_W+:MACRO_W]),
-              .wen_in   (wr_en),
+              .rdata_out(bank_rd_data[tile*MACRO_W+:MACRO_W]),
+              .wen_in   (macro_wr_en[tile/TILES]),
               .waddr_in (macro_wr_addr),
-              .wdata_in (macro_wr_data[tile*MACRO_W+:MACRO_W]),
+              .wdata_in (macro_wr_data[(tile%TILES)*MACRO_W+:MACRO_W]),
               .wmask_in ({MACRO_W{1'b1}})
           );
         end

@@ -1,0 +1,111 @@
+module cln_tb_checker #(
+    parameter int NUM_CELLS = 64
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        tb_row_valid,
+    input logic        tb_row_first,
+    input logic        tb_row_stall,
+    input logic        term_res_valid,
+    input logic        tb_res_ready,
+    input logic [ 4:0] term_res_tag,
+    input logic [ 7:0] term_res_status,
+    input logic [31:0] term_res_score,
+    input logic        term_res_walk,
+    input logic        eng_cig_valid,
+    input logic        wr_cig_ready,
+    input logic [ 4:0] eng_cig_tag,
+    input logic        eng_cig_first,
+    input logic [31:0] eng_cig_word,
+    input logic        eng_res_valid,
+    input logic        wr_res_ready,
+    input logic [ 4:0] eng_res_tag,
+    input logic [ 7:0] eng_res_status,
+    input logic [ 7:0] eng_res_flags,
+    input logic [31:0] eng_res_score,
+    input logic [15:0] eng_res_qstart,
+    input logic [15:0] eng_res_qend,
+    input logic [15:0] eng_res_tstart,
+    input logic [15:0] eng_res_tend,
+    input logic [31:0] eng_res_words,
+    input logic        row_end,
+    input logic [10:0] row_step,
+    input logic        next_end_q,
+    input logic [ 1:0] end_busy_q,
+    input logic        walk_reading,
+    input logic        walk_end_q,
+    input logic [ 8:0] need_word,
+    input logic [ 4:0] walk_tag_q,
+    input logic [ 3:0] slot_valid_q,
+    input logic        fetch_pend_q,
+    input logic [ 3:0] fill_at
+);
+
+  logic walk_open_q;
+
+  // a walk opens when its result is taken and closes when the result leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_open_q <= 1'b0;
+    end else if (term_res_valid && tb_res_ready && term_res_walk) begin
+      walk_open_q <= 1'b1;
+    end else if (eng_res_valid && wr_res_ready) begin
+      walk_open_q <= 1'b0;
+    end
+  end
+
+  // handshakes hold
+  word_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_cig_valid && !wr_cig_ready |=> eng_cig_valid && $stable(
+      {eng_cig_tag, eng_cig_first, eng_cig_word}
+  ));
+
+  result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_res_valid && !wr_res_ready |=> eng_res_valid && $stable(
+      {eng_res_tag, eng_res_status, eng_res_flags, eng_res_score, eng_res_qstart, eng_res_qend,
+       eng_res_tstart, eng_res_tend, eng_res_words}
+  ));
+
+  term_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_res_valid && !tb_res_ready |=> term_res_valid && $stable(
+      {term_res_tag, term_res_status, term_res_score, term_res_walk}
+  ));
+
+  // rows
+  no_row_after_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_row_stall |=> !tb_row_valid);
+
+  row_in_store :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_row_valid |-> row_step < 11'd1024);
+
+  row_first_on_free_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid && tb_row_first |-> !end_busy_q[next_end_q]);
+
+  // a write never lands on a word that the walk of the other end has still to read
+  no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid && walk_reading && (row_end != walk_end_q) |->
+      (12'(row_step[10:1]) + 12'(need_word)) < 12'd511);
+
+  // words
+  words_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_cig_valid |-> walk_open_q && eng_cig_tag == walk_tag_q);
+
+  words_before_result :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_res_valid |-> !eng_cig_valid);
+
+  word_has_length :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_cig_valid |-> eng_cig_word[31:4] != '0 && eng_cig_word[3:0] <= 4'd2);
+
+  // fetch slots
+  slot_on_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_pend_q |-> fill_at != '0);
+
+  slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ((slot_valid_q + 1'b1) & slot_valid_q) == '0);
+
+endmodule
