@@ -3,14 +3,16 @@ module cln_term_checker #(
 ) (
     input logic        clk,
     input logic        rst_n,
-    input logic        eng_res_valid,
-    input logic        wr_res_ready,
-    input logic [ 4:0] eng_res_tag,
-    input logic [ 7:0] eng_res_status,
-    input logic [ 7:0] eng_res_flags,
-    input logic [31:0] eng_res_score,
-    input logic [15:0] eng_res_qend,
-    input logic [15:0] eng_res_tend,
+    input logic        term_res_valid,
+    input logic        tb_res_ready,
+    input logic [ 4:0] term_res_tag,
+    input logic [ 7:0] term_res_status,
+    input logic [ 7:0] term_res_flags,
+    input logic [31:0] term_res_score,
+    input logic [15:0] term_res_qend,
+    input logic [15:0] term_res_tend,
+    input logic        term_res_walk,
+    input logic [16:0] term_res_step,
     input logic [ 6:0] term_cells,
     input logic        band_info_valid,
     input logic        info_ready,
@@ -27,10 +29,15 @@ module cln_term_checker #(
 
   result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_res_valid && !wr_res_ready |=>
-      eng_res_valid && $stable(
-      {eng_res_tag, eng_res_status, eng_res_flags, eng_res_score, eng_res_qend, eng_res_tend}
+      term_res_valid && !tb_res_ready |=>
+      term_res_valid && $stable(
+      {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend}
   ));
+
+  // a walked result lies in the pointer store
+  walk_in_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_res_valid && term_res_walk |-> term_res_status == 8'h00 && term_res_step < 17'd1024);
 
   // queues never overflow or underflow
   record_has_room :

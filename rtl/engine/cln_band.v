@@ -46,6 +46,7 @@ module cln_band #(
     output wire [          1:0] band_info_seq,
     output wire [          4:0] band_info_tag,
     output wire [          1:0] band_info_mode,
+    output wire                 band_info_cigar,
     output wire [          7:0] band_info_status,
     output wire [         15:0] band_info_qlen,
     output wire [         15:0] band_info_tlen,
@@ -56,6 +57,7 @@ module cln_band #(
     output wire                 band_tok_first,
     output wire                 band_tok_last,
     output wire                 band_tok_err,
+    output wire                 band_tok_far,
     output wire [         15:0] band_tok_step,
     output wire [         15:0] band_tok_i0,
     output reg  [         18:0] band_tok_diag,
@@ -68,7 +70,12 @@ module cln_band #(
     input  wire [          5:0] term_kmax,
     input  wire                 term_stop,
     input  wire [          1:0] term_stop_seq,
-    input  wire                 term_res_done
+    input  wire                 term_res_done,
+    input  wire                 tb_start_ok,
+    input  wire                 tb_row_stall,
+    output reg                  tb_row_valid,
+    output reg                  tb_row_first,
+    output reg                  tb_row_move
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -83,6 +90,7 @@ module cln_band #(
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
   localparam [CELL_W-1:0] CELLS_CNT = NUM_CELLS;
   localparam [STEP_W-1:0] ADAPT_FIRST = CLN_STEER_LAG - 2;
+  localparam [STEP_W-1:0] STORE_STEPS = CLN_PTR_ROWS;
 
   // next job
   reg nj_valid_q;
@@ -91,6 +99,7 @@ module cln_band #(
   reg [1:0] nj_seq_q;
   reg [4:0] nj_tag_q;
   reg [1:0] nj_mode_q;
+  reg nj_cigar_q;
   reg [7:0] nj_status_q;
   reg [15:0] nj_qlen_q;
   reg [15:0] nj_tlen_q;
@@ -119,6 +128,8 @@ module cln_band #(
   reg [15:0] cj_tlen_q;
   reg [CELL_W-1:0] cj_width_q;
   reg cj_adaptive_q;
+  reg cj_cigar_q;
+  reg tb_pend_q;
   reg [STEP_W-1:0] cj_step_q;
   reg [STEP_W-1:0] cj_last_q;
   reg [POS_W-1:0] cj_i0_q;
@@ -149,7 +160,8 @@ module cln_band #(
   wire [CELL_W-1:0] hdr_syms_room = {1'b0, hdr_center} + 7'd1;
   wire hdr_adaptive = hdr_flags[CLN_PROF_FLAG_ADAPTIVE];
   wire job_lane_ok = lane_job_status == CLN_ST_OK;
-  wire job_unbuilt = lane_job_cigar || (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
+  wire job_unbuilt = (lane_job_cigar && (CLN_HAS_TRACEBACK == 0)) ||
+      (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
 
   assign band_job_ready = !nj_valid_q;
 
@@ -163,7 +175,11 @@ module cln_band #(
   wire stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
   wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
-  assign arr_adv = cj_active_q && !stop_now && item_ok;
+  // pointer rows go to the store for steps 0 to 1,023 of a cigar job
+  wire cj_rows = cj_cigar_q && (cj_step_q < STORE_STEPS);
+  wire row_hold = cj_rows && tb_row_stall;
+
+  assign arr_adv = cj_active_q && !stop_now && item_ok && !row_hold;
   wire cj_done = arr_adv && !cj_more;
   // a stalled step also freezes the residue and tree stages, so kmax in the term always belongs to step t-2
   assign arr_pipe_adv = !cj_active_q || arr_adv || stop_now;
@@ -172,7 +188,9 @@ module cln_band #(
   wire credit_ok = band_credit_q != CREDIT_MAX;
   wire loop_free = !cj_active_q || cj_done || stop_now;
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
-  wire start_run = nj_valid_q && !nj_refuse_q && nj_ready && credit_ok && loop_free;
+  // a cigar job waits for its end of the store, and for the first row of the cigar job before it
+  wire store_ok = !nj_cigar_q || (tb_start_ok && !tb_pend_q);
+  wire start_run = nj_valid_q && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
   wire start_empty = nj_valid_q && nj_refuse_q && credit_ok && !cj_active_q;
   wire job_start = start_run || start_empty;
 
@@ -331,6 +349,7 @@ module cln_band #(
       nj_seq_q <= band_seq_q;
       nj_tag_q <= lane_job_tag;
       nj_mode_q <= lane_job_mode;
+      nj_cigar_q <= lane_job_cigar;
       nj_status_q <= job_lane_ok ? CLN_ST_UNSUPPORTED : lane_job_status;
       nj_qlen_q <= lane_job_qlen;
       nj_tlen_q <= lane_job_tlen;
@@ -397,6 +416,7 @@ module cln_band #(
       cj_tlen_q <= nj_tlen_q;
       cj_width_q <= nj_width_q;
       cj_adaptive_q <= nj_adaptive_q;
+      cj_cigar_q <= nj_cigar_q;
       cj_smax_q <= nj_smax_q;
       band_tok_bound <= nj_bound_q;
       cj_i0_q <= nj_start_i0;
@@ -429,11 +449,35 @@ module cln_band #(
 
   assign band_busy = nj_valid_q || cj_active_q || (band_credit_q != {CREDIT_W{1'b0}});
 
+  // pointer rows, aligned with the array's pointer registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_row_valid <= 1'b0;
+      tb_row_first <= 1'b0;
+      tb_pend_q <= 1'b0;
+    end else begin
+      tb_row_valid <= arr_adv && cj_rows;
+      tb_row_first <= arr_adv && cj_rows && (cj_step_q == {STEP_W{1'b0}});
+      if (arr_load && nj_cigar_q) begin
+        tb_pend_q <= 1'b1;
+      end else if (tb_row_first) begin
+        tb_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arr_adv) begin
+      tb_row_move <= arr_move_cur;
+    end
+  end
+
   // job record for the term unit
   assign band_info_valid = job_start;
   assign band_info_seq = nj_seq_q;
   assign band_info_tag = nj_tag_q;
   assign band_info_mode = nj_mode_q;
+  assign band_info_cigar = nj_cigar_q;
   assign band_info_status = start_empty ? nj_status_q : CLN_ST_OK;
   assign band_info_qlen = nj_qlen_q;
   assign band_info_tlen = nj_tlen_q;
@@ -447,6 +491,7 @@ module cln_band #(
   assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
   assign band_tok_last = !cj_more;
   assign band_tok_err = cj_err_q;
+  assign band_tok_far = cj_step_q >= STORE_STEPS;
   assign band_tok_step = cj_step_q[15:0];
   assign band_tok_i0 = cj_i0_q[15:0];
   assign band_tok_kend = kend_pos[5:0];

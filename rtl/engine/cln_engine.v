@@ -49,7 +49,15 @@ module cln_engine #(
     output wire [ 15:0] eng_res_qend,
     output wire [ 15:0] eng_res_tstart,
     output wire [ 15:0] eng_res_tend,
-    output wire [ 31:0] eng_res_words
+    output wire [ 31:0] eng_res_words,
+    output wire         eng_cig_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // unread in the build without traceback
+    input  wire         wr_cig_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [  4:0] eng_cig_tag,
+    output wire         eng_cig_first,
+    output wire [ 31:0] eng_cig_word
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -102,7 +110,7 @@ module cln_engine #(
 
   // array outputs
   /* verilator lint_off UNUSEDSIGNAL */
-  // the loop values and pointers are for the traceback unit
+  // the loop values are for debug, and the build without traceback leaves the pointers unread
   wire                    arr_res_valid;
   wire [ 9*NUM_CELLS-1:0] arr_h;
   wire [   NUM_CELLS-1:0] arr_hv;
@@ -110,12 +118,37 @@ module cln_engine #(
   wire [ 4*NUM_CELLS-1:0] arr_ptr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // band and term to traceback
+  wire                    tb_start_ok;
+  wire                    tb_row_stall;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the build without traceback passes results through and leaves these unread
+  wire                    tb_row_valid;
+  wire                    tb_row_first;
+  wire                    tb_row_move;
+  wire                    term_res_rows;
+  wire                    term_res_walk;
+  wire                    term_res_local;
+  wire [            16:0] term_res_step;
+  wire [             5:0] term_res_k;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    term_res_valid;
+  wire                    tb_res_ready;
+  wire [             4:0] term_res_tag;
+  wire [             7:0] term_res_status;
+  wire [             7:0] term_res_flags;
+  wire [            31:0] term_res_score;
+  wire [            15:0] term_res_qend;
+  wire [            15:0] term_res_tend;
+  wire                    tb_busy;
+
   // band to term
   wire                    band_busy;
   wire                    band_info_valid;
   wire [             1:0] band_info_seq;
   wire [             4:0] band_info_tag;
   wire [             1:0] band_info_mode;
+  wire                    band_info_cigar;
   wire [             7:0] band_info_status;
   wire [            15:0] band_info_qlen;
   wire [            15:0] band_info_tlen;
@@ -126,6 +159,7 @@ module cln_engine #(
   wire                    band_tok_first;
   wire                    band_tok_last;
   wire                    band_tok_err;
+  wire                    band_tok_far;
   wire [            15:0] band_tok_step;
   wire [            15:0] band_tok_i0;
   wire [            18:0] band_tok_diag;
@@ -249,6 +283,7 @@ module cln_engine #(
       .band_info_seq      (band_info_seq),
       .band_info_tag      (band_info_tag),
       .band_info_mode     (band_info_mode),
+      .band_info_cigar    (band_info_cigar),
       .band_info_status   (band_info_status),
       .band_info_qlen     (band_info_qlen),
       .band_info_tlen     (band_info_tlen),
@@ -259,6 +294,7 @@ module cln_engine #(
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
       .band_tok_err       (band_tok_err),
+      .band_tok_far       (band_tok_far),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
       .band_tok_diag      (band_tok_diag),
@@ -271,7 +307,12 @@ module cln_engine #(
       .term_kmax          (term_kmax),
       .term_stop          (term_stop),
       .term_stop_seq      (term_stop_seq),
-      .term_res_done      (term_res_done)
+      .term_res_done      (term_res_done),
+      .tb_start_ok        (tb_start_ok),
+      .tb_row_stall       (tb_row_stall),
+      .tb_row_valid       (tb_row_valid),
+      .tb_row_first       (tb_row_first),
+      .tb_row_move        (tb_row_move)
   );
 
   cln_array #(
@@ -316,6 +357,7 @@ module cln_engine #(
       .band_info_seq      (band_info_seq),
       .band_info_tag      (band_info_tag),
       .band_info_mode     (band_info_mode),
+      .band_info_cigar    (band_info_cigar),
       .band_info_status   (band_info_status),
       .band_info_qlen     (band_info_qlen),
       .band_info_tlen     (band_info_tlen),
@@ -326,6 +368,7 @@ module cln_engine #(
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
       .band_tok_err       (band_tok_err),
+      .band_tok_far       (band_tok_far),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
       .band_tok_diag      (band_tok_diag),
@@ -340,19 +383,88 @@ module cln_engine #(
       .term_stop_seq      (term_stop_seq),
       .term_res_done      (term_res_done),
       .term_cells         (eng_cells),
-      .eng_res_valid      (eng_res_valid),
-      .wr_res_ready       (wr_res_ready),
-      .eng_res_tag        (eng_res_tag),
-      .eng_res_status     (eng_res_status),
-      .eng_res_flags      (eng_res_flags),
-      .eng_res_score      (eng_res_score),
-      .eng_res_qstart     (eng_res_qstart),
-      .eng_res_qend       (eng_res_qend),
-      .eng_res_tstart     (eng_res_tstart),
-      .eng_res_tend       (eng_res_tend),
-      .eng_res_words      (eng_res_words)
+      .term_res_valid     (term_res_valid),
+      .tb_res_ready       (tb_res_ready),
+      .term_res_tag       (term_res_tag),
+      .term_res_status    (term_res_status),
+      .term_res_flags     (term_res_flags),
+      .term_res_score     (term_res_score),
+      .term_res_qend      (term_res_qend),
+      .term_res_tend      (term_res_tend),
+      .term_res_rows      (term_res_rows),
+      .term_res_walk      (term_res_walk),
+      .term_res_local     (term_res_local),
+      .term_res_step      (term_res_step),
+      .term_res_k         (term_res_k)
   );
 
-  assign eng_busy = lane_busy || band_busy;
+  generate
+    if (CLN_HAS_TRACEBACK != 0) begin : g_tb
+      cln_tb #(
+          .NUM_CELLS(NUM_CELLS)
+      ) u_tb (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .tb_row_valid   (tb_row_valid),
+          .tb_row_first   (tb_row_first),
+          .tb_row_move    (tb_row_move),
+          .tb_row_ptr     (arr_ptr),
+          .tb_start_ok    (tb_start_ok),
+          .tb_row_stall   (tb_row_stall),
+          .term_res_valid (term_res_valid),
+          .tb_res_ready   (tb_res_ready),
+          .term_res_tag   (term_res_tag),
+          .term_res_status(term_res_status),
+          .term_res_flags (term_res_flags),
+          .term_res_score (term_res_score),
+          .term_res_qend  (term_res_qend),
+          .term_res_tend  (term_res_tend),
+          .term_res_rows  (term_res_rows),
+          .term_res_walk  (term_res_walk),
+          .term_res_local (term_res_local),
+          .term_res_step  (term_res_step),
+          .term_res_k     (term_res_k),
+          .tb_busy        (tb_busy),
+          .eng_cig_valid  (eng_cig_valid),
+          .wr_cig_ready   (wr_cig_ready),
+          .eng_cig_tag    (eng_cig_tag),
+          .eng_cig_first  (eng_cig_first),
+          .eng_cig_word   (eng_cig_word),
+          .eng_res_valid  (eng_res_valid),
+          .wr_res_ready   (wr_res_ready),
+          .eng_res_tag    (eng_res_tag),
+          .eng_res_status (eng_res_status),
+          .eng_res_flags  (eng_res_flags),
+          .eng_res_score  (eng_res_score),
+          .eng_res_qstart (eng_res_qstart),
+          .eng_res_qend   (eng_res_qend),
+          .eng_res_tstart (eng_res_tstart),
+          .eng_res_tend   (eng_res_tend),
+          .eng_res_words  (eng_res_words)
+      );
+    end else begin : g_no_tb
+      // results pass through, and the band never starts a cigar job
+      assign tb_start_ok = 1'b1;
+      assign tb_row_stall = 1'b0;
+      assign tb_busy = 1'b0;
+      assign tb_res_ready = wr_res_ready;
+      assign eng_res_valid = term_res_valid;
+      assign eng_res_tag = term_res_tag;
+      assign eng_res_status = term_res_status;
+      assign eng_res_flags = term_res_flags;
+      assign eng_res_score = term_res_score;
+      assign eng_res_qstart = 16'd0;
+      assign eng_res_qend = term_res_qend;
+      assign eng_res_tstart = 16'd0;
+      assign eng_res_tend = term_res_tend;
+      assign eng_res_words = 32'd0;
+      assign eng_cig_valid = 1'b0;
+      assign eng_cig_tag = 5'd0;
+      assign eng_cig_first = 1'b0;
+      assign eng_cig_word = 32'd0;
+    end
+  endgenerate
+
+  assign eng_busy = lane_busy || band_busy || tb_busy;
 
 endmodule

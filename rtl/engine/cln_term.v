@@ -10,6 +10,7 @@ module cln_term #(
     input  wire [             1:0] band_info_seq,
     input  wire [             4:0] band_info_tag,
     input  wire [             1:0] band_info_mode,
+    input  wire                    band_info_cigar,
     input  wire [             7:0] band_info_status,
     input  wire [            15:0] band_info_qlen,
     input  wire [            15:0] band_info_tlen,
@@ -20,6 +21,7 @@ module cln_term #(
     input  wire                    band_tok_first,
     input  wire                    band_tok_last,
     input  wire                    band_tok_err,
+    input  wire                    band_tok_far,
     input  wire [            15:0] band_tok_step,
     input  wire [            15:0] band_tok_i0,
     input  wire [            18:0] band_tok_diag,
@@ -34,17 +36,19 @@ module cln_term #(
     output reg  [             1:0] term_stop_seq,
     output wire                    term_res_done,
     output reg  [             6:0] term_cells,
-    output wire                    eng_res_valid,
-    input  wire                    wr_res_ready,
-    output wire [             4:0] eng_res_tag,
-    output wire [             7:0] eng_res_status,
-    output wire [             7:0] eng_res_flags,
-    output wire [            31:0] eng_res_score,
-    output wire [            15:0] eng_res_qstart,
-    output wire [            15:0] eng_res_qend,
-    output wire [            15:0] eng_res_tstart,
-    output wire [            15:0] eng_res_tend,
-    output wire [            31:0] eng_res_words
+    output wire                    term_res_valid,
+    input  wire                    tb_res_ready,
+    output wire [             4:0] term_res_tag,
+    output wire [             7:0] term_res_status,
+    output wire [             7:0] term_res_flags,
+    output wire [            31:0] term_res_score,
+    output wire [            15:0] term_res_qend,
+    output wire [            15:0] term_res_tend,
+    output wire                    term_res_rows,
+    output wire                    term_res_walk,
+    output wire                    term_res_local,
+    output wire [            16:0] term_res_step,
+    output wire [             5:0] term_res_k
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -60,8 +64,8 @@ module cln_term #(
   localparam GAP_W = SCORE_W + 3;
   localparam NODE_W = 1 + IDX_W + REL_W;
   localparam LOW_NODES = NUM_CELLS / 4;
-  localparam INFO_W = 2 + 5 + 2 + 8 + 16 + 16 + 32 + 32;
-  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 16 + 16 + 32;
+  localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32;
+  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 17 + 6;
   localparam [SCORE_W-1:0] GUARD_LIMIT = 32'h0008_0000;
 
   // cells of one step differ by less than 2^15, so 16 residue bits order them
@@ -109,6 +113,7 @@ module cln_term #(
   reg                 s1_first_q;
   reg                 s1_last_q;
   reg                 s1_err_q;
+  reg                 s1_far_q;
   reg [         15:0] s1_step_q;
   reg [         15:0] s1_i0_q;
   reg [    POS_W-1:0] s1_diag_q;
@@ -133,6 +138,7 @@ module cln_term #(
       s1_first_q <= band_tok_first;
       s1_last_q <= band_tok_last;
       s1_err_q <= band_tok_err;
+      s1_far_q <= band_tok_far;
       s1_step_q <= band_tok_step;
       s1_i0_q <= band_tok_i0;
       s1_diag_q <= band_tok_diag;
@@ -181,6 +187,7 @@ module cln_term #(
   reg t1_first_q;
   reg t1_last_q;
   reg t1_err_q;
+  reg t1_far_q;
   reg [15:0] t1_step_q;
   reg [15:0] t1_i0_q;
   reg [5:0] t1_kend_q;
@@ -207,6 +214,7 @@ module cln_term #(
       t1_first_q <= s1_first_q;
       t1_last_q <= s1_last_q;
       t1_err_q <= s1_err_q;
+      t1_far_q <= s1_far_q;
       t1_step_q <= s1_step_q;
       t1_i0_q <= s1_i0_q;
       t1_kend_q <= s1_kend_q;
@@ -244,6 +252,8 @@ module cln_term #(
   reg              p1_first_q;
   reg              p1_last_q;
   reg              p1_err_q;
+  reg              p1_far_q;
+  reg [ IDX_W-1:0] p1_kend_q;
   reg [      15:0] p1_step_q;
   reg [      15:0] p1_i0_q;
   reg              p1_row_q;
@@ -271,6 +281,8 @@ module cln_term #(
     p1_first_q <= t1_first_q;
     p1_last_q <= t1_last_q;
     p1_err_q <= t1_err_q;
+    p1_far_q <= t1_far_q;
+    p1_kend_q <= t1_kend_q;
     p1_step_q <= t1_step_q;
     p1_i0_q <= t1_i0_q;
     p1_row_q <= t1_row_q;
@@ -313,6 +325,9 @@ module cln_term #(
   reg                p2_first_q;
   reg                p2_last_q;
   reg                p2_err_q;
+  reg                p2_far_q;
+  reg  [  IDX_W-1:0] p2_kend_q;
+  reg  [  IDX_W-1:0] p2_kmax_q;
   reg  [       15:0] p2_step_q;
   reg                p2_row_q;
   reg                p2_reach_q;
@@ -339,6 +354,9 @@ module cln_term #(
     p2_first_q <= p1_first_q;
     p2_last_q <= p1_last_q;
     p2_err_q <= p1_err_q;
+    p2_far_q <= p1_far_q;
+    p2_kend_q <= p1_kend_q;
+    p2_kmax_q <= p1_kmax_q;
     p2_step_q <= p1_step_q;
     p2_row_q <= p1_row_q;
     p2_reach_q <= p1_reach_q;
@@ -357,6 +375,7 @@ module cln_term #(
     band_info_seq,
     band_info_tag,
     band_info_mode,
+    band_info_cigar,
     band_info_status,
     band_info_qlen,
     band_info_tlen,
@@ -404,6 +423,8 @@ module cln_term #(
   reg [SCORE_W-1:0] best_h_q;
   reg [15:0] best_i_q;
   reg [15:0] best_j_q;
+  reg [IDX_W-1:0] best_k_q;
+  reg [IDX_W-1:0] row_k_q;
   reg [SKEW_W-1:0] best_skew_q;
   reg row_v_q;
   reg [SCORE_W-1:0] row_h_q;
@@ -430,6 +451,7 @@ module cln_term #(
   wire [SCORE_W-1:0] best_h_new = improve ? p2_abs_max_q : best_h_q;
   wire [15:0] best_i_new = improve ? p2_max_i_q : best_i_q;
   wire [15:0] best_j_new = improve ? p2_max_j_q : best_j_q;
+  wire [IDX_W-1:0] best_k_new = improve ? p2_kmax_q : best_k_q;
   wire [SKEW_W-1:0] best_skew_new = improve ? p2_skew_q : best_skew_q;
 
   // last query row
@@ -437,6 +459,7 @@ module cln_term #(
   wire row_v_new = row_v || p2_row_q;
   wire [SCORE_W-1:0] row_h_new = row_improve ? abs_row : row_h_q;
   wire [15:0] row_j_new = row_improve ? (p2_step_q - job_qlen + 16'd1) : row_j_q;
+  wire [IDX_W-1:0] row_k_new = row_improve ? p2_kend_q : row_k_q;
   wire reached_new = (!p2_first_q && reached_q) || p2_reach_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -456,6 +479,8 @@ module cln_term #(
       best_h_q <= best_h_new;
       best_i_q <= best_i_new;
       best_j_q <= best_j_new;
+      best_k_q <= best_k_new;
+      row_k_q <= row_k_new;
       best_skew_q <= best_skew_new;
       row_h_q <= row_h_new;
       row_j_q <= row_j_new;
@@ -468,6 +493,10 @@ module cln_term #(
   reg               p3_first_q;
   reg               p3_last_q;
   reg               p3_err_q;
+  reg               p3_far_q;
+  reg [  IDX_W-1:0] p3_best_k_q;
+  reg [  IDX_W-1:0] p3_row_k_q;
+  reg [  IDX_W-1:0] p3_end_k_q;
   reg               p3_has_q;
   reg               p3_improve_q;
   reg               p3_best_v_old_q;
@@ -503,6 +532,10 @@ module cln_term #(
     p3_first_q <= p2_first_q;
     p3_last_q <= p2_last_q;
     p3_err_q <= p2_err_q;
+    p3_far_q <= p2_far_q;
+    p3_best_k_q <= best_k_new;
+    p3_row_k_q <= row_k_new;
+    p3_end_k_q <= p2_kend_q;
     p3_has_q <= p2_has_q;
     p3_improve_q <= improve;
     p3_best_v_old_q <= best_v;
@@ -528,12 +561,13 @@ module cln_term #(
   wire [ 1:0] p3_seq;
   wire [ 4:0] p3_tag;
   wire [ 1:0] p3_mode;
+  wire        p3_cigar;
   wire [ 7:0] p3_status;
   wire [15:0] p3_qlen;
   wire [15:0] p3_tlen;
   wire [31:0] p3_zdrop;
   wire [31:0] p3_min;
-  assign {p3_seq, p3_tag, p3_mode, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min} = p3_info_q;
+  assign {p3_seq, p3_tag, p3_mode, p3_cigar, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min} = p3_info_q;
 
   wire p3_global = p3_mode == CLN_MODE_GLOBAL;
   wire p3_local = p3_mode == CLN_MODE_LOCAL;
@@ -591,6 +625,11 @@ module cln_term #(
   reg               p4_empty_q;
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
+  reg               p4_cigar_q;
+  reg               p4_far_q;
+  reg [  IDX_W-1:0] p4_best_k_q;
+  reg [  IDX_W-1:0] p4_row_k_q;
+  reg [  IDX_W-1:0] p4_end_k_q;
   reg [        7:0] p4_status_q;
   reg [       15:0] p4_qlen_q;
   reg [       15:0] p4_tlen_q;
@@ -623,6 +662,11 @@ module cln_term #(
   always @(posedge clk) begin
     p4_tag_q <= p3_tag;
     p4_mode_q <= p3_mode;
+    p4_cigar_q <= p3_cigar;
+    p4_far_q <= p3_far_q;
+    p4_best_k_q <= p3_best_k_q;
+    p4_row_k_q <= p3_row_k_q;
+    p4_end_k_q <= p3_end_k_q;
     p4_status_q <= p3_status;
     p4_qlen_q <= p3_qlen;
     p4_tlen_q <= p3_tlen;
@@ -649,20 +693,24 @@ module cln_term #(
   reg [SCORE_W-1:0] res_score;
   reg [       15:0] res_qend;
   reg [       15:0] res_tend;
+  reg [  IDX_W-1:0] res_k;
   always @(*) begin
     res_found = 1'b1;
     res_clipped = 1'b0;
     res_score = p4_row_h_q;
     res_qend = p4_qlen_q;
     res_tend = p4_row_j_q + 16'd1;
+    res_k = p4_row_k_q;
     if (p4_mode_q == CLN_MODE_GLOBAL) begin
       res_found = p4_end_v_q;
       res_score = p4_end_h_q;
       res_tend  = p4_tlen_q;
+      res_k     = p4_end_k_q;
     end else if (p4_mode_q == CLN_MODE_LOCAL) begin
       res_score = p4_best_h_q;
       res_qend  = p4_best_i_q + 16'd1;
       res_tend  = p4_best_j_q + 16'd1;
+      res_k     = p4_best_k_q;
       if (!p4_best_v_q || ($signed(p4_best_h_q) <= 0)) begin
         res_score = {SCORE_W{1'b0}};
         res_qend  = 16'd0;
@@ -672,6 +720,7 @@ module cln_term #(
       res_score = p4_best_h_q;
       res_qend = p4_best_i_q + 16'd1;
       res_tend = p4_best_j_q + 16'd1;
+      res_k = p4_best_k_q;
       res_clipped = 1'b1;
     end else begin
       res_found = p4_row_v_q;
@@ -690,6 +739,9 @@ module cln_term #(
       res_status = CLN_ST_SEQ_READ_ERR;
     end else if (p4_guard_q) begin
       res_status = CLN_ST_UNSUPPORTED;
+    end else if (p4_cigar_q && p4_far_q) begin
+      // the pointer store holds steps 0 to 1,023 only
+      res_status = CLN_ST_UNSUPPORTED;
     end else if (p4_reject_q) begin
       res_status = CLN_ST_BELOW_MIN;
       res_flags[CLN_FLAG_REJECTED] = 1'b1;
@@ -703,16 +755,24 @@ module cln_term #(
     end
   end
 
+  // the walk starts from the result cell of an alignment that has one
+  wire res_rows = p4_cigar_q && !p4_empty_q;
+  wire res_walk = res_rows && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
+      (res_score != {SCORE_W{1'b0}}));
+  wire [16:0] res_step = {1'b0, res_qend} + {1'b0, res_tend} - 17'd2;
+
   wire [RES_W-1:0] res_push_data = {
     p4_tag_q,
     res_status,
     res_flags,
     res_spans ? res_score : {SCORE_W{1'b0}},
-    16'd0,
     res_spans ? res_qend : 16'd0,
-    16'd0,
     res_spans ? res_tend : 16'd0,
-    32'd0
+    res_rows,
+    res_walk,
+    p4_mode_q == CLN_MODE_LOCAL,
+    res_step,
+    res_k
   };
   wire [RES_W-1:0] res_head;
 
@@ -731,14 +791,14 @@ module cln_term #(
       .in_valid (p4_valid_q || p4_empty_q),
       .in_ready (res_ready),
       .in_data  (res_push_data),
-      .out_valid(eng_res_valid),
-      .out_ready(wr_res_ready),
+      .out_valid(term_res_valid),
+      .out_ready(tb_res_ready),
       .out_data (res_head),
       .count    (res_count)
   );
 
-  assign {eng_res_tag, eng_res_status, eng_res_flags, eng_res_score, eng_res_qstart, eng_res_qend,
-          eng_res_tstart, eng_res_tend, eng_res_words} = res_head;
-  assign term_res_done = eng_res_valid && wr_res_ready;
+  assign {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend,
+          term_res_rows, term_res_walk, term_res_local, term_res_step, term_res_k} = res_head;
+  assign term_res_done = term_res_valid && tb_res_ready;
 
 endmodule
