@@ -189,9 +189,7 @@ module cln_top #(
   wire [16*NUM_ENGINES-1:0] eng_res_tend;
   wire [32*NUM_ENGINES-1:0] eng_res_words;
   wire [   NUM_ENGINES-1:0] eng_cig_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   NUM_ENGINES-1:0] wr_cig_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ 5*NUM_ENGINES-1:0] eng_cig_tag;
   wire [   NUM_ENGINES-1:0] eng_cig_first;
   wire [32*NUM_ENGINES-1:0] eng_cig_word;
@@ -212,12 +210,6 @@ module cln_top #(
   wire [              31:0] disp_tag_squash;
   wire                      wr_release_valid;
   wire [               4:0] wr_release_tag;
-
-  // cigar streams idle until the engines drive them
-  assign eng_cig_valid = {NUM_ENGINES{1'b0}};
-  assign eng_cig_tag   = {5 * NUM_ENGINES{1'b0}};
-  assign eng_cig_first = {NUM_ENGINES{1'b0}};
-  assign eng_cig_word  = {32 * NUM_ENGINES{1'b0}};
 
   cln_regs #(
       .NUM_ENGINES(NUM_ENGINES),
@@ -551,7 +543,12 @@ module cln_top #(
           .eng_res_qend      (eng_res_qend[16*engine+:16]),
           .eng_res_tstart    (eng_res_tstart[16*engine+:16]),
           .eng_res_tend      (eng_res_tend[16*engine+:16]),
-          .eng_res_words     (eng_res_words[32*engine+:32])
+          .eng_res_words     (eng_res_words[32*engine+:32]),
+          .eng_cig_valid     (eng_cig_valid[engine]),
+          .wr_cig_ready      (wr_cig_ready[engine]),
+          .eng_cig_tag       (eng_cig_tag[5*engine+:5]),
+          .eng_cig_first     (eng_cig_first[engine]),
+          .eng_cig_word      (eng_cig_word[32*engine+:32])
       );
     end
   endgenerate
