@@ -374,6 +374,12 @@ job's steps above 1,023 are not sent.
    * - ``term_res_step[16:0]``, ``term_res_k[5:0]``
      - in
      - step and band index of the result cell
+   * - ``term_res_local``
+     - in
+     - the job is local, which sets the pointers of step −1 and reports the start cell
+   * - ``tb_busy``
+     - out
+     - a walk is in progress or a result is held, and counts toward ``eng_busy``
 
 The store holds 1,024 rows. Successive CIGAR jobs take its two ends in turn: step t of a job at the low end
 is row t, and at the high end row 1,023 − t. Row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256] at
@@ -385,6 +391,26 @@ The move of step t is kept in a 1,024-entry flop array at the row's index.
 A CIGAR job may start at an end only after the walk of the job that last used that end has finished
 (``tb_start_ok``). The array never writes a word that the walker has still to read (``tb_row_stall``).
 Both stalls hold the band before the step advances, so a row is never refused.
+
+A held band also freezes the first stages of the termination unit, which would keep back the result of the
+job before it. ``tb_start_ok`` is therefore also low while the CIGAR job at the other end has not yet
+handed its result to the unit, so a stall only ever waits for a walk that is running. The band starts no
+CIGAR job while the step 0 row of the previous CIGAR job is still on its way, because the unit switches
+ends on that row. Both outputs are registers.
+
+A word counts as still to be read until the cycle after its read is issued. The stall is computed for the
+row two steps beyond the last row received, which covers the row in flight and the step of the next cycle,
+and for the first four rows of a job that may start at the other end before its first row arrives.
+
+The walker keeps four groups of four rows in registers: the group holding its step, the group below, and
+two more fetched ahead. A read of both banks is issued while fewer than four groups are held or in flight,
+and its address counts down from the group of the result cell, so the read never depends on the moves of
+the same cycle. The second move of a cycle is taken from the six cells that the first move can reach. It
+waits a cycle when it would close a second run, so at most one word enters the 4-word output queue per
+cycle. The result of a walk is offered once every
+word has been accepted, and the next result is taken only after that, so the words and result of one job
+never overlap those of the next. A walk of 511 diagonal moves takes 263 cycles from result taken to result
+offered.
 
 The walker reads four rows per cycle and retires up to two moves per cycle, a diagonal move spanning two
 rows and a gap move one. It keeps the cell as its row, its band index and its absolute (i, j), and follows

@@ -37,6 +37,8 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   specification, and the next job's start band preloaded while the current job runs.
 - Global, semi-global extension and local modes with score-only output, Z-drop, the minimum score and
   early rejection over two consecutive steps.
+- Traceback of CIGAR jobs of up to 1,024 steps from a two-ended pointer store of two 1R1W banks, with a
+  walker that retires up to two moves per cycle and the start cell of local jobs.
 - Queue drain, abort and reset, and engine park for new bindings.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs.
 
@@ -53,7 +55,7 @@ The test command is `make ci`. It runs four targets:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the reference model's self-tests, the read DMA and array testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
+| `make test` | the reference model's self-tests, the read DMA, array and traceback testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 
 `.ci/run` creates a Python 3.11 virtual environment in `build/venv` from `dv/requirements.txt` and calls
@@ -77,6 +79,7 @@ the one in this tree.
 | doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle memory latency | 500 cycles or fewer | 413 cycles | `make test` (`test_latency`) |
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure | 80% of peak | not measured, CIGAR output is not built | `make test` (`test_throughput`, known issue) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
+| traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
 | cell loop slack after floorplan, worst register to register in `cln_pe` (`pe_h_q` to `pe_h_q`) | 0 ps or more | +370 ps (+407 ps) | `make synth-engine`, then the flow's floorplan step |
 | cell loop slack after global placement, worst register to register in `cln_pe` | 0 ps or more | +147 ps | `make pnr`, placement stage |
 | worst setup slack of the engine after global placement | 0 ps or more | -642 ps (band maximum tree) | `make pnr`, placement stage |
@@ -86,9 +89,9 @@ the one in this tree.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- Traceback, the pointer store and CIGAR output are not built. CIGAR jobs complete with ``UNSUPPORTED``,
-  although ``BUILD[0]`` reads 1 in the default build. `test_cigar`, `test_cigar_modes`, `test_tiled_cigar`
-  and `test_cigar_write_error` fail and are listed in `KNOWN_FAIL`.
+- The tiled traceback (checkpoints and the backward pass) is not built. A CIGAR job that runs past step 1,023
+  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked. `test_tiled_cigar` fails and
+  is listed in `KNOWN_FAIL`, as are `test_cigar`, `test_cigar_modes` and `test_cigar_write_error`.
 - The throughput target is not measured, because its workload asks for CIGAR output. `test_throughput`
   fails and is listed in `KNOWN_FAIL`.
 - A park does not hand back a job that is bound to the parked engine but has not started. The engine runs
