@@ -16,7 +16,10 @@ module cln_ram_1r1w #(
 `ifdef CLN_ASAP7_MACROS
   localparam MACRO_ADDR_W = (DEPTH <= 64) ? 6 : 7;
   localparam BANKS = (DEPTH <= 128) ? 1 : (DEPTH + 127) / 128;
-  localparam USE_MACRO = (DATA_W * DEPTH > 4096) && (BANKS <= 4) && (ADDR_W <= MACRO_ADDR_W + 2);
+  localparam ADDR_FITS = (BANKS == 1) ? (ADDR_W <= MACRO_ADDR_W) : (ADDR_W == MACRO_ADDR_W + $clog2(
+      BANKS
+  ));
+  localparam USE_MACRO = (DATA_W * DEPTH > 4096) && (BANKS <= 4) && ADDR_FITS;
 `else
   localparam MACRO_ADDR_W = 6;
   localparam BANKS = 1;
