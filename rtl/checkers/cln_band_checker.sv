@@ -36,6 +36,11 @@ module cln_band_checker #(
     input logic [                    6:0] nj_width_q,
     input logic                           start_run,
     input logic                           start_empty,
+    input logic                           nj_cigar_q,
+    input logic                           cj_rows,
+    input logic                           tb_start_ok,
+    input logic                           tb_row_stall,
+    input logic                           tb_pend_q,
     input logic [$clog2(RES_DEPTH+1)-1:0] band_credit_q
 );
 
@@ -102,5 +107,13 @@ module cln_band_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> contiguous(
       band_tok_mat
   ) && (band_tok_mat & ~arr_live) == '0);
+
+  // pointer store
+  cigar_start_on_free_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_run && nj_cigar_q |-> tb_start_ok && !tb_pend_q);
+
+  no_step_while_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv && cj_rows |-> !tb_row_stall);
 
 endmodule
