@@ -384,8 +384,9 @@ job's steps above 1,023 are not sent.
 The store holds 1,024 rows. Successive CIGAR jobs take its two ends in turn: step t of a job at the low end
 is row t, and at the high end row 1,023 − t. Row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256] at
 64 cells, and word w lies in bank w mod 2 at address ⌊w / 2⌋, so one read of each bank at address a
-returns rows 4a to 4a + 3. The array collects the two rows of a word and writes the word whole, so the last
-word of a job with an odd number of rows carries one row and zeros, and an end is reserved in whole words.
+returns rows 4a to 4a + 3. Every row writes its word whole, the first row of a word with zeros in the
+other half and the second together with the first, so the last word of a job with an odd number of rows
+carries one row and zeros, and an end is reserved in whole words.
 The move of step t is kept in a 1,024-entry flop array at the row's index.
 
 A CIGAR job may start at an end only after the walk of the job that last used that end has finished
