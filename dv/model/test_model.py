@@ -46,6 +46,15 @@ def assert_cigar(query, target, prof, result, mode):
     assert result.cigar_words == [length << 4 | op for op, length in result.cigar]
 
 
+def assert_score_only_twin(query, target, prof, mode, traced, **options):
+    plain = align(query, target, prof, mode, **options)
+    fields = ("score", "qend", "tend", "status", "flags", "cells", "last_step", "query_used", "target_used")
+    assert [getattr(traced, name) for name in fields] == [getattr(plain, name) for name in fields]
+    if mode != LOCAL:
+        assert (traced.qstart, traced.tstart) == (plain.qstart, plain.tstart) == (0, 0)
+    assert plain.cigar == []
+
+
 # worked example and race logic
 
 def test_race_logic_example():
@@ -101,7 +110,10 @@ def test_matches_cell_by_cell_reference():
                                    adaptive=bool(rng.random() < 0.5), zdrop=int(rng.choice([0, 5, 10, 30])),
                                    min_score=int(rng.choice([-(1 << 31), -50, 0, 20, 60])))
         ref = checks.band_reference(query, target, prof, mode)
-        result = align(query, target, prof, mode, trace=True)
+        result = align(query, target, prof, mode, trace=True, cigar=True)
+        assert_score_only_twin(query, target, prof, mode, result)
+        if result.status == defs.ST_OK and ref["end"] is not None:
+            assert (result.cigar, (result.qstart, result.tstart)) == checks.band_walk(ref, ref["end"], mode)
         assert (result.cells, result.last_step) == (ref["cells"], ref["last_step"])
         if ref["stop"] == "reject":
             assert (result.status, result.flags, result.score) == (defs.ST_BELOW_MIN, defs.FLAG_REJECTED, 0)
@@ -167,20 +179,54 @@ def test_cigar_rescores():
                 assert_cigar(query, target, prof, result, mode)
 
 
-def test_tiled_cigar():
+def test_cigar_job_equals_score_only():
     rng = np.random.default_rng(105)
-    for trial in range(9):
-        query, target = related_pair(rng, 500, 1600, 0.05)
+    profiles = PROFILES + (profile.dna_profile(2, -4, 4, 2, zdrop=30, adaptive=True),
+                           profile.dna_profile(1, -3, 5, 2, min_score=40, band_width=24),
+                           profile.dna_profile(2, -4, 4, 2, zdrop=60, min_score=-200, band_width=9))
+    for mode in (GLOBAL, SEMI, LOCAL):
+        for prof in profiles:
+            for _ in range(12):
+                query, target = related_pair(rng, 1, 200, float(rng.choice([0.02, 0.15, 0.5])))
+                result = align(query, target, prof, mode, cigar=True)
+                assert_score_only_twin(query, target, prof, mode, result)
+                if result.status == defs.ST_OK:
+                    assert_cigar(query, target, prof, result, mode)
+                else:
+                    assert result.cigar == []
+
+
+def test_tiled_cigar():
+    # jobs of two to five tiles in every mode, with static and adaptive steering
+    rng = np.random.default_rng(106)
+    for trial in range(12):
+        query, target = related_pair(rng, 520, 2600, 0.05)
         mode = trial % 3
-        prof = profile.dna_profile(2, -4, 4, 2, adaptive=trial % 2 == 1)
+        prof = profile.dna_profile(2, -4, 4, 2, adaptive=trial % 2 == 1, zdrop=[0, 200][trial % 4 // 2])
         result = align(query, target, prof, mode, cigar=True)
         assert result.tiles > 1
+        assert_score_only_twin(query, target, prof, mode, result)
         assert_cigar(query, target, prof, result, mode)
-        assert result.score == align(query, target, prof, mode).score
+
+
+def test_tile_boundary_steps():
+    # last steps 1,023, 1,024 and 1,025 all run one band with one walk
+    rng = np.random.default_rng(120)
+    for last, tiles in ((1023, 1), (1024, 2), (1025, 2)):
+        for mode in (GLOBAL, SEMI, LOCAL):
+            target = seq.random_dna(rng, 512)
+            query = mutate(rng, target, 0.05)[:last + 2 - 512]
+            query = np.concatenate([query, seq.random_dna(rng, last + 2 - 512 - len(query))])
+            assert len(query) + len(target) - 2 == last
+            prof = profile.dna_profile(2, -4, 4, 2, adaptive=mode == SEMI)
+            result = align(query, target, prof, mode, cigar=True)
+            assert result.tiles == (tiles if result.last_step == last else 1)
+            assert_score_only_twin(query, target, prof, mode, result)
+            assert_cigar(query, target, prof, result, mode)
 
 
 def test_tiled_cigar_odd_shapes():
-    rng = np.random.default_rng(106)
+    rng = np.random.default_rng(107)
     for trial in range(12):
         lengths = [int(rng.integers(1, 80)), int(rng.integers(900, 2000))]
         if trial % 2:
@@ -190,7 +236,58 @@ def test_tiled_cigar_odd_shapes():
         mode = trial % 3
         prof = profile.dna_profile(2, -4, 4, 2, band_width=int(rng.choice([1, 2, 17, 64])))
         result = align(query, target, prof, mode, cigar=True)
+        assert_score_only_twin(query, target, prof, mode, result)
         assert_cigar(query, target, prof, result, mode)
+
+
+def test_three_tile_walk_equals_reference():
+    # the walk over the cell-by-cell band of checks.band_reference, independent of the model's band
+    rng = np.random.default_rng(121)
+    cases = ((GLOBAL, profile.dna_profile(2, -4, 4, 2, band_width=32)),
+             (SEMI, profile.dna_profile(1, -3, 5, 2, band_width=24, adaptive=True)),
+             (LOCAL, profile.dna_profile(2, -4, 4, 2, band_width=16, zdrop=300)))
+    for mode, prof in cases:
+        target = seq.random_dna(rng, 1100)
+        query = mutate(rng, target, 0.06)
+        ref = checks.band_reference(query, target, prof, mode)
+        result = align(query, target, prof, mode, cigar=True)
+        assert result.tiles == 3
+        assert (result.score, result.cells, result.last_step) == (ref["score"], ref["cells"], ref["last_step"])
+        assert (result.qend - 1, result.tend - 1) == ref["end"]
+        cigar, start = checks.band_walk(ref, ref["end"], mode)
+        assert result.cigar == cigar
+        assert (result.qstart, result.tstart) == start
+        assert_cigar(query, target, prof, result, mode)
+
+
+def test_local_long_cigar():
+    # unrelated sequences sharing positions 700 to 1,199 on the diagonal, traced across tiles 1 and 2
+    rng = np.random.default_rng(122)
+    query = seq.random_dna(rng, 1500)
+    target = seq.random_dna(rng, 1500)
+    target[700:1200] = query[700:1200]
+    prof = profile.dna_profile(1, -3, 5, 2, band_width=64)
+    score_only = align(query, target, prof, LOCAL)
+    result = align(query, target, prof, LOCAL, cigar=True)
+    best = checks.gotoh(query, target, prof, LOCAL)
+    assert 500 <= result.score == best[0] < 520
+    assert (result.qend, result.tend) == (best[1] + 1, best[2] + 1)
+    assert_score_only_twin(query, target, prof, LOCAL, result)
+    assert (score_only.qstart, score_only.tstart) == (0, 0)
+    assert result.qstart == result.tstart <= 700 and result.qend == result.tend >= 1200
+    assert result.cigar == [(defs.CIGAR_M, result.qend - result.qstart)]
+    assert result.tiles == 3
+    assert_cigar(query, target, prof, result, LOCAL)
+
+
+def test_cigar_placement():
+    words = [0x51, 0x12, 0x30, 0x22]
+    base = 0x1000
+    assert host.cigar_placement(base, 16, words) == [(base + 4 * c, word) for c, word in enumerate(words)]
+    assert host.cigar_placement(base, 27, words) == [(base + 8 + 4 * c, word) for c, word in enumerate(words)]
+    assert host.cigar_placement(base, 12, words) == [(base, 0x12), (base + 4, 0x30), (base + 8, 0x22)]
+    assert host.cigar_placement(base, 7, words) == [(base, 0x22)]
+    assert host.cigar_placement(base, 64, []) == []
 
 
 # profile

@@ -14,8 +14,6 @@ DOWN = defs.MOVE_DOWN
 NEG_INF = -(1 << 40)
 DIFF_LIMIT = 255
 TILE_STEPS = 1024
-TILE_SPAN = 512
-TILE_KEEP = 384
 CHUNK = 256
 
 STATE_H, STATE_I, STATE_D = 0, 1, 2
@@ -73,8 +71,7 @@ def cigar_string(cigar):
 
 
 class _Band:
-    def __init__(self, query, target, profile, mode, num_cells, smax, origin_value=0,
-                 origin_state=STATE_H, step_limit=None, pointers=False, check_range=True):
+    def __init__(self, query, target, profile, mode, num_cells, smax, pointers=False, check_range=True):
         self.query = query
         self.target = target
         self.n = len(query)
@@ -94,7 +91,7 @@ class _Band:
         self.pointers = pointers
         self.check_range = check_range
         self.final = self.n + self.m - 2
-        self.last = self.final if step_limit is None else min(self.final, step_limit - 1)
+        self.last = self.final
 
         rows = self.last + 4
         w = self.w
@@ -108,11 +105,7 @@ class _Band:
         self.i0 = [-self.c - 2, -self.c - 1]
         self.move = [DOWN, DOWN]
         self.kmax = [-1, -1]
-        self.H[1, self.c + 1] = origin_value
-        if origin_state == STATE_I:
-            self.I[1, self.c + 1] = origin_value
-        elif origin_state == STATE_D:
-            self.D[1, self.c + 1] = origin_value
+        self.H[1, self.c + 1] = 0
         self.done = 1
         self._slots()
 
@@ -382,17 +375,6 @@ class _Band:
         row_k = n - 1 - i0
         on_row = has & (row_k >= matrix_low) & (row_k <= matrix_high)
         stats["row_h"] = np.where(on_row, h[index, np.clip(row_k, 0, w - 1)], NEG)
-        if not self.pointers:
-            return
-
-        # tile window
-        window_low = np.maximum(matrix_low, j0 - (TILE_SPAN - 1))
-        window_high = np.minimum(matrix_high, (TILE_SPAN - 1) - i0)
-        stats["in_window"] = has & (window_low <= window_high)
-        window = (cells >= window_low[:, None]) & (cells <= window_high[:, None]) & stats["in_window"][:, None]
-        window_masked = np.where(window, h, NEG)
-        stats["window_k"] = np.argmax(window_masked, axis=1)
-        stats["window_h"] = window_masked[index, stats["window_k"]]
 
     def _joined(self):
         if len(self.stats) > 1:
@@ -443,9 +425,6 @@ class _Band:
             "running": running, "best_index": best_index, "cells": s["cells"],
             "row_h": s["row_h"], "i0": s["i0"],
         }
-        for key in ("in_window", "window_h", "window_k"):
-            if key in s:
-                self.scan[key] = s[key]
 
     def _may_stop(self):
         if self.zdrop > 0:
@@ -511,30 +490,12 @@ class _Band:
             return None
         return int(scan["im"][index]), int(scan["jm"][index]), int(scan["hmax"][index])
 
-    def window_exit(self):
-        outside = np.flatnonzero(~self.scan["in_window"])
-        return int(outside[0]) - 1
-
-    def exit_cell(self, step):
-        scan = self.scan
-        i = int(scan["i0"][step] + scan["window_k"][step])
-        return i, step - i
-
-    def window_best(self, step):
-        scan = self.scan
-        values = scan["window_h"][:step + 1]
-        index = int(np.argmax(values))
-        i = int(scan["i0"][index] + scan["window_k"][index])
-        return i, index - i
-
-    def walk(self, i, j, state, keep=None):
+    def walk(self, i, j, state):
         ops = []
         ptr, i0, w = self.ptr, self.i0, self.w
         while True:
             if i < 0 and j < 0:
                 return ops, (i, j, state), "origin"
-            if keep is not None and i < keep and j < keep:
-                return ops, (i, j, state), "region"
             r = i + j + 3
             k = i - i0[r]
             if not 0 <= k < w:
@@ -563,7 +524,7 @@ class _Band:
                 if pointer & defs.PTR_DEL_OPEN:
                     state = STATE_H
 
-    def trace(self, origin, tile):
+    def trace(self):
         w, num = self.w, self.num_cells
         out = []
         for r in range(1, self.end_step + 4):
@@ -574,7 +535,7 @@ class _Band:
             i = i0 + cells
             j = j0 - cells
             live = (cells < w) & (i >= -1) & (i < self.n) & (j >= -1) & (j < self.m)
-            entry = {"tile": tile, "origin": origin, "step": t, "i0": i0,
+            entry = {"tile": max(t, 0) // TILE_STEPS, "step": t, "i0": i0,
                      "move": None if t == -2 else self.move[r],
                      "live": live, "matrix": live & (i >= 0) & (j >= 0) & (t >= 0)}
             for name, array in (("H", self.H), ("I", self.I), ("D", self.D)):
@@ -653,51 +614,26 @@ def align(query, target, profile, mode, cigar=False, num_cells=64, protein=False
     result = Result()
     trace_steps = [] if trace else None
 
-    if not cigar:
-        band = _Band(query, target, pointers=trace, **common).run()
-        tiles = [((-1, -1), band)]
-    else:
-        band = _Band(query, target, step_limit=TILE_STEPS, pointers=True, **common).run()
-        tiles = [((-1, -1), band)]
-        if band.stop is None and band.final >= TILE_STEPS:
-            tiles = _run_tiles(query, target, common, band)
-        band = tiles[-1][1]
-
-    # cell updates and symbol use over every tile
-    origin, band = tiles[-1]
-    finish = getattr(band, "finish", None)
-    step = band.window_exit() if finish else band.end_step
-    for index, (tile_origin, tile_band) in enumerate(tiles):
-        tile_step = step if index == len(tiles) - 1 else tile_band.window_exit()
-        tile_band.raise_range(tile_step)
-        result.cells += tile_band.cells_through(tile_step)
-        i0 = tile_band.i0[tile_step + 3]
-        result.query_used = max(result.query_used, min(n, tile_origin[0] + 1 + i0 + num_cells))
-        result.target_used = max(result.target_used, min(m, tile_origin[1] + 1 + tile_step - i0 + 1))
+    # a CIGAR job runs the band of the score-only job and walks its pointers
+    band = _Band(query, target, pointers=cigar or trace, **common).run()
+    step = band.end_step
+    band.raise_range(step)
+    result.cells = band.cells_through(step)
+    i0 = band.i0[step + 3]
+    result.query_used = min(n, i0 + num_cells)
+    result.target_used = min(m, step - i0 + 1)
     result.last_step = step
-    result.tiles = len(tiles)
+    result.tiles = step // TILE_STEPS + 1
     if trace:
-        for index, (tile_origin, tile_band) in enumerate(tiles):
-            trace_steps.extend(tile_band.trace(tile_origin, index))
-        result.trace = trace_steps
+        result.trace = band.trace()
 
-    if finish:
-        found = {"cell": finish["cell"], "score": finish["score"], "flags": 0, "status": defs.ST_OK,
-                 "end": finish["end"]}
-        if mode == LOCAL and found["score"] <= 0:
-            found["cell"] = None
-            found["score"] = 0
-    else:
-        if band.stop_kind == "zdrop":
-            result.flags |= defs.FLAG_ZDROP
-        if band.stop_kind == "reject":
-            result.status = defs.ST_BELOW_MIN
-            result.flags = defs.FLAG_REJECTED
-            return _read_errors(result, query_errors, target_errors)
-        found = _mode_result(band, step)
-        if found["cell"] is not None:
-            found["end"] = (origin[0] + 1 + found["cell"][0], origin[1] + 1 + found["cell"][1])
-
+    if band.stop_kind == "zdrop":
+        result.flags |= defs.FLAG_ZDROP
+    if band.stop_kind == "reject":
+        result.status = defs.ST_BELOW_MIN
+        result.flags = defs.FLAG_REJECTED
+        return _read_errors(result, query_errors, target_errors)
+    found = _mode_result(band, step)
     result.flags |= found["flags"]
     if found["status"] != defs.ST_OK:
         result.status = found["status"]
@@ -707,21 +643,19 @@ def align(query, target, profile, mode, cigar=False, num_cells=64, protein=False
     result.score = found["score"]
     cell = found["cell"]
     if cell is not None:
-        result.qend = found["end"][0] + 1
-        result.tend = found["end"][1] + 1
+        result.qend = cell[0] + 1
+        result.tend = cell[1] + 1
 
     if result.score < profile.min_score:
         result.status = defs.ST_BELOW_MIN
         return _read_errors(result, query_errors, target_errors)
 
     if cigar and cell is not None:
-        ops, start = _traceback(tiles, cell, finish["state"] if finish else STATE_H)
-        if finish:
-            ops.extend(finish["tail"])
-        result.cigar = merge_runs(ops)
+        ops, (i, j, _), reason = band.walk(cell[0], cell[1], STATE_H)
+        result.cigar = merge_runs(reversed(ops))
         result.cigar_words = cigar_words(result.cigar)
         if mode == LOCAL:
-            result.qstart, result.tstart = start
+            result.qstart, result.tstart = i + 1, j + 1
     return _read_errors(result, query_errors, target_errors)
 
 
@@ -740,102 +674,3 @@ def _read_errors(result, query_errors, target_errors):
                         tiles=result.tiles, trace=trace)
         result.query_used, result.target_used = used
     return result
-
-
-# tiles
-
-def _run_tiles(query, target, common, first):
-    n, m = len(query), len(target)
-    tiles = []
-    origin = (-1, -1)
-    band = first
-    while True:
-        tiles.append((origin, band))
-        if band.stop is not None or band.final < TILE_STEPS:
-            return tiles
-        restart = _tile_restart(band)
-        band.restart = restart
-        (i, j), value, state = restart["cell"], restart["value"], restart["state"]
-        restart_row = origin[0] + 1 + i
-        restart_column = origin[1] + 1 + j
-
-        # a restart on the last row or column would leave the next tile without a matrix
-        if restart_row == n - 1 or restart_column == m - 1:
-            band.finish = _finish_on_edge(band, restart["start"], restart_row == n - 1,
-                                          origin, n, m)
-            return tiles
-        origin = (restart_row, restart_column)
-        band = _Band(query[origin[0] + 1:], target[origin[1] + 1:], step_limit=TILE_STEPS,
-                     pointers=True, origin_value=value, origin_state=state, **common).run()
-
-
-def _tile_restart(band):
-    exit_step = band.window_exit()
-    if band.mode == GLOBAL:
-        i, j = band.exit_cell(exit_step)
-    else:
-        i, j = band.window_best(exit_step)
-    start = (i, j)
-    ops, (i, j, state), reason = band.walk(i, j, STATE_H, keep=TILE_KEEP)
-    if reason == "zero":
-        return {"cell": (i, j), "value": 0, "state": STATE_H, "walk": (i, j, STATE_H), "zero": True,
-                "start": start}
-    if reason == "origin":
-        raise AssertionError("tile walk reached its origin outside the kept region")
-    walk_state = state
-    if state == STATE_H:
-        source = band.pointer(i, j) & SRC_MASK
-        if source == defs.SRC_INS:
-            state = STATE_I
-        elif source == defs.SRC_DEL:
-            state = STATE_D
-        elif source == defs.SRC_ZERO:
-            return {"cell": (i, j), "value": 0, "state": STATE_H, "walk": (i, j, STATE_H), "zero": True,
-                    "start": start}
-    return {"cell": (i, j), "value": band.value(i, j, state), "state": state,
-            "walk": (i, j, walk_state), "zero": False, "start": start}
-
-
-def _finish_on_edge(band, start, last_row, origin, n, m):
-    # the traced cell is on the last row (or column) already, so the rest of a global path is one gap
-    i, j = start
-    score = band.value(i, j)
-    tail = []
-    walk_state = STATE_H
-    row = origin[0] + 1 + i
-    column = origin[1] + 1 + j
-    if band.mode == GLOBAL or (band.mode == SEMI and not last_row):
-        state = STATE_D if last_row else STATE_I
-        length = (m - 1 - column) if last_row else (n - 1 - row)
-        if length > 0:
-            gap = band.value(i, j, state)
-            opened = score - band.open_cost
-            extended = NEG if gap is None else gap - band.extend_cost
-            if extended > opened:
-                walk_state = state
-            score = int(max(opened, extended)) - (length - 1) * band.extend_cost
-            tail = [OP_D if last_row else OP_I] * length
-            row, column = (row, m - 1) if last_row else (n - 1, column)
-    return {"cell": start, "state": walk_state, "score": score, "tail": tail, "end": (row, column)}
-
-
-def _traceback(tiles, cell, state=STATE_H):
-    committed = []
-    start = (0, 0)
-    for index, (origin, band) in enumerate(tiles):
-        last = index == len(tiles) - 1
-        if last:
-            ops, end, reason = band.walk(cell[0], cell[1], state)
-        else:
-            restart = band.restart
-            if restart["zero"]:
-                i, j = restart["cell"]
-                committed = []
-                start = (origin[0] + 1 + i + 1, origin[1] + 1 + j + 1)
-                continue
-            ops, end, reason = band.walk(*restart["walk"])
-        if reason == "zero":
-            committed = []
-            start = (origin[0] + 1 + end[0] + 1, origin[1] + 1 + end[1] + 1)
-        committed.extend(reversed(ops))
-    return committed, start

@@ -251,3 +251,41 @@ def band_reference(query, target, profile, mode, protein=False):
     else:
         out.update(score=row_best[0], end=row_best[1:])
     return out
+
+
+def band_walk(reference, end, mode):
+    # the traceback of the algorithm over the pointers of band_reference, steps -1 and -2 fixed
+    local = _mode(mode) == "local"
+    pointers = reference["pointers"]
+    fixed = {(-1, -1): 0, (-1, 0): 3 if local else 2 | 4, (0, -1): 3 if local else 1 | 8}
+    i, j = end
+    state = "H"
+    ops = []
+    while (i, j) != (-1, -1):
+        pointer = fixed[(i, j)] if (i, j) in fixed else pointers[(i, j)]
+        if state == "H":
+            source = pointer & 3
+            if source == 3:
+                break
+            if source == 0:
+                ops.append(0)
+                i, j = i - 1, j - 1
+            else:
+                state = "I" if source == 1 else "D"
+        elif state == "I":
+            ops.append(1)
+            i -= 1
+            if pointer & 8:
+                state = "H"
+        else:
+            ops.append(2)
+            j -= 1
+            if pointer & 4:
+                state = "H"
+    cigar = []
+    for op in reversed(ops):
+        if cigar and cigar[-1][0] == op:
+            cigar[-1][1] += 1
+        else:
+            cigar.append([op, 1])
+    return [tuple(run) for run in cigar], (i + 1, j + 1)

@@ -241,6 +241,7 @@ def aligned_query(desc, query):
 
 @dataclass
 class Expected:
+    # cigar_words holds the whole CIGAR, also when it overflows the buffer
     completion: dict
     cigar_words: list
     cells: int
@@ -289,8 +290,15 @@ def expected_job(desc, profile, generation, sq_index, queue, query, target, buil
         entry["words"] = len(words)
         if len(words) > desc.rsize // 4:
             entry["status"] = ST_CIGAR_OVERFLOW
-            words = []
     return Expected(entry, words, result.cells, result)
+
+
+def cigar_placement(raddr, rsize, words):
+    # the CIGAR ends at the end of the buffer, and an overflow keeps its last words
+    room = rsize // 4
+    count = len(words)
+    return [(raddr + 4 * (room - count + index), word) for index, word in enumerate(words)
+            if index >= count - room]
 
 
 def expected_completion(desc, profile, generation, sq_index, queue, query, target, build=None,
