@@ -109,6 +109,7 @@ class Job:
         self.blocks = []
         self.squashed = False
         self.writes_allowed = True
+        self.buffer = None
         self.__dict__.update(fields)
 
     @property
@@ -478,10 +479,33 @@ class Host:
             outcome = model_host.expected_job(desc, profile, generation, 0, 0, query, target,
                                               build=self.build, query_errors=job.query_errors,
                                               target_errors=job.target_errors, num_cells=self.env.num_cells)
+            if desc.cigar:
+                desc.cigar = False
+                plain = model_host.expected_job(desc, profile, generation, 0, 0, query, target,
+                                                build=self.build, query_errors=job.query_errors,
+                                                target_errors=job.target_errors, num_cells=self.env.num_cells)
+                self.check_twin_model(job, outcome, plain)
             if errors:
                 return self.personalize(outcome, job)
             self.model_cache[key] = outcome
         return self.personalize(self.model_cache[key], job)
+
+    def check_twin_model(self, job, traced, plain):
+        # a CIGAR job reports what the job without CIGAR reports, except the start of a local job
+        wrong = []
+        for name in ("score", "qstart", "qend", "tstart", "tend", "status", "flags"):
+            seen, expected = traced.completion[name], plain.completion[name]
+            if name == "status" and seen == DEFS.ST_CIGAR_OVERFLOW:
+                seen = DEFS.ST_OK
+            if name in ("qstart", "tstart") and job.mode == LOCAL:
+                continue
+            if seen != expected:
+                wrong.append(f"{name} {seen} (score only {expected})")
+        if traced.cells != plain.cells:
+            wrong.append(f"cells {traced.cells} (score only {plain.cells})")
+        if wrong:
+            self.env.fail(f"model: cookie {job.cookie:#x} {self.describe(job)} with CIGAR differs from the "
+                          "job without CIGAR: " + ", ".join(wrong))
 
     def personalize(self, outcome, job):
         completion = dict(outcome.completion, cookie=job.cookie, sqidx=job.index & 0xFFFF, queue=job.queue)
@@ -506,7 +530,7 @@ class Host:
         self.pending += 1
         self.idle.clear()
         if job.cigar and job.writes_allowed and job.rsize >= 4 and job.raddr % 4 == 0:
-            job.region = Region(job.raddr, job.raddr + job.rsize)
+            job.region = Region(job.raddr, job.raddr + 4 * (job.rsize // 4))
             self.regions.append(job.region)
         queue.tail = (queue.tail + 1) % queue.sq_size
         if doorbell:
@@ -601,6 +625,7 @@ class Host:
                               f"{result_burst.addr:#x} was answered")
         self.regions.remove(region)
         job.region = None
+        job.buffer = region
 
     def on_response(self, burst):
         for queue, _ in burst.entries:
@@ -659,8 +684,8 @@ class Host:
         if wrong:
             env.fail(f"queue {queue.index} index {entry['sqidx']} cookie {job.cookie:#x} "
                      f"{self.describe(job)}: " + ", ".join(wrong))
-        if entry["status"] == DEFS.ST_OK and job.cigar:
-            self.check_cigar(job, gen)
+        if job.cigar:
+            self.check_buffer(job, gen)
 
         counted = (DEFS.ST_OK, DEFS.ST_BELOW_MIN, DEFS.ST_CIGAR_OVERFLOW, DEFS.ST_UNSUPPORTED)
         if entry["status"] in counted:
@@ -674,22 +699,54 @@ class Host:
         if not self.pending:
             self.idle.set()
 
-    def check_cigar(self, job, gen):
-        outcome = job.outcome(gen)
-        words = outcome.cigar_words
-        seen = list(struct.unpack(f"<{len(words)}I", self.memory.read(job.raddr, 4 * len(words))))
-        if seen != words:
-            self.env.fail(f"cookie {job.cookie:#x} CIGAR {cigar_text(seen)}, expected {cigar_text(words)}")
+    def check_buffer(self, job, gen):
         entry = job.entry
-        cigar = [(word & 15, word >> 4) for word in seen]
+        status = entry["status"]
+        region = job.buffer
+        bursts = region.bursts if region is not None else []
+        written = [(lo, hi) for burst in bursts for lo, hi in burst.byte_ranges()
+                   if lo < region.hi and region.lo < hi]
+        if status in (DEFS.ST_OK, DEFS.ST_CIGAR_OVERFLOW):
+            words = job.outcome(gen).cigar_words
+            placed = model_host.cigar_placement(job.raddr, job.rsize, words)
+            lowest = placed[0][0] if placed else job.raddr + 4 * (job.rsize // 4)
+            stray = [(lo, hi) for lo, hi in written if lo < lowest]
+            if stray:
+                self.env.fail(f"cookie {job.cookie:#x} wrote {stray[0][0]:#x}..{stray[0][1]:#x} below its "
+                              f"CIGAR, which starts at {lowest:#x}")
+            seen = [struct.unpack("<I", self.memory.read(addr, 4))[0] for addr, _ in placed]
+            expected = [word for _, word in placed]
+            if seen != expected:
+                self.env.fail(f"cookie {job.cookie:#x} {status_name(status)} buffer holds {cigar_text(seen)} "
+                              f"from {lowest:#x}, expected {cigar_text(expected)}")
+            # an overflow leaves only the tail in the buffer, so the model's CIGAR is rescored instead
+            self.rescore(job, gen, seen if status == DEFS.ST_OK else words)
+        elif status == DEFS.ST_WRITE_ERR:
+            failed = [burst.b_cycle for burst in bursts if burst.resp and burst.b_cycle is not None]
+            if not failed:
+                self.env.fail(f"cookie {job.cookie:#x} completed WRITE_ERR without an erroring CIGAR write")
+            late = [burst for burst in bursts if burst.aw_cycle > min(failed)]
+            if late:
+                self.env.fail(f"cookie {job.cookie:#x} wrote {late[0].addr:#x} after its CIGAR write error")
+        elif status not in (DEFS.ST_ABORTED,) + job.accept and written:
+            self.env.fail(f"cookie {job.cookie:#x} completed {status_name(status)} but wrote "
+                          f"{written[0][0]:#x}..{written[0][1]:#x} of its buffer")
+
+    def rescore(self, job, gen, words):
+        entry = job.entry
+        cigar = [(word & 15, word >> 4) for word in words]
         clipped = entry["flags"] >> DEFS.FLAG_CLIPPED & 1
         mode = LOCAL if clipped else job.mode
+        if job.mode == LOCAL and entry["score"] == 0:
+            if cigar:
+                self.env.fail(f"cookie {job.cookie:#x} local score 0 with CIGAR {cigar_text(words)}")
+            return
         try:
             profile = self.profiles[(job.slot, gen)]
             score, qend, tend = model_checks.rescore_cigar(job.query, job.target, profile, cigar,
                                                            entry["qstart"], entry["tstart"], mode)
         except ValueError as error:
-            self.env.fail(f"cookie {job.cookie:#x} CIGAR {cigar_text(seen)} does not fit its spans: {error}")
+            self.env.fail(f"cookie {job.cookie:#x} CIGAR {cigar_text(words)} does not fit its spans: {error}")
         if (score, qend, tend) != (entry["score"], entry["qend"], entry["tend"]):
             self.env.fail(f"cookie {job.cookie:#x} CIGAR rescores to {score} ending ({qend}, {tend}), the "
                           f"completion gives {entry['score']} ending ({entry['qend']}, {entry['tend']})")
@@ -698,10 +755,13 @@ class Host:
         return (f"({len(job.query)}x{len(job.target)} mode {job.mode} cigar {int(job.cigar)} slot "
                 f"{job.slot})")
 
-    async def check_cells(self):
+    async def read_cells(self):
         low = await self.read(DEFS.REG_CELLS_LO)
         high = await self.read(DEFS.REG_CELLS_HI)
-        seen = high << 32 | low
+        return high << 32 | low
+
+    async def check_cells(self):
+        seen = await self.read_cells()
         if self.cells_known:
             self.env.check(seen == self.cells, f"CELLS reads {seen}, the model counts {self.cells}")
         return seen
