@@ -479,7 +479,7 @@ class Host:
             outcome = model_host.expected_job(desc, profile, generation, 0, 0, query, target,
                                               build=self.build, query_errors=job.query_errors,
                                               target_errors=job.target_errors, num_cells=self.env.num_cells)
-            if desc.cigar:
+            if desc.cigar and outcome.result is not None:
                 desc.cigar = False
                 plain = model_host.expected_job(desc, profile, generation, 0, 0, query, target,
                                                 build=self.build, query_errors=job.query_errors,
