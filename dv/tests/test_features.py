@@ -1,6 +1,7 @@
 import numpy as np
 
-from driver import (GLOBAL, LOCAL, SEMI, Host, dna_profile, model_profile, mutate, qreg, random_dna)
+from driver import (GLOBAL, LOCAL, SEMI, Host, dna_profile, model_align, model_checks, model_profile, model_seq,
+                    mutate, qreg, random_dna)
 from env import DEFS, ENTRY_BYTES, testcase
 
 
@@ -105,6 +106,73 @@ async def test_early_rejection(env):
     await host.check_cells()
 
 
+def fit(rng, symbols, length):
+    return (symbols + random_dna(rng, length))[:length]
+
+
+def twin(host, job):
+    plain = host.job(job.queue, job.query, job.target, slot=job.slot, mode=job.mode, protein=job.protein,
+                     like=job)
+    plain.query_errors, plain.target_errors = job.query_errors, job.target_errors
+    return plain
+
+
+def compare_twins(env, pairs):
+    # a CIGAR job reports the score, end cell, status and flags of the job without CIGAR
+    for traced, plain in pairs:
+        seen, score_only = traced.entry, plain.entry
+        status = seen["status"]
+        if status == DEFS.ST_WRITE_ERR:
+            continue
+        names = ["score", "qend", "tend", "flags"] + (["qstart", "tstart"] if traced.mode != LOCAL else [])
+        wrong = [f"{name} {seen[name]} (without CIGAR {score_only[name]})" for name in names
+                 if seen[name] != score_only[name]]
+        expected = DEFS.ST_OK if status == DEFS.ST_CIGAR_OVERFLOW else status
+        if score_only["status"] != expected:
+            wrong.append(f"status {status:#x} (without CIGAR {score_only['status']:#x})")
+        env.check(not wrong, f"cookie {traced.cookie:#x} ({len(traced.query)}x{len(traced.target)} mode "
+                  f"{traced.mode}) with CIGAR: " + ", ".join(wrong))
+
+
+async def run_twins(host, jobs, batch=3, alone=False):
+    # the jobs with CIGAR first, then the same jobs without, comparing completions and cell updates
+    env = host.env
+    plain = [twin(host, job) for job in jobs]
+    groups = [[pair] for pair in zip(jobs, plain)] if alone else [list(zip(jobs, plain))]
+    for group in groups:
+        counts = [await host.read_cells()]
+        for side in (0, 1):
+            await run_jobs(host, [pair[side] for pair in group], batch)
+            counts.append(await host.read_cells())
+        traced, score_only = counts[1] - counts[0], counts[2] - counts[1]
+        env.check(traced == score_only, f"{len(group)} CIGAR jobs made {traced} cell updates, the same jobs "
+                  f"without CIGAR {score_only}")
+        compare_twins(env, group)
+    return plain
+
+
+def model_result(profile, job):
+    return model_align.align(job.query, job.target, profile, job.mode, cigar=True, protein=job.protein,
+                             num_cells=64)
+
+
+def gap_runs(result):
+    # first and last step of the cells of every gap run of a model CIGAR
+    i, j = result.qstart - 1, result.tstart - 1
+    runs = []
+    for op, length in result.cigar:
+        if op == DEFS.CIGAR_M:
+            i, j = i + length, j + length
+            continue
+        first = i + j + 1
+        if op == DEFS.CIGAR_I:
+            i += length
+        else:
+            j += length
+        runs.append((op, first, i + j))
+    return runs
+
+
 @testcase(cycles=300_000)
 async def test_cigar(env):
     rng = env.rng
@@ -115,25 +183,11 @@ async def test_cigar(env):
         query = random_dna(rng, rng.randint(1, 300), n_rate=0.02)
         target = mutate(rng, query, rng.choice((0.01, 0.1, 0.2)))
         jobs.append(host.job(0, query, target, slot=rng.choice((0, 4)), cigar=True))
-
-    # too small for the alignment
-    overflow = []
-    for words in (1, 2, 3):
-        query = random_dna(rng, 100)
-        target = mutate(rng, query, 0.2)
-        raddr = host.memory.alloc(64, align=4)
-        job = host.job(0, query, target, cigar=True, raddr=raddr, rsize=4 * words + rng.randrange(4))
-        job.writes_allowed = False
-        overflow.append(job)
-    await run_jobs(host, jobs + overflow)
-    for job in overflow if env.build["traceback"] else ():
-        env.check(job.entry["status"] == DEFS.ST_CIGAR_OVERFLOW,
-                  f"a CIGAR of {job.entry['words']} words in {job.rsize} bytes completed "
-                  f"{job.entry['status']:#x}")
+    await run_twins(host, jobs)
     await host.check_cells()
 
 
-@testcase(cycles=300_000)
+@testcase(cycles=400_000)
 async def test_cigar_modes(env):
     rng = env.rng
     table = protein_table(rng)
@@ -141,52 +195,299 @@ async def test_cigar_modes(env):
                              3: dna_profile(adaptive=True, band_width=24),
                              4: model_profile.protein_profile(table, 11, 1)}, sq_log2=5, cq_log2=5)
     jobs = []
-    for _ in range(30):
-        slot = rng.randrange(5)
-        mode = rng.choice((GLOBAL, SEMI, LOCAL))
-        if slot == 4:
+    for index in range(36):
+        slot = index % 5
+        mode = (GLOBAL, SEMI, LOCAL)[index // 5 % 3]
+        protein = slot == 4
+        if protein:
             query, target = extension_pair(rng, rng.randint(1, 150), rng.randint(1, 200), 0.1, 20)
         elif mode == LOCAL:
             query, target = local_pair(rng, rng.randint(1, 120), 60, 0.05)
         else:
             query, target = extension_pair(rng, rng.randint(1, 200), rng.randint(1, 260), 0.05)
-        jobs.append(host.job(0, query, target, mode=mode, slot=slot, cigar=True, protein=slot == 4))
-    jobs.append(host.job(0, [0] * 40, [1] * 50, mode=LOCAL, cigar=True))
-    await run_jobs(host, jobs)
+        options = {}
+        if not protein:
+            options = {"qenc": index % 2, "tenc": index // 2 % 2, "qrc": index % 3 == 0}
+            if options["qenc"]:
+                query = [4 if rng.random() < 0.02 else symbol for symbol in query]
+        jobs.append(host.job(0, query, target, mode=mode, slot=slot, cigar=True, protein=protein, **options))
+    await run_twins(host, jobs)
+    seen = {(job.mode, "protein" if job.protein else ("rc" if job.qrc else "") + ("2bit", "4bit")[job.qenc])
+            for job in jobs}
+    for mode in (GLOBAL, SEMI, LOCAL):
+        for kind in ("2bit", "4bit", "rc2bit", "rc4bit", "protein"):
+            env.check((mode, kind) in seen, f"no CIGAR job of mode {mode} with {kind} query")
     await host.check_cells()
 
 
-@testcase(cycles=300_000)
-async def test_tiled_cigar(env):
-    rng = env.rng
-    host = await setup(env, {0: dna_profile()}, sq_log2=3, cq_log2=3)
-    jobs = []
-    for mode in (GLOBAL, SEMI, LOCAL, GLOBAL):
-        query = random_dna(rng, rng.randint(600, 900))
-        target = mutate(rng, query, 0.04)
-        jobs.append(host.job(0, query, target, mode=mode, cigar=True))
-    await run_jobs(host, jobs, batch=2)
-    await host.check_cells()
-
-
-@testcase(cycles=150_000)
+@testcase(cycles=200_000)
 async def test_cigar_write_error(env):
     rng = env.rng
-    host = await setup(env, {0: dna_profile()}, sq_log2=3, cq_log2=3)
+    profile = dna_profile()
+    host = await setup(env, {0: profile}, sq_log2=3, cq_log2=3)
     jobs = []
     victims = []
-    for index in range(6):
-        query = random_dna(rng, rng.randint(20, 150))
-        job = host.job(0, query, mutate(rng, query, 0.1), cigar=True)
-        if index % 2:
-            env.port.write_errors.append((job.raddr, job.raddr + job.rsize))
+    for index in range(8):
+        query = random_dna(rng, rng.randint(150, 300))
+        target = mutate(rng, query, 0.15)
+        job = host.job(0, query, target, cigar=True)
+        if index in (1, 3, 5):
+            # every word, the last word, or one word in the middle of the CIGAR
+            words = len(model_result(profile, job).cigar_words)
+            room = job.rsize // 4
+            word = {1: None, 3: words - 1, 5: words // 2}[index]
+            if word is None:
+                env.port.write_errors.append((job.raddr, job.raddr + job.rsize))
+            else:
+                addr = job.raddr + 4 * (room - words + word)
+                env.port.write_errors.append((addr, addr + 4))
             job.accept = (DEFS.ST_WRITE_ERR,)
             victims.append(job)
         jobs.append(job)
     await run_jobs(host, jobs, batch=1)
+    for job in jobs:
+        expected = DEFS.ST_WRITE_ERR if job in victims else DEFS.ST_OK
+        env.check(job.entry["status"] == expected, f"CIGAR job {jobs.index(job)} completed "
+                  f"{job.entry['status']:#x}, expected {expected:#x}")
+    env.port.write_errors.clear()
+    later = []
+    for _ in range(3):
+        query = random_dna(rng, rng.randint(20, 200))
+        later.append(host.job(0, query, mutate(rng, query, 0.1), cigar=True))
+    await run_twins(host, later)
+    await host.check_cells()
+
+
+@testcase(cycles=200_000)
+async def test_cigar_overflow(env):
+    rng = env.rng
+    profiles = {0: dna_profile(), 1: dna_profile(1, -3, 5, 2, zdrop=40)}
+    host = await setup(env, profiles, sq_log2=4, cq_log2=4)
+    jobs = []
+    while len(jobs) < 12:
+        index = len(jobs)
+        mode = (GLOBAL, SEMI, LOCAL)[index % 3]
+        slot = index // 3 % 2
+        if mode == LOCAL:
+            query, target = local_pair(rng, rng.randint(30, 150), 40, 0.15)
+        else:
+            query, target = extension_pair(rng, rng.randint(30, 150), rng.randint(30, 180), 0.15)
+        result = model_align.align(query, target, profiles[slot], mode, cigar=True)
+        words = len(result.cigar_words)
+        if result.status != DEFS.ST_OK or words < 3:
+            continue
+
+        # one word short, exactly the CIGAR, and a single word
+        room = (words - 1, words, 1, words)[index % 4]
+        rsize = 4 * room + (0 if index % 4 == 1 else rng.randrange(4))
+        job = host.job(0, query, target, mode=mode, slot=slot, cigar=True, rsize=rsize)
+        job.room = room
+        jobs.append(job)
+    await run_twins(host, jobs)
+    for job in jobs:
+        expected = DEFS.ST_OK if job.room == job.entry["words"] else DEFS.ST_CIGAR_OVERFLOW
+        env.check(job.entry["status"] == expected, f"a CIGAR of {job.entry['words']} words in {job.rsize} "
+                  f"bytes completed {job.entry['status']:#x}")
+    await host.check_cells()
+
+
+@testcase(cycles=150_000)
+async def test_local_zero_cigar(env):
+    rng = env.rng
+    host = await setup(env, {0: dna_profile(), 1: dna_profile(1, -1, 1, 1, band_width=20)},
+                       sq_log2=4, cq_log2=4)
+    jobs = []
+    for index in range(8):
+        query = [rng.choice((0, 1)) for _ in range(rng.randint(1, 120))]
+        target = [rng.choice((2, 3)) for _ in range(rng.randint(1, 120))]
+        rsize = rng.choice((4, 4 * (len(query) + len(target))))
+        jobs.append(host.job(0, query, target, mode=LOCAL, slot=index % 2, cigar=True, rsize=rsize))
+    jobs.append(host.job(0, [0] * 40, [1] * 50, mode=LOCAL, cigar=True))
+    await run_twins(host, jobs)
+    for job in jobs:
+        entry = job.entry
+        fields = [entry[name] for name in ("score", "qstart", "qend", "tstart", "tend", "words")]
+        env.check(entry["status"] == DEFS.ST_OK and not any(fields),
+                  f"local job without a positive cell completed {entry['status']:#x} with {fields}")
+    await host.check_cells()
+
+
+@testcase(cycles=200_000)
+async def test_cigar_long_then_short(env):
+    # both ends of the pointer store in turn, each long job filling nearly all of it
+    rng = env.rng
+    host = await setup(env, {0: dna_profile()}, sq_log2=4, cq_log2=4)
+    await host.park(((1 << env.num_engines) - 1) & ~1)
+    jobs = []
+    for length in (500, 30, 500, 12, 500):
+        query = random_dna(rng, length)
+        target = fit(rng, mutate(rng, query, 0.05), length + (10 if length < 100 else 0))
+        jobs.append(host.job(0, query, target, cigar=True))
+    await run_twins(host, jobs, batch=len(jobs))
+    engines = {job.entry["engine"] for job in jobs}
+    env.check(engines == {0}, f"jobs ran on engines {sorted(engines)} with engine 0 alone unparked")
+    await host.park(0)
+    await host.check_cells()
+
+
+@testcase(cycles=1_500_000)
+async def test_tiled_cigar(env):
+    rng = env.rng
+    profiles = {0: dna_profile(), 1: dna_profile(adaptive=True)}
+    host = await setup(env, profiles, sq_log2=5, cq_log2=5)
+    jobs = []
+
+    # last step 1,023, 1,024 and 1,025
+    for last in (1023, 1024, 1025):
+        for mode in (GLOBAL, SEMI, LOCAL):
+            qlen = (last + 2) // 2
+            target = random_dna(rng, last + 2 - qlen)
+            query = fit(rng, mutate(rng, target, 0.04), qlen)
+            job = host.job(0, query, target, mode=mode, slot=mode % 2, cigar=True)
+            job.tiles = 1 if last < 1024 else 2
+            jobs.append(job)
+
+    # two and three tiles in every mode, static and adaptive
+    for tiles in (2, 3):
+        for mode in (GLOBAL, SEMI, LOCAL):
+            for slot in (0, 1):
+                last = rng.randint(1024 * (tiles - 1) + 50, 1024 * tiles - 50)
+                qlen = rng.randint(last // 2 - 100, last // 2 + 100)
+                target = random_dna(rng, last + 2 - qlen)
+                query = fit(rng, mutate(rng, target, 0.04), qlen)
+                job = host.job(0, query, target, mode=mode, slot=slot, cigar=True)
+                job.tiles = tiles
+                jobs.append(job)
+
+    # 33 tiles, beyond the checkpoint store
+    target = random_dna(rng, 16_400 + rng.randint(0, 200))
+    query = fit(rng, mutate(rng, target, 0.03), 16_400)
+    job = host.job(0, query, target, slot=1, cigar=True)
+    job.tiles = 33
+    jobs.append(job)
+
+    for job in jobs:
+        result = model_result(profiles[job.slot], job)
+        env.check(result.tiles == job.tiles, f"a {len(job.query)}x{len(job.target)} job of mode {job.mode} "
+                  f"spans {result.tiles} tiles, {job.tiles} intended")
+    await run_twins(host, jobs, batch=4)
+    await host.check_cells()
+
+
+@testcase(cycles=300_000)
+async def test_local_long_cigar(env):
+    rng = env.rng
+    profile = dna_profile(1, -3, 5, 2, band_width=64)
+    host = await setup(env, {0: profile}, sq_log2=3, cq_log2=3)
+    query = random_dna(rng, 1500)
+    target = random_dna(rng, 1500)
+    target[700:1200] = query[700:1200]
+    job = host.job(0, query, target, mode=LOCAL, cigar=True)
+    result = model_result(profile, job)
+    best = model_checks.gotoh(query, target, profile, LOCAL)
+    env.check(500 <= best[0] < 520 and result.score == best[0] and result.qstart <= 700
+              and result.qend >= 1200 and result.cigar == [(DEFS.CIGAR_M, result.qend - result.qstart)],
+              f"model gives {result.score} over [{result.qstart}, {result.qend}) for the shared stretch, "
+              f"unbanded best {best[0]}")
+    await run_twins(host, [job])
+    entry = job.entry
+    env.check(entry["status"] == DEFS.ST_OK and entry["score"] == result.score and entry["words"] == 1,
+              f"shared stretch completed {entry['status']:#x} with score {entry['score']} in "
+              f"{entry['words']} words")
+    await host.check_cells()
+
+
+@testcase(cycles=400_000)
+async def test_gap_across_tile(env):
+    rng = env.rng
+    profiles = {0: dna_profile(), 1: dna_profile(adaptive=True)}
+    host = await setup(env, profiles, sq_log2=4, cq_log2=4)
+
+    # (operation, first step, last step) of one gap run, None where free
+    cases = [(DEFS.CIGAR_I, 1009, 1032, GLOBAL), (DEFS.CIGAR_D, 1009, 1032, GLOBAL),
+             (DEFS.CIGAR_I, None, 1023, GLOBAL), (DEFS.CIGAR_D, None, 1023, GLOBAL),
+             (DEFS.CIGAR_I, None, 1024, GLOBAL), (DEFS.CIGAR_D, None, 1024, GLOBAL),
+             (DEFS.CIGAR_I, 1023, 1023, GLOBAL), (DEFS.CIGAR_D, 1023, 1024, GLOBAL),
+             (DEFS.CIGAR_I, 1015, 1040, LOCAL), (DEFS.CIGAR_D, 1001, 1030, SEMI)]
+    jobs = []
+    for op, first, last, mode in cases:
+        low = 1000 if first is None else first
+        for _ in range(40):
+            length = last - low + 1
+            if (last - length + 1) % 2 == 0:
+                length -= 1
+            position = (last - length + 3) // 2
+            base = random_dna(rng, 1100)
+            gap = random_dna(rng, length)
+            longer = base[:position] + gap + base[position:]
+            query, target = (longer, base) if op == DEFS.CIGAR_I else (base, longer)
+            job = host.job(0, query, target, mode=mode, slot=len(jobs) % 2, cigar=True)
+            runs = gap_runs(model_result(profiles[job.slot], job))
+            if any(run[0] == op and run[2] == last and (first is None or run[1] == first) for run in runs):
+                break
+        else:
+            env.fail(f"no stimulus places a gap run on steps {first} to {last}")
+        jobs.append(job)
+    await run_twins(host, jobs)
+    await host.check_cells()
+
+
+@testcase(cycles=300_000)
+async def test_zdrop_tile_edge(env):
+    # a shared prefix, then tails that mismatch everywhere, so the drop grows by a fixed amount per step
+    rng = env.rng
+    profiles = {0: dna_profile(zdrop=40), 1: dna_profile(zdrop=25, adaptive=True)}
+    host = await setup(env, profiles, sq_log2=3, cq_log2=3)
+    jobs = []
+    for stop in (1023, 1024):
+        for mode in (SEMI, LOCAL):
+            slot = len(jobs) % 2
+            found = None
+            for length in range(stop // 2, stop // 2 - 60, -1):
+                for shift in (0, 1):
+                    prefix = random_dna(rng, length)
+                    query = prefix + [0] * 300
+                    target = prefix[:length // 2] + random_dna(rng, shift) + prefix[length // 2:] + [1] * 320
+                    result = model_align.align(query, target, profiles[slot], mode)
+                    if result.flags >> DEFS.FLAG_ZDROP & 1 and result.last_step == stop:
+                        found = query, target
+                        break
+                if found:
+                    break
+            if found is None:
+                env.fail(f"no stimulus stops by Z-drop at step {stop}")
+            jobs.append(host.job(0, *found, mode=mode, slot=slot, cigar=True))
+    await run_twins(host, jobs, alone=True)
+    for job in jobs:
+        env.check(job.entry["flags"] >> DEFS.FLAG_ZDROP & 1, "a Z-drop job completed without flag [2]")
+    await host.check_cells()
+
+
+@testcase(cycles=300_000)
+async def test_read_error_mid_tile(env):
+    rng = env.rng
+    host = await setup(env, {0: dna_profile()}, sq_log2=4, cq_log2=4)
+    victims = []
+    for side, symbol in (("query", 256), ("target", 768), ("query", 800)):
+        query = random_dna(rng, 1100)
+        target = fit(rng, mutate(rng, query, 0.04), 1100)
+        job = host.job(0, query, target, cigar=True, isolate=True)
+        four_bit = (job.qenc if side == "query" else job.tenc) == 1
+        offset = job.qoff if side == "query" else job.toff
+        byte = model_seq.symbol_bytes(1100, four_bit=four_bit, offset=offset, protein=False)[symbol]
+        addr = (job.qaddr if side == "query" else job.taddr) + int(byte)
+        env.port.read_errors.append((addr, addr + 1))
+        host.mark_error(job, side, int(byte))
+        victims.append(job)
+    later = []
+    for _ in range(3):
+        query = random_dna(rng, rng.randint(50, 300))
+        later.append(host.job(0, query, mutate(rng, query, 0.1), cigar=True))
+    await run_twins(host, victims + later, batch=2, alone=True)
+    env.check(env.port.read_error_hits >= len(victims), "a sequence read never hit its injected error")
     for job in victims:
-        env.check(job.entry["status"] == DEFS.ST_WRITE_ERR, f"CIGAR write error completed "
-                  f"{job.entry['status']:#x}")
+        env.check(job.entry["status"] == DEFS.ST_SEQ_READ_ERR,
+                  f"a read error in a CIGAR job completed {job.entry['status']:#x}")
 
 
 @testcase(cycles=300_000)
