@@ -87,14 +87,12 @@ the one in this tree.
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
 - Traceback, the pointer store and CIGAR output are not built. CIGAR jobs complete with ``UNSUPPORTED``,
-  although ``BUILD[0]`` reads 1 in the default build. `test_cigar`, `test_cigar_modes`, `test_tiled_cigar`
-  and `test_cigar_write_error` fail and are listed in `KNOWN_FAIL`.
+  although ``BUILD[0]`` reads 1 in the default build. Every CIGAR test of `dv/tests/test_features.py`
+  (`test_cigar` to `test_read_error_mid_tile`) fails and is listed in `KNOWN_FAIL`.
 - The throughput target is not measured, because its workload asks for CIGAR output. `test_throughput`
   fails and is listed in `KNOWN_FAIL`.
 - A park does not hand back a job that is bound to the parked engine but has not started. The engine runs
   it. The design-review case R3 is therefore not covered.
-- Long local and extension CIGAR jobs end at an early tile's best cell outside the overlap (design-review
-  case S2). The tiling rule for these modes is still open.
 - A local job whose band maximum reaches 2^19 completes with ``UNSUPPORTED``, because the zero floor is
   decided from 20-bit residues.
 - The job switch can wait up to about 64 cycles, because the lane sends the next job's rows only after both
@@ -112,5 +110,3 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - The mutant rows of the units tested at the top level (22 of 30) have not been run, because each needs a
   rebuild of the whole top. `make mutants` runs them. Mutant m18 survived its test and is waived in
   `dv/mutants/waivers.tsv` with its reason. It was not proved equivalent with eqy or mcy.
-- The model reads the tiling rules in several places where the specification is open (exit cell, cut
-  point, a restart cell on the last row or column). These rules wait for the traceback unit.
