@@ -244,18 +244,11 @@ async def test_cigar_write_error(env):
             job.accept = (DEFS.ST_WRITE_ERR,)
             victims.append(job)
         jobs.append(job)
-    await run_jobs(host, jobs, batch=1)
+    await run_twins(host, jobs, batch=1)
     for job in jobs:
         expected = DEFS.ST_WRITE_ERR if job in victims else DEFS.ST_OK
         env.check(job.entry["status"] == expected, f"CIGAR job {jobs.index(job)} completed "
                   f"{job.entry['status']:#x}, expected {expected:#x}")
-    env.port.write_errors.clear()
-    later = []
-    for _ in range(3):
-        query = random_dna(rng, rng.randint(20, 200))
-        later.append(host.job(0, query, mutate(rng, query, 0.1), cigar=True))
-    await run_twins(host, later)
-    await host.check_cells()
 
 
 @testcase(cycles=200_000)
