@@ -188,6 +188,11 @@ module cln_top #(
   wire [16*NUM_ENGINES-1:0] eng_res_tstart;
   wire [16*NUM_ENGINES-1:0] eng_res_tend;
   wire [32*NUM_ENGINES-1:0] eng_res_words;
+  wire [   NUM_ENGINES-1:0] eng_cig_valid;
+  wire [   NUM_ENGINES-1:0] wr_cig_ready;
+  wire [ 5*NUM_ENGINES-1:0] eng_cig_tag;
+  wire [   NUM_ENGINES-1:0] eng_cig_first;
+  wire [32*NUM_ENGINES-1:0] eng_cig_word;
   wire                      disp_cpl_valid;
   wire                      wr_cpl_ready;
   wire [               4:0] disp_cpl_tag;
@@ -362,6 +367,11 @@ module cln_top #(
       .eng_res_tstart   (eng_res_tstart),
       .eng_res_tend     (eng_res_tend),
       .eng_res_words    (eng_res_words),
+      .eng_cig_valid    (eng_cig_valid),
+      .wr_cig_ready     (wr_cig_ready),
+      .eng_cig_tag      (eng_cig_tag),
+      .eng_cig_first    (eng_cig_first),
+      .eng_cig_word     (eng_cig_word),
       .disp_cpl_valid   (disp_cpl_valid),
       .wr_cpl_ready     (wr_cpl_ready),
       .disp_cpl_tag     (disp_cpl_tag),
@@ -533,7 +543,12 @@ module cln_top #(
           .eng_res_qend      (eng_res_qend[16*engine+:16]),
           .eng_res_tstart    (eng_res_tstart[16*engine+:16]),
           .eng_res_tend      (eng_res_tend[16*engine+:16]),
-          .eng_res_words     (eng_res_words[32*engine+:32])
+          .eng_res_words     (eng_res_words[32*engine+:32]),
+          .eng_cig_valid     (eng_cig_valid[engine]),
+          .wr_cig_ready      (wr_cig_ready[engine]),
+          .eng_cig_tag       (eng_cig_tag[5*engine+:5]),
+          .eng_cig_first     (eng_cig_first[engine]),
+          .eng_cig_word      (eng_cig_word[32*engine+:32])
       );
     end
   endgenerate
