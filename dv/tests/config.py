@@ -17,7 +17,6 @@ KNOWN_FAIL = [
     "test_cigar_modes",
     "test_cigar_write_error",
     "test_cigar_overflow",
-    "test_local_zero_cigar",
     "test_cigar_long_then_short",
     "test_tiled_cigar",
     "test_local_long_cigar",

@@ -90,8 +90,11 @@ the one in this tree.
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
 - The tiled traceback (checkpoints and the backward pass) is not built. A CIGAR job that runs past step 1,023
-  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked. The CIGAR tests that fail are
-  listed in `KNOWN_FAIL`.
+  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked.
+- The result writer does not write CIGAR words, so it never reports ``CIGAR_OVERFLOW`` or ``WRITE_ERR``.
+  CIGAR jobs of up to 1,024 steps report the score, spans, start, word count and cell updates of the model.
+  Every CIGAR test of `dv/tests/test_features.py` except `test_local_zero_cigar` fails and is listed in
+  `KNOWN_FAIL`.
 - The throughput target is not measured, because its workload asks for CIGAR output. `test_throughput`
   fails and is listed in `KNOWN_FAIL`.
 - A park does not hand back a job that is bound to the parked engine but has not started. The engine runs
