@@ -32,3 +32,4 @@ mutants:
 	$(PYTHON) dv/mutants/run.py
 
 -include syn/pnr.mk
+-include syn/synth.mk

@@ -1,0 +1,70 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# ideal clock and no wire parasitics before placement
+set report $::env(REPORTS_DIR)/1_3_timing.rpt
+set units_report $::env(REPORTS_DIR)/1_3_timing_units.rpt
+
+# unit of a pin, from the instance names along its path
+proc cln_unit { pin } {
+  set units {}
+  foreach part [split [get_full_name $pin] "./"] {
+    if { [regexp {^(u_[A-Za-z0-9_]+)} $part match unit] } {
+      lappend units $unit
+    }
+  }
+  if { [llength $units] == 0 } {
+    return "top"
+  }
+  return [join $units "/"]
+}
+
+# totals
+set cells [get_cells -hierarchical *]
+set macros 0
+foreach cell $cells {
+  if { [string match fake* [get_property $cell ref_name]] } {
+    incr macros
+  }
+}
+
+sta::redirect_file_begin $report
+puts "instances [llength $cells]"
+puts "macros $macros"
+report_design_area
+report_worst_slack -max -corner WC
+report_tns -corner WC
+report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew}
+sta::redirect_file_end
+
+# failing endpoints by start and end unit
+set paths [find_timing_paths -path_delay max -corner WC -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0.0]
+array set count {}
+array set worst {}
+foreach path $paths {
+  set key "[cln_unit [get_property $path startpoint]] -> [cln_unit [get_property $path endpoint]]"
+  set slack [get_property $path slack]
+  if { ![info exists count($key)] } {
+    set count($key) 0
+    set worst($key) $slack
+  }
+  incr count($key)
+  if { $slack < $worst($key) } {
+    set worst($key) $slack
+  }
+}
+set rows {}
+foreach key [array names count] {
+  lappend rows [list $worst($key) $count($key) $key]
+}
+set out [open $units_report w]
+puts $out "failing endpoints [llength $paths]"
+puts $out "worst slack, endpoints, start unit -> end unit"
+foreach row [lsort -real -index 0 $rows] {
+  puts $out [format "%10.1f %8d  %s" [lindex $row 0] [lindex $row 1] [lindex $row 2]]
+}
+close $out
+puts "timing report $report"
+puts "unit report $units_report"
