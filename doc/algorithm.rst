@@ -121,9 +121,7 @@ Local
 ~~~~~
 
 Every H is floored at zero. The job stops at the first step at which Z-drop holds, or after step N + M − 2,
-and reports the best matrix cell seen (largest H, earliest step, lowest k). The engine decides the zero
-floor from the 20-bit residues, so a local job whose band maximum reaches 2^19 completes with
-``UNSUPPORTED``. The alignment starts after the
+and reports the best matrix cell seen (largest H, earliest step, lowest k). The alignment starts after the
 last zero-floor cell on its traced path. When the best score is 0 the job reports score 0, all spans 0 and
 an empty CIGAR. A score-only local job reports query start and target start as 0.
 
@@ -175,8 +173,10 @@ neighbouring H values, differ by at most 255. A commit therefore accepts a table
 
 where smax_all and smin_all are the largest and smallest of all 1,024 table entries. The reference model
 checks every compared difference against ±255 and fails when one is exceeded. The engine also carries
-a 20-bit residue of each cell's H beside the loop and rebuilds 32-bit absolute scores from it at every step
-through the band maximum, so absolute scores are exact for any length.
+a 24-bit residue of each cell's H beside the loop. Its low 20 bits rebuild 32-bit absolute scores at every
+step through the band maximum, so absolute scores are exact for any length. A local H lies between 0 and
+65,535 × 127, below 2^23, so in local mode the 24-bit residue is the exact value and decides the zero floor
+for every job.
 
 Traceback and CIGAR
 -------------------

@@ -496,7 +496,9 @@ Timing
 ------
 
 The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
-formed a cycle ahead, because both depend only on values of the step before. The 20-bit residue is updated
-one cycle behind the loop. The band maximum is a pipelined tree, and the move that depends on it comes
+formed a cycle ahead, because both depend only on values of the step before. The 24-bit residue is updated
+one cycle behind the loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
+loop finds that from two flags registered with the residue's source (source at most 128, source at most 383)
+and the sign of the 9-bit step from the source. The band maximum is a pipelined tree, and the move that depends on it comes
 ``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. Absolute scores, Z-drop and
 rejection bounds are 32-bit quantities in pipeline stages of their own.

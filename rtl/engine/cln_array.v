@@ -28,6 +28,12 @@ module cln_array #(
     output wire [ 4*NUM_CELLS-1:0] arr_ptr
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REL_W = CLN_CELL_REL_W;
+
   reg        arr_first_q;
   reg        arr_res_tok_q;
 
@@ -67,6 +73,7 @@ module cln_array #(
   wire [   NUM_CELLS-1:0] view_small;
   wire [ROW_W*NUM_CELLS-1:0] row_q;
   wire [ 5*NUM_CELLS-1:0] sym_q;
+  wire [REL_W*NUM_CELLS-1:0] cell_rel;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar idx;
@@ -79,7 +86,7 @@ module cln_array #(
       wire [8:0] prev_view_i;
       wire prev_view_iv;
       wire [4:0] prev_sym;
-      wire [19:0] prev_rel;
+      wire [REL_W-1:0] prev_rel;
       wire [8:0] next_view_h;
       wire next_view_hv;
       wire [8:0] next_view_d;
@@ -87,7 +94,7 @@ module cln_array #(
       wire prev_view_small;
       wire next_view_small;
       wire [ROW_W-1:0] next_row;
-      wire [19:0] next_rel;
+      wire [REL_W-1:0] next_rel;
 
       // upper neighbour
       if (idx == 0) begin : g_top
@@ -97,7 +104,7 @@ module cln_array #(
         assign prev_view_iv    = 1'b0;
         assign prev_view_small = 1'b1;
         assign prev_sym        = arr_sym_data;
-        assign prev_rel        = 20'd0;
+        assign prev_rel        = {REL_W{1'b0}};
       end else begin : g_inner_top
         assign prev_view_h     = view_h[9*(idx-1)+:9];
         assign prev_view_hv    = view_hv[idx-1];
@@ -105,7 +112,7 @@ module cln_array #(
         assign prev_view_iv    = view_iv[idx-1];
         assign prev_view_small = view_small[idx-1];
         assign prev_sym        = sym_q[5*(idx-1)+:5];
-        assign prev_rel        = arr_rel[20*(idx-1)+:20];
+        assign prev_rel        = cell_rel[REL_W*(idx-1)+:REL_W];
       end
 
       // lower neighbour
@@ -116,7 +123,7 @@ module cln_array #(
         assign next_view_dv    = 1'b0;
         assign next_view_small = 1'b1;
         assign next_row        = arr_row_data;
-        assign next_rel        = 20'd0;
+        assign next_rel        = {REL_W{1'b0}};
       end else begin : g_inner_bottom
         assign next_view_h     = view_h[9*(idx+1)+:9];
         assign next_view_hv    = view_hv[idx+1];
@@ -124,14 +131,15 @@ module cln_array #(
         assign next_view_dv    = view_dv[idx+1];
         assign next_view_small = view_small[idx+1];
         assign next_row        = row_q[ROW_W*(idx+1)+:ROW_W];
-        assign next_rel        = arr_rel[20*(idx+1)+:20];
+        assign next_rel        = cell_rel[REL_W*(idx+1)+:REL_W];
       end
 
       wire start_del = (arr_cur_center != 6'd0) && (CELL_IDX == arr_cur_center - 6'd1);
       wire start_ins = CELL_IDX == arr_cur_center;
 
       cln_pe #(
-          .ROW_W(ROW_W)
+          .ROW_W     (ROW_W),
+          .CELL_REL_W(REL_W)
       ) u_pe (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -179,9 +187,12 @@ module cln_array #(
           .pe_sym_q        (sym_q[5*idx+:5]),
           .pe_h_q          (arr_h[9*idx+:9]),
           .pe_hv_q         (arr_hv[idx]),
-          .pe_rel_d        (arr_rel[20*idx+:20]),
+          .pe_rel_d        (cell_rel[REL_W*idx+:REL_W]),
           .pe_ptr_q        (arr_ptr[4*idx+:4])
       );
+
+      // the band maximum orders cells of one step by their low residue bits
+      assign arr_rel[CLN_REL_W*idx+:CLN_REL_W] = cell_rel[REL_W*idx+:CLN_REL_W];
     end
   endgenerate
 

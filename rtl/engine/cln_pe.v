@@ -1,54 +1,55 @@
 module cln_pe #(
-    parameter ROW_W = 256
+    parameter ROW_W = 256,
+    parameter CELL_REL_W = 24
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             pe_adv,
-    input  wire             pe_load,
-    input  wire             pe_first,
-    input  wire             pe_move_cur,
-    input  wire             pe_move_next,
-    input  wire             pe_local,
-    input  wire [      8:0] pe_gap_o,
-    input  wire [      8:0] pe_gap_e,
-    input  wire [      8:0] pe_gap_oe,
-    input  wire             pe_live,
-    input  wire             pe_load_origin,
-    input  wire             pe_start_del,
-    input  wire             pe_start_ins,
-    input  wire [      8:0] pe_start_h,
-    input  wire [      8:0] pe_start_gap,
-    input  wire [      8:0] prev_view_h,
-    input  wire             prev_view_hv,
-    input  wire [      8:0] prev_view_i,
-    input  wire             prev_view_iv,
-    input  wire [      8:0] next_view_h,
-    input  wire             next_view_hv,
-    input  wire [      8:0] next_view_d,
-    input  wire             next_view_dv,
-    input  wire             prev_view_small,
-    input  wire             next_view_small,
-    input  wire [ROW_W-1:0] next_row,
-    input  wire [      4:0] prev_sym,
-    input  wire             pe_shadow_row_we,
-    input  wire [ROW_W-1:0] pe_shadow_row,
-    input  wire             pe_shadow_sym_we,
-    input  wire [      4:0] pe_shadow_sym,
-    input  wire [     19:0] prev_rel,
-    input  wire [     19:0] next_rel,
-    output wire [      8:0] view_h,
-    output wire             view_hv,
-    output wire [      8:0] view_i,
-    output wire             view_iv,
-    output wire [      8:0] view_d,
-    output wire             view_dv,
-    output wire             view_small,
-    output reg  [ROW_W-1:0] pe_row_q,
-    output reg  [      4:0] pe_sym_q,
-    output reg  [      8:0] pe_h_q,
-    output reg              pe_hv_q,
-    output wire [     19:0] pe_rel_d,
-    output reg  [      3:0] pe_ptr_q
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  pe_adv,
+    input  wire                  pe_load,
+    input  wire                  pe_first,
+    input  wire                  pe_move_cur,
+    input  wire                  pe_move_next,
+    input  wire                  pe_local,
+    input  wire [           8:0] pe_gap_o,
+    input  wire [           8:0] pe_gap_e,
+    input  wire [           8:0] pe_gap_oe,
+    input  wire                  pe_live,
+    input  wire                  pe_load_origin,
+    input  wire                  pe_start_del,
+    input  wire                  pe_start_ins,
+    input  wire [           8:0] pe_start_h,
+    input  wire [           8:0] pe_start_gap,
+    input  wire [           8:0] prev_view_h,
+    input  wire                  prev_view_hv,
+    input  wire [           8:0] prev_view_i,
+    input  wire                  prev_view_iv,
+    input  wire [           8:0] next_view_h,
+    input  wire                  next_view_hv,
+    input  wire [           8:0] next_view_d,
+    input  wire                  next_view_dv,
+    input  wire                  prev_view_small,
+    input  wire                  next_view_small,
+    input  wire [     ROW_W-1:0] next_row,
+    input  wire [           4:0] prev_sym,
+    input  wire                  pe_shadow_row_we,
+    input  wire [     ROW_W-1:0] pe_shadow_row,
+    input  wire                  pe_shadow_sym_we,
+    input  wire [           4:0] pe_shadow_sym,
+    input  wire [CELL_REL_W-1:0] prev_rel,
+    input  wire [CELL_REL_W-1:0] next_rel,
+    output wire [           8:0] view_h,
+    output wire                  view_hv,
+    output wire [           8:0] view_i,
+    output wire                  view_iv,
+    output wire [           8:0] view_d,
+    output wire                  view_dv,
+    output wire                  view_small,
+    output reg  [     ROW_W-1:0] pe_row_q,
+    output reg  [           4:0] pe_sym_q,
+    output reg  [           8:0] pe_h_q,
+    output reg                   pe_hv_q,
+    output wire [CELL_REL_W-1:0] pe_rel_d,
+    output reg  [           3:0] pe_ptr_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -57,28 +58,34 @@ module cln_pe #(
 
   localparam SUB_SEL_W = 5;
 
-  reg [      8:0] pe_i_q;
-  reg             pe_iv_q;
-  reg [      8:0] pe_d_q;
-  reg             pe_dv_q;
-  reg [      8:0] pe_diag_q;
-  reg             pe_diag_v_q;
-  reg             pe_diag_small_q;
-  reg [ROW_W-1:0] pe_shadow_row_q;
-  reg [      4:0] pe_shadow_sym_q;
-  reg [      8:0] pe_src_h_q;
-  reg [     19:0] pe_src_rel_q;
+  reg  [           8:0] pe_i_q;
+  reg                   pe_iv_q;
+  reg  [           8:0] pe_d_q;
+  reg                   pe_dv_q;
+  reg  [           8:0] pe_diag_q;
+  reg                   pe_diag_v_q;
+  reg                   pe_diag_small_q;
+  reg  [     ROW_W-1:0] pe_shadow_row_q;
+  reg  [           4:0] pe_shadow_sym_q;
+  reg  [           8:0] pe_src_h_q;
+  reg  [CELL_REL_W-1:0] pe_src_rel_q;
+  reg                   pe_src_low_q;
+  reg                   pe_src_near_q;
+
+  wire [           8:0] rel_step = pe_h_q - pe_src_h_q;
 
   // previous step as seen by this step
-  assign view_h = pe_first ? pe_start_h : pe_h_q;
+  assign view_h  = pe_first ? pe_start_h : pe_h_q;
   assign view_hv = pe_first ? (pe_start_del | pe_start_ins) : pe_hv_q;
-  assign view_i = pe_first ? pe_start_gap : pe_i_q;
+  assign view_i  = pe_first ? pe_start_gap : pe_i_q;
   assign view_iv = pe_first ? pe_start_ins : pe_iv_q;
-  assign view_d = pe_first ? pe_start_gap : pe_d_q;
+  assign view_d  = pe_first ? pe_start_gap : pe_d_q;
   assign view_dv = pe_first ? pe_start_del : pe_dv_q;
 
-  // local mode keeps H below 2^19, so the residue of the previous step is its exact value
-  assign view_small = pe_first || ((pe_rel_d[19:8] == 12'd0) && (!pe_rel_d[7] || (pe_rel_d[6:0] == 7'd0)));
+  // small is an exact H of 128 or less. Local H never goes below 0 and stays within 255 of its
+  // residue source, so the source's class and the sign of the 9-bit step decide it without the wide add.
+  wire h_low = !pe_h_q[8] && (!pe_h_q[7] || (pe_h_q[6:0] == 7'd0));
+  assign view_small = pe_first || (h_low && (pe_src_low_q || (pe_src_near_q && rel_step[8])));
 
   // neighbour select
   wire [8:0] up_h = pe_move_cur ? view_h : prev_view_h;
@@ -253,19 +260,27 @@ module cln_pe #(
     end
   end
 
-  // 20-bit residue beside the loop, its source is picked when the step is computed
+  // cell residue beside the loop, its source is picked when the step is computed
   wire [8:0] other_h = (pe_move_cur == CLN_MOVE_DOWN) ? next_view_h : prev_view_h;
-  wire [19:0] other_rel = (pe_move_cur == CLN_MOVE_DOWN) ? next_rel : prev_rel;
+  wire [CELL_REL_W-1:0] other_rel = (pe_move_cur == CLN_MOVE_DOWN) ? next_rel : prev_rel;
   wire [8:0] src_h_next = view_hv ? view_h : other_h;
-  wire [19:0] src_rel_next = pe_first ? {{11{src_h_next[8]}}, src_h_next} : (view_hv ? pe_rel_d : other_rel);
-  wire [8:0] rel_step = pe_h_q - pe_src_h_q;
+  wire [CELL_REL_W-1:0] src_rel_next = pe_first ? {{(CELL_REL_W - 9) {src_h_next[8]}}, src_h_next} :
+      (view_hv ? pe_rel_d : other_rel);
 
-  assign pe_rel_d = pe_src_rel_q + {{11{rel_step[8]}}, rel_step};
+  assign pe_rel_d = pe_src_rel_q + {{(CELL_REL_W - 9) {rel_step[8]}}, rel_step};
+
+  // source class for the zero floor, 0 to 128 or 0 to 383
+  wire src_low = (src_rel_next[CELL_REL_W-1:8] == {(CELL_REL_W - 8) {1'b0}}) &&
+      (!src_rel_next[7] || (src_rel_next[6:0] == 7'd0));
+  wire src_near = (src_rel_next[CELL_REL_W-1:9] == {(CELL_REL_W - 9) {1'b0}}) &&
+      (!src_rel_next[8] || !src_rel_next[7]);
 
   always @(posedge clk) begin
     if (pe_adv) begin
-      pe_src_h_q   <= src_h_next;
-      pe_src_rel_q <= src_rel_next;
+      pe_src_h_q    <= src_h_next;
+      pe_src_rel_q  <= src_rel_next;
+      pe_src_low_q  <= src_low;
+      pe_src_near_q <= src_near;
     end
   end
 

@@ -62,7 +62,6 @@ module cln_term #(
   localparam LOW_NODES = NUM_CELLS / 4;
   localparam INFO_W = 2 + 5 + 2 + 8 + 16 + 16 + 32 + 32;
   localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 16 + 16 + 32;
-  localparam [SCORE_W-1:0] GUARD_LIMIT = 32'h0008_0000;
 
   // cells of one step differ by less than 2^15, so 16 residue bits order them
   function automatic beats;
@@ -474,7 +473,6 @@ module cln_term #(
   reg [  GAP_W-1:0] p3_margin_q;
   reg [  GAP_W-1:0] p3_margin_alt_q;
   reg               p3_skew_above_q;
-  reg [SCORE_W-1:0] p3_abs_max_q;
   reg [SCORE_W-1:0] p3_reach_score_q;
   reg               p3_best_v_q;
   reg [SCORE_W-1:0] p3_best_h_q;
@@ -509,7 +507,6 @@ module cln_term #(
     p3_margin_q <= margin_below;
     p3_margin_alt_q <= margin_above;
     p3_skew_above_q <= skew_above;
-    p3_abs_max_q <= p2_abs_max_q;
     p3_reach_score_q <= reach_score;
     p3_best_v_q <= best_v_new;
     p3_best_h_q <= best_h_new;
@@ -536,7 +533,6 @@ module cln_term #(
   assign {p3_seq, p3_tag, p3_mode, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min} = p3_info_q;
 
   wire p3_global = p3_mode == CLN_MODE_GLOBAL;
-  wire p3_local = p3_mode == CLN_MODE_LOCAL;
 
   // stop conditions, the first step that holds one ends the job
   reg job_drop_q;
@@ -559,11 +555,8 @@ module cln_term #(
   wire reject = p3_has_q && !p3_first_q && !p3_last_q && below_now && job_below_q &&
       (p3_global || best_below);
 
-  // local scores stay below 2^19, where the cell residues are exact
-  wire guard = p3_local && p3_has_q && ($signed(p3_abs_max_q) >= $signed(GUARD_LIMIT));
-
   wire job_err = (!p3_first_q && job_err_q) || p3_err_q;
-  wire stop = reject || zdrop || guard;
+  wire stop = reject || zdrop;
   wire finish = step_live && (p3_last_q || stop);
 
   always @(posedge clk or negedge rst_n) begin
@@ -598,7 +591,6 @@ module cln_term #(
   reg               p4_err_q;
   reg               p4_reject_q;
   reg               p4_zdrop_q;
-  reg               p4_guard_q;
   reg               p4_reached_q;
   reg               p4_end_v_q;
   reg [SCORE_W-1:0] p4_end_h_q;
@@ -630,7 +622,6 @@ module cln_term #(
     p4_err_q <= job_err;
     p4_reject_q <= reject;
     p4_zdrop_q <= zdrop;
-    p4_guard_q <= guard;
     p4_reached_q <= p3_reached_q;
     p4_end_v_q <= p3_end_v_q;
     p4_end_h_q <= p3_end_h_q;
@@ -688,8 +679,6 @@ module cln_term #(
       res_status = p4_status_q;
     end else if (p4_err_q) begin
       res_status = CLN_ST_SEQ_READ_ERR;
-    end else if (p4_guard_q) begin
-      res_status = CLN_ST_UNSUPPORTED;
     end else if (p4_reject_q) begin
       res_status = CLN_ST_BELOW_MIN;
       res_flags[CLN_FLAG_REJECTED] = 1'b1;

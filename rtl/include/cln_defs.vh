@@ -58,6 +58,7 @@ localparam CLN_ROW_SYMS = CLN_HAS_PROTEIN ? CLN_PROT_SYMS : CLN_DNA_SYMS;
 localparam CLN_ROW_W = CLN_ROW_SYMS * CLN_SUB_W;
 localparam CLN_DIFF_W = 9;
 localparam CLN_REL_W = 20;
+localparam CLN_CELL_REL_W = 24;
 localparam CLN_SCORE_W = 32;
 localparam CLN_PTR_W = 4;
 localparam CLN_STEER_LAG = 4;

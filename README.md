@@ -32,7 +32,7 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   9-bit difference encoding, generations, and pin counts taken once per job.
 - Two-bit and four-bit DNA and one-byte protein sequences at any byte and symbol offset, with reverse
   complement of the query.
-- Engines of 64 cells that keep H, I and D as 9-bit residues, with a 20-bit residue beside the loop and
+- Engines of 64 cells that keep H, I and D as 9-bit residues, with a 24-bit residue beside the loop and
   32-bit absolute scores rebuilt per step. Static and adaptive steering with the edge clamps of the
   specification, and the next job's start band preloaded while the current job runs.
 - Global, semi-global extension and local modes with score-only output, Z-drop, the minimum score and
@@ -95,8 +95,6 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   it. The design-review case R3 is therefore not covered.
 - Long local and extension CIGAR jobs end at an early tile's best cell outside the overlap (design-review
   case S2). The tiling rule for these modes is still open.
-- A local job whose band maximum reaches 2^19 completes with ``UNSUPPORTED``, because the zero floor is
-  decided from 20-bit residues.
 - The job switch can wait up to about 64 cycles, because the lane sends the next job's rows only after both
   streams of the current job are done.
 - One engine of 16 cells misses 2,080 ps after placement by 642 ps. The failing paths are the first stage
