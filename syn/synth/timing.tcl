@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# ideal clock and no wire parasitics before placement
+# ideal clock and no wire parasitics before placement, data pins only (the reset recovery group is left out)
 set report $::env(REPORTS_DIR)/1_3_timing.rpt
 set units_report $::env(REPORTS_DIR)/1_3_timing_units.rpt
 
@@ -32,35 +32,41 @@ sta::redirect_file_begin $report
 puts "instances [llength $cells]"
 puts "macros $macros"
 report_design_area
-report_worst_slack -max -corner WC
-report_tns -corner WC
-report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
-  -fields {fanout cap slew}
+set worst_path [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 1]
+puts "worst slack WC [format %.1f [get_property [lindex $worst_path 0] slack]] ps"
+report_checks -path_delay max -scenes WC -path_group clk -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout capacitance slew}
 sta::redirect_file_end
 
-# failing endpoints by start and end unit
-set paths [find_timing_paths -path_delay max -corner WC -group_path_count 1000000 \
-  -endpoint_path_count 1 -slack_max 0.0]
+# the worst endpoints by start and end unit
+set paths [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 5000 \
+  -endpoint_path_count 1]
 array set count {}
-array set worst {}
+array set unit_worst {}
 foreach path $paths {
   set key "[cln_unit [get_property $path startpoint]] -> [cln_unit [get_property $path endpoint]]"
   set slack [get_property $path slack]
   if { ![info exists count($key)] } {
     set count($key) 0
-    set worst($key) $slack
+    set unit_worst($key) $slack
   }
   incr count($key)
-  if { $slack < $worst($key) } {
-    set worst($key) $slack
+  if { $slack < $unit_worst($key) } {
+    set unit_worst($key) $slack
   }
 }
 set rows {}
 foreach key [array names count] {
-  lappend rows [list $worst($key) $count($key) $key]
+  lappend rows [list $unit_worst($key) $count($key) $key]
 }
 set out [open $units_report w]
-puts $out "failing endpoints [llength $paths]"
+set failing 0
+foreach path $paths {
+  if { [get_property $path slack] < 0.0 } {
+    incr failing
+  }
+}
+puts $out "worst [llength $paths] endpoints, $failing failing"
 puts $out "worst slack, endpoints, start unit -> end unit"
 foreach row [lsort -real -index 0 $rows] {
   puts $out [format "%10.1f %8d  %s" [lindex $row 0] [lindex $row 1] [lindex $row 2]]
