@@ -273,7 +273,12 @@ Engine internals
 ~~~~~~~~~~~~~~~~
 
 The lane hands each job to the band controller with its profile header, then streams the job's query-profile
-rows and target symbols, exactly N rows and M symbols, in order.
+rows and target symbols, exactly N rows and M symbols, in order. Each stream moves on to the next job as soon
+as the band has taken the last item of the current one, and the band places the next job's first rows and
+symbols in the shadow start band while the current job runs. When the lane holds the next job's data, a job
+that runs to its last step is followed by the next job's step 0 on the next cycle. After a stop the lane
+first drops the rest of the stopped job's streams, and the next job starts once its start band has been
+filled at one row and one symbol per cycle.
 
 .. list-table::
    :header-rows: 1

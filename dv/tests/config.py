@@ -5,10 +5,11 @@ FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
 SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
-TEST_MODULE = "test_top,test_features,test_local_width"
+TEST_MODULE = "test_top,test_features,test_local_width,test_switch"
 TIMEOUT_S = 5400
 
-# only the top ports need VPI access, and keeping the rest private makes the model several times smaller
+# only the top ports and the band step tokens need VPI access, and keeping the rest private makes the model
+# several times smaller
 BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_top.vlt")]
 
 # specified features that the design does not carry yet
@@ -18,4 +19,5 @@ KNOWN_FAIL = [
     "test_tiled_cigar",
     "test_cigar_write_error",
     "test_throughput",
+    "test_job_switch_after_stop",
 ]

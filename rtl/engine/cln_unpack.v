@@ -97,6 +97,8 @@ module cln_unpack #(
   reg [1:0] ctx_hdr_done_q;
   reg [1:0] ctx_tbl_done_q;
   reg [1:0] ctx_flush_q;
+  reg [1:0] ctx_q_done_q;
+  reg [1:0] ctx_t_done_q;
   reg [2:0] ctx_setup_q[0:1];
   reg [4:0] ctx_tag_q[0:1];
   reg [1:0] ctx_mode_q[0:1];
@@ -123,7 +125,8 @@ module cln_unpack #(
   reg head_ptr_q;
   reg present_ptr_q;
   reg copy_ptr_q;
-  reg head_started_q;
+  reg q_ptr_q;
+  reg t_ptr_q;
 
   wire [1:0] ctx_q_width[0:1];
   wire [1:0] ctx_t_width[0:1];
@@ -139,6 +142,8 @@ module cln_unpack #(
   wire job_accept = disp_job_valid && eng_job_ready;
   wire job_present = lane_job_valid && band_job_ready;
   wire head_retire;
+  wire q_pass;
+  wire t_pass;
   wire flush_ctx;
   wire flush_open;
   wire tbl_rsp_last;
@@ -225,6 +230,8 @@ module cln_unpack #(
           ctx_hdr_done_q[ctx]  <= 1'b0;
           ctx_tbl_done_q[ctx]  <= 1'b0;
           ctx_flush_q[ctx]     <= 1'b0;
+          ctx_q_done_q[ctx]    <= 1'b0;
+          ctx_t_done_q[ctx]    <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b111;
         end else if (accept_this) begin
           ctx_held_q[ctx]      <= 1'b1;
@@ -232,6 +239,8 @@ module cln_unpack #(
           ctx_hdr_done_q[ctx]  <= 1'b0;
           ctx_tbl_done_q[ctx]  <= 1'b0;
           ctx_flush_q[ctx]     <= 1'b0;
+          ctx_q_done_q[ctx]    <= 1'b0;
+          ctx_t_done_q[ctx]    <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b000;
         end else begin
           ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
@@ -249,6 +258,12 @@ module cln_unpack #(
           end
           if (band_flush && flush_open && flush_ctx == THIS_CTX) begin
             ctx_flush_q[ctx] <= 1'b1;
+          end
+          if (q_pass && q_ptr_q == THIS_CTX) begin
+            ctx_q_done_q[ctx] <= 1'b1;
+          end
+          if (t_pass && t_ptr_q == THIS_CTX) begin
+            ctx_t_done_q[ctx] <= 1'b1;
           end
         end
       end
@@ -339,18 +354,26 @@ module cln_unpack #(
       .wr_addr({copy_ptr_q, tbl_rsp_row_index}),
       .wr_data(tbl_rsp_data_q[ROW_W-1:0]),
       .rd_en  (q_sym_valid),
-      .rd_addr({head_ptr_q, q_sym_data[TBL_ROW_AW-1:0]}),
+      .rd_addr({q_ptr_q, q_sym_data[TBL_ROW_AW-1:0]}),
       .rd_data(tbl_rd_data)
   );
 
-  // stream job
-  wire head_drop = ctx_flush_q[head_ptr_q];
-  // a flushed job waiting for the stream must not release the slots of the job before it
-  wire stream_drop = head_drop && head_started_q;
-  wire        stream_start = ctx_held_q[head_ptr_q] && !head_started_q && ctx_tbl_done_q[head_ptr_q] &&
-                             ctx_setup_q[head_ptr_q][2] && ctx_ok[head_ptr_q];
+  // stream jobs, each stream moves to the next job as soon as it has sent its own items
+  wire q_drop = ctx_flush_q[q_ptr_q];
+  wire t_drop = ctx_flush_q[t_ptr_q];
+  wire q_ctx_ready = ctx_held_q[q_ptr_q] && !ctx_q_done_q[q_ptr_q] && ctx_tbl_done_q[q_ptr_q] &&
+      ctx_setup_q[q_ptr_q][2];
+  wire t_ctx_ready = ctx_held_q[t_ptr_q] && !ctx_t_done_q[t_ptr_q] && ctx_tbl_done_q[t_ptr_q] &&
+      ctx_setup_q[t_ptr_q][2];
   reg q_run_q;
   reg t_run_q;
+  wire q_start = !q_run_q && q_ctx_ready && ctx_ok[q_ptr_q];
+  wire t_start = !t_run_q && t_ctx_ready && ctx_ok[t_ptr_q];
+  wire q_skip = !q_run_q && q_ctx_ready && !ctx_ok[q_ptr_q];
+  wire t_skip = !t_run_q && t_ctx_ready && !ctx_ok[t_ptr_q];
+  // a flushed job waiting for the stream must not release the slots of the job before it
+  wire q_stream_drop = q_drop && q_run_q;
+  wire t_stream_drop = t_drop && t_run_q;
   reg [15:0] q_left_q;
   reg [15:0] t_left_q;
   wire q_win_done;
@@ -367,13 +390,18 @@ module cln_unpack #(
 
   wire q_take = lane_qrow_valid && band_qrow_ready;
   wire t_take = lane_tsym_valid && band_tsym_ready;
-  wire        q_drained = head_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
+  wire        q_drained = q_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
                           q_out_count == {OUT_COUNT_W{1'b0}};
-  wire t_drained = head_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
+  wire t_drained = t_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
+  wire q_finish = q_run_q && ((q_take && q_left_q == LEFT_ONE) || q_drained);
+  wire t_finish = t_run_q && ((t_take && t_left_q == LEFT_ONE) || t_drained);
+
+  assign q_pass = q_finish || q_skip;
+  assign t_pass = t_finish || t_skip;
 
   // the band flushes the oldest job it holds that still has items to take
   wire head_open = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_ok[head_ptr_q] &&
-      !ctx_flush_q[head_ptr_q] && !(head_started_q && !q_run_q && !t_run_q);
+      !ctx_flush_q[head_ptr_q] && !(ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q]);
   wire young_open = ctx_held_q[!head_ptr_q] && ctx_presented_q[!head_ptr_q] &&
       ctx_ok[!head_ptr_q] && !ctx_flush_q[!head_ptr_q];
 
@@ -381,36 +409,46 @@ module cln_unpack #(
   assign flush_open = head_open || young_open;
 
   assign head_retire = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_tbl_done_q[head_ptr_q] &&
-                       (!ctx_ok[head_ptr_q] || (head_started_q && !q_run_q && !t_run_q));
+                       ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_started_q <= 1'b0;
-      q_run_q        <= 1'b0;
-      t_run_q        <= 1'b0;
-      q_left_q       <= 16'd0;
-      t_left_q       <= 16'd0;
-    end else if (stream_start) begin
-      head_started_q <= 1'b1;
-      q_run_q        <= 1'b1;
-      t_run_q        <= 1'b1;
-      q_left_q       <= ctx_qlen_q[head_ptr_q];
-      t_left_q       <= ctx_tlen_q[head_ptr_q];
+      q_ptr_q  <= 1'b0;
+      q_run_q  <= 1'b0;
+      q_left_q <= 16'd0;
+    end else if (q_start) begin
+      q_run_q  <= 1'b1;
+      q_left_q <= ctx_qlen_q[q_ptr_q];
     end else begin
-      if (head_retire) begin
-        head_started_q <= 1'b0;
-      end
       if (q_take) begin
         q_left_q <= q_left_q - 1'b1;
       end
+      if (q_finish) begin
+        q_run_q <= 1'b0;
+      end
+      if (q_pass) begin
+        q_ptr_q <= !q_ptr_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_ptr_q  <= 1'b0;
+      t_run_q  <= 1'b0;
+      t_left_q <= 16'd0;
+    end else if (t_start) begin
+      t_run_q  <= 1'b1;
+      t_left_q <= ctx_tlen_q[t_ptr_q];
+    end else begin
       if (t_take) begin
         t_left_q <= t_left_q - 1'b1;
       end
-      if ((q_take && q_left_q == LEFT_ONE) || (q_run_q && q_drained)) begin
-        q_run_q <= 1'b0;
-      end
-      if ((t_take && t_left_q == LEFT_ONE) || (t_run_q && t_drained)) begin
+      if (t_finish) begin
         t_run_q <= 1'b0;
+      end
+      if (t_pass) begin
+        t_ptr_q <= !t_ptr_q;
       end
     end
   end
@@ -449,7 +487,8 @@ module cln_unpack #(
       .init_q_reverse    (ctx_q_reverse[init_ctx]),
       .ctx_go            (ctx_go),
       .ctx_wait          (ctx_wait),
-      .head_ctx          (head_ptr_q),
+      .q_head_ctx        (q_ptr_q),
+      .t_head_ctx        (t_ptr_q),
       .head_q_issued     (head_q_issued),
       .head_t_issued     (head_t_issued),
       .q_win_free        (q_win_free),
@@ -478,9 +517,9 @@ module cln_unpack #(
   );
 
   // query window
-  wire [6:0] head_q_pos = ctx_q_field_q[head_ptr_q][6:0];
-  wire [11:0] head_q_beat = ctx_q_byte_q[head_ptr_q][FIELD_W-1:5];
-  wire [11:0] head_t_beat = ctx_t_byte_q[head_ptr_q][FIELD_W-1:5];
+  wire [6:0] head_q_pos = ctx_q_field_q[q_ptr_q][6:0];
+  wire [11:0] head_q_beat = ctx_q_byte_q[q_ptr_q][FIELD_W-1:5];
+  wire [11:0] head_t_beat = ctx_t_byte_q[t_ptr_q][FIELD_W-1:5];
   wire               q_credit = {1'b0, q_out_count} + {3'b000, q_sym_valid} + {3'b000, q_tbl_valid_q} <
                                 {1'b0, OUT_FULL};
   wire t_credit = {1'b0, t_out_count} + {3'b000, t_sym_valid} < {1'b0, OUT_FULL};
@@ -502,14 +541,14 @@ module cln_unpack #(
       .fetch_wr_data  (fetch_wr_data),
       .fetch_wr_error (fetch_wr_error),
       .fetch_wr_last  (fetch_wr_last),
-      .job_start      (stream_start),
+      .job_start      (q_start),
       .job_last_beat  (head_q_beat),
-      .job_first_field(ctx_q_reverse[head_ptr_q] ? head_q_pos : {5'd0, ctx_q_off[head_ptr_q]}),
-      .job_count      (ctx_qlen_q[head_ptr_q]),
-      .job_width      (ctx_q_width[head_ptr_q]),
-      .job_reverse    (ctx_q_reverse[head_ptr_q]),
-      .job_complement (ctx_q_reverse[head_ptr_q]),
-      .job_drop       (stream_drop),
+      .job_first_field(ctx_q_reverse[q_ptr_q] ? head_q_pos : {5'd0, ctx_q_off[q_ptr_q]}),
+      .job_count      (ctx_qlen_q[q_ptr_q]),
+      .job_width      (ctx_q_width[q_ptr_q]),
+      .job_reverse    (ctx_q_reverse[q_ptr_q]),
+      .job_complement (ctx_q_reverse[q_ptr_q]),
+      .job_drop       (q_stream_drop),
       .job_issued     (head_q_issued),
       .sym_credit     (q_credit),
       .win_sym_valid  (q_sym_valid),
@@ -536,14 +575,14 @@ module cln_unpack #(
       .fetch_wr_data  (fetch_wr_data),
       .fetch_wr_error (fetch_wr_error),
       .fetch_wr_last  (fetch_wr_last),
-      .job_start      (stream_start),
+      .job_start      (t_start),
       .job_last_beat  (head_t_beat),
-      .job_first_field({5'd0, ctx_t_off[head_ptr_q]}),
-      .job_count      (ctx_tlen_q[head_ptr_q]),
-      .job_width      (ctx_t_width[head_ptr_q]),
+      .job_first_field({5'd0, ctx_t_off[t_ptr_q]}),
+      .job_count      (ctx_tlen_q[t_ptr_q]),
+      .job_width      (ctx_t_width[t_ptr_q]),
       .job_reverse    (1'b0),
       .job_complement (1'b0),
-      .job_drop       (stream_drop),
+      .job_drop       (t_stream_drop),
       .job_issued     (head_t_issued),
       .sym_credit     (t_credit),
       .win_sym_valid  (t_sym_valid),
@@ -568,8 +607,8 @@ module cln_unpack #(
   end
 
   // output buffers
-  wire           q_out_ready = band_qrow_ready || head_drop;
-  wire           t_out_ready = band_tsym_ready || head_drop;
+  wire           q_out_ready = band_qrow_ready || q_drop;
+  wire           t_out_ready = band_tsym_ready || t_drop;
   // read by the checker only, the credit keeps both buffers from filling
   /* verilator lint_off UNUSEDSIGNAL */
   wire           q_in_ready;
@@ -608,10 +647,10 @@ module cln_unpack #(
       .count    (t_out_count)
   );
 
-  assign lane_qrow_valid = q_out_valid && !head_drop;
+  assign lane_qrow_valid = q_out_valid && !q_drop;
   assign lane_qrow_data  = q_out_entry[ROW_W-1:0];
   assign lane_qrow_error = q_out_entry[ROW_W];
-  assign lane_tsym_valid = t_out_valid && !head_drop;
+  assign lane_tsym_valid = t_out_valid && !t_drop;
   assign lane_tsym_data  = t_out_entry[4:0];
   assign lane_tsym_error = t_out_entry[5];
 

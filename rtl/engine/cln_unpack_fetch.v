@@ -14,7 +14,8 @@ module cln_unpack_fetch #(
     input  wire                  init_q_reverse,
     input  wire [           1:0] ctx_go,
     input  wire [           1:0] ctx_wait,
-    input  wire                  head_ctx,
+    input  wire                  q_head_ctx,
+    input  wire                  t_head_ctx,
     output wire [           8:0] head_q_issued,
     output wire [           8:0] head_t_issued,
     input  wire                  q_win_free,
@@ -61,16 +62,14 @@ module cln_unpack_fetch #(
   reg [STREAMS-1:0] reverse_q;
   reg [STREAMS-1:0] done_q;
 
-  assign head_q_issued = issued_q[{head_ctx, 1'b0}];
-  assign head_t_issued = issued_q[{head_ctx, 1'b1}];
+  assign head_q_issued = issued_q[{q_head_ctx, 1'b0}];
+  assign head_t_issued = issued_q[{t_head_ctx, 1'b1}];
 
-  // the oldest job keeps each stream until its chunks are all asked for
-  wire old_ctx = head_ctx;
-  wire young_ctx = !head_ctx;
-  wire q_old_block = ctx_wait[old_ctx] || (ctx_go[old_ctx] && !done_q[{old_ctx, 1'b0}]);
-  wire t_old_block = ctx_wait[old_ctx] || (ctx_go[old_ctx] && !done_q[{old_ctx, 1'b1}]);
-  wire q_ctx = q_old_block ? old_ctx : young_ctx;
-  wire t_ctx = t_old_block ? old_ctx : young_ctx;
+  // the job at the head of each stream keeps it until its chunks are all asked for
+  wire q_old_block = ctx_wait[q_head_ctx] || (ctx_go[q_head_ctx] && !done_q[{q_head_ctx, 1'b0}]);
+  wire t_old_block = ctx_wait[t_head_ctx] || (ctx_go[t_head_ctx] && !done_q[{t_head_ctx, 1'b1}]);
+  wire q_ctx = q_old_block ? q_head_ctx : !q_head_ctx;
+  wire t_ctx = t_old_block ? t_head_ctx : !t_head_ctx;
   wire q_ok = ctx_go[q_ctx] && !done_q[{q_ctx, 1'b0}] && q_win_free;
   wire t_ok = ctx_go[t_ctx] && !done_q[{t_ctx, 1'b1}] && t_win_free;
 

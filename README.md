@@ -80,6 +80,8 @@ the one in this tree.
 | cell loop slack after floorplan, worst register to register in `cln_pe` (`pe_h_q` to `pe_h_q`) | 0 ps or more | +370 ps (+407 ps) | `make synth-engine`, then the flow's floorplan step |
 | cell loop slack after global placement, worst register to register in `cln_pe` | 0 ps or more | +147 ps | `make pnr`, placement stage |
 | worst setup slack of the engine after global placement | 0 ps or more | -642 ps (band maximum tree) | `make pnr`, placement stage |
+| job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
+| job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 
 ## Known issues
@@ -95,8 +97,9 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   it. The design-review case R3 is therefore not covered.
 - Long local and extension CIGAR jobs end at an early tile's best cell outside the overlap (design-review
   case S2). The tiling rule for these modes is still open.
-- The job switch can wait up to about 64 cycles, because the lane sends the next job's rows only after both
-  streams of the current job are done.
+- After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
+  stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
+  at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
 - One engine of 16 cells misses 2,080 ps after placement by 642 ps. The failing paths are the first stage
   of the band maximum tree, the live and matrix masks, the step controls that fan out to every cell, and
   the substitution select. The cell loop itself meets. The full-size top has not been synthesized
