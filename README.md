@@ -58,8 +58,11 @@ The test command is `make ci`. It runs four targets:
 
 `.ci/run` creates a Python 3.11 virtual environment in `build/venv` from `dv/requirements.txt` and calls
 `make ci`. It needs Verilator 5.052, Yosys with slang, slang and Verible on the PATH. `make pnr` and
-`make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7 (`syn/pnr/`). They are
-not part of CI. `dv/mutants/draw.py` drew the mutant table `dv/mutants/mutants.tsv` (old text, new text and
+`make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7 (`syn/pnr/`). `make synth`
+takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then times the netlist before
+placement at 2,080 ps in the slow corner, writing `1_3_timing.rpt` and `1_3_timing_units.rpt` under
+`build/synth/reports/`. `SYNTH_ENGINES` and `SYNTH_CELLS` select a reduced top. None of these targets is part
+of CI. `dv/mutants/draw.py` drew the mutant table `dv/mutants/mutants.tsv` (old text, new text and
 the test that must catch each fault), and `make mutants` runs every row. Waived rows and their reasons are in
 `dv/mutants/waivers.tsv`.
 
