@@ -273,7 +273,12 @@ Engine internals
 ~~~~~~~~~~~~~~~~
 
 The lane hands each job to the band controller with its profile header, then streams the job's query-profile
-rows and target symbols, exactly N rows and M symbols, in order.
+rows and target symbols, exactly N rows and M symbols, in order. Each stream moves on to the next job as soon
+as the band has taken the last item of the current one, and the band places the next job's first rows and
+symbols in the shadow start band while the current job runs. When the lane holds the next job's data, a job
+that runs to its last step is followed by the next job's step 0 on the next cycle. After a stop the lane
+first drops the rest of the stopped job's streams, and the next job starts once its start band has been
+filled at one row and one symbol per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -595,7 +600,9 @@ Timing
 ------
 
 The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
-formed a cycle ahead, because both depend only on values of the step before. The 20-bit residue is updated
-one cycle behind the loop. The band maximum is a pipelined tree, and the move that depends on it comes
+formed a cycle ahead, because both depend only on values of the step before. The 24-bit residue is updated
+one cycle behind the loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
+loop finds that from two flags registered with the residue's source (source at most 128, source at most 383)
+and the sign of the 9-bit step from the source. The band maximum is a pipelined tree, and the move that depends on it comes
 ``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. Absolute scores, Z-drop and
 rejection bounds are 32-bit quantities in pipeline stages of their own.

@@ -32,7 +32,7 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   9-bit difference encoding, generations, and pin counts taken once per job.
 - Two-bit and four-bit DNA and one-byte protein sequences at any byte and symbol offset, with reverse
   complement of the query.
-- Engines of 64 cells that keep H, I and D as 9-bit residues, with a 20-bit residue beside the loop and
+- Engines of 64 cells that keep H, I and D as 9-bit residues, with a 24-bit residue beside the loop and
   32-bit absolute scores rebuilt per step. Static and adaptive steering with the edge clamps of the
   specification, and the next job's start band preloaded while the current job runs.
 - Global, semi-global extension and local modes with score-only output, Z-drop, the minimum score and
@@ -60,8 +60,11 @@ The test command is `make ci`. It runs four targets:
 
 `.ci/run` creates a Python 3.11 virtual environment in `build/venv` from `dv/requirements.txt` and calls
 `make ci`. It needs Verilator 5.052, Yosys with slang, slang and Verible on the PATH. `make pnr` and
-`make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7 (`syn/pnr/`). They are
-not part of CI. `dv/mutants/draw.py` drew the mutant table `dv/mutants/mutants.tsv` (old text, new text and
+`make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7 (`syn/pnr/`). `make synth`
+takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then times the netlist before
+placement at 2,080 ps in the slow corner, writing `1_3_timing.rpt` and `1_3_timing_units.rpt` under
+`build/synth/reports/`. `SYNTH_ENGINES` and `SYNTH_CELLS` select a reduced top. None of these targets is part
+of CI. `dv/mutants/draw.py` drew the mutant table `dv/mutants/mutants.tsv` (old text, new text and
 the test that must catch each fault), and `make mutants` runs every row. Waived rows and their reasons are in
 `dv/mutants/waivers.tsv`.
 
@@ -83,6 +86,8 @@ the one in this tree.
 | cell loop slack after floorplan, worst register to register in `cln_pe` (`pe_h_q` to `pe_h_q`) | 0 ps or more | +370 ps (+407 ps) | `make synth-engine`, then the flow's floorplan step |
 | cell loop slack after global placement, worst register to register in `cln_pe` | 0 ps or more | +147 ps | `make pnr`, placement stage |
 | worst setup slack of the engine after global placement | 0 ps or more | -642 ps (band maximum tree) | `make pnr`, placement stage |
+| job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
+| job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 
 ## Known issues
@@ -99,10 +104,9 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   fails and is listed in `KNOWN_FAIL`.
 - A park does not hand back a job that is bound to the parked engine but has not started. The engine runs
   it. The design-review case R3 is therefore not covered.
-- A local job whose band maximum reaches 2^19 completes with ``UNSUPPORTED``, because the zero floor is
-  decided from 20-bit residues.
-- The job switch can wait up to about 64 cycles, because the lane sends the next job's rows only after both
-  streams of the current job are done.
+- After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
+  stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
+  at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
 - One engine of 16 cells misses 2,080 ps after placement by 642 ps. The failing paths are the first stage
   of the band maximum tree, the live and matrix masks, the step controls that fan out to every cell, and
   the substitution select. The cell loop itself meets. The full-size top has not been synthesized
