@@ -317,6 +317,18 @@ filled at one row and one symbol per cycle.
    * - ``band_flush``
      - in
      - the job has stopped, so the lane drops the rest of its streams
+   * - ``band_rewind_valid``, ``lane_rewind_ready``
+     - in, out
+     - restart both streams of the running job, for the recompute of a tile
+   * - ``band_rewind_qrow[15:0]``, ``band_rewind_tsym[15:0]``
+     - in
+     - the first query-profile row and the first target symbol that the restarted streams deliver
+
+After a rewind the lane drops what is left of the running job's streams and delivers its rows from
+``band_rewind_qrow`` and its symbols from ``band_rewind_tsym`` onward, in order, up to N and M or the next
+rewind or flush. The reads of a rewind belong to the running job and go ahead of any read for the next
+job. A bound job that has not started fetches only its start band, and a lane issues a read only when
+reorder-buffer and window space is reserved for its data.
 
 A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``, which wins over every
 other status. Its cell updates still count to its last step. A symbol of the start band counts as used at

@@ -474,7 +474,8 @@ holds the last W words of the CIGAR, word c at result address + 4 (W − C + c) 
 falls outside result address to result address + 4W − 1, and bytes of the buffer below the CIGAR are not
 written.
 
-A job whose CIGAR write returns SLVERR or DECERR completes with ``WRITE_ERR``, score, spans and words 0.
+A long CIGAR job whose sequence read fails while its tiles are recomputed completes with ``SEQ_READ_ERR``,
+score, spans and words 0, and the words of its buffer are undefined. A job whose CIGAR write returns SLVERR or DECERR completes with ``WRITE_ERR``, score, spans and words 0.
 The words of the buffer are then undefined, the job makes no further write to its buffer, and its
 completion entry is written as usual. Every CIGAR word write of a job receives its response before the
 job's completion entry is written.
