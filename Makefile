@@ -2,7 +2,7 @@ PYTHON ?= build/venv/bin/python
 TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
 
-.PHONY: ci lint elab test test-model mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab test test-model formal mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci: lint elab test mutants-units
 
@@ -23,6 +23,16 @@ test: test-model
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+FORMAL := cln_prof_pins
+
+# each proof runs in dv/formal because sby reads its files relative to the working directory
+formal:
+	mkdir -p build/formal
+	set -e; for proof in $(FORMAL); do \
+	  rm -rf build/formal/$$proof; \
+	  (cd dv/formal && sby -f -d ../../build/formal/$$proof $$proof.sby); \
+	done
 
 # rows of units whose own testbench passes run in CI, the rest with make mutants
 mutants-units:

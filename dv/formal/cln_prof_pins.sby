@@ -1,0 +1,20 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I. cln_ram_1p.v cln_prof.v cln_prof_formal.sv --top cln_prof_formal
+hierarchy -top cln_prof_formal
+# the image checks only decide whether a finished commit swaps
+cutpoint cln_prof_formal/w:u_prof.commit_pass
+prep -flatten -top cln_prof_formal
+opt_clean
+
+[files]
+../../rtl/include/cln_defs.vh
+../../rtl/common/cln_ram_1p.v
+../../rtl/prof/cln_prof.v
+cln_prof_formal.sv
