@@ -24,14 +24,16 @@ test: test-model
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
-FORMAL := cln_prof_pins
+FORMAL := cln_prof_pins cln_disp_tags cln_wr_tags
 
 # each proof runs in dv/formal because sby reads its files relative to the working directory
 formal:
 	mkdir -p build/formal
 	set -e; for proof in $(FORMAL); do \
-	  rm -rf build/formal/$$proof; \
-	  (cd dv/formal && sby -f -d ../../build/formal/$$proof $$proof.sby); \
+	  for task in prove cover; do \
+	    rm -rf build/formal/$${proof}_$$task; \
+	    (cd dv/formal && sby -f -d ../../build/formal/$${proof}_$$task $$proof.sby $$task); \
+	  done; \
 	done
 
 # rows of units whose own testbench passes run in CI, the rest with make mutants

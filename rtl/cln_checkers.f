@@ -8,6 +8,7 @@ rtl/checkers/cln_fifo_checker.sv
 rtl/checkers/cln_prof_checker.sv
 rtl/checkers/cln_rdma_checker.sv
 rtl/checkers/cln_regs_checker.sv
+rtl/checkers/cln_tag_checker.sv
 rtl/checkers/cln_term_checker.sv
 rtl/checkers/cln_unpack_checker.sv
 rtl/checkers/cln_unpack_fetch_checker.sv

@@ -91,8 +91,11 @@ module cln_prof_formal (
   end
 
   always_comb begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
   end
 
   // pins taken minus pins released, per copy
@@ -137,6 +140,14 @@ module cln_prof_formal (
   always_comb begin
     if (rst_n && disp_unpin_valid) assert (u_prof.pin_count_q[unpin_copy] != 6'd0);
     if (rst_n && disp_pin_valid) assert (u_prof.pin_count_q[pin_copy] != 6'h3f);
+  end
+
+  // a commit swaps, and a pin arrives while another commit runs
+  always_comb begin
+    if (rst_n) begin
+      cover (u_prof.commit_swap);
+      cover (prof_busy && disp_pin_valid && u_prof.commit_swap);
+    end
   end
 
   // the copy under commit is the shadow and holds no pin until the swap

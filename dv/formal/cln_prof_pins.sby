@@ -1,9 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 40
 timeout 300
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -I. cln_ram_1p.v cln_prof.v cln_prof_formal.sv --top cln_prof_formal

@@ -7,3 +7,33 @@ bind cln_wr cln_wr_checker #(.NUM_ENGINES(NUM_ENGINES)) u_checker (.*);
 bind cln_top cln_axil_checker u_axil_checker (.*);
 
 bind cln_top cln_axi_wr_checker u_axi_wr_checker (.*);
+
+bind cln_top cln_tag_checker #(
+    .NUM_ENGINES(NUM_ENGINES)
+) u_tag_checker (
+    .clk             (clk),
+    .rst_n           (top_rst_n),
+    .disp_decide     (u_disp.disp_decide),
+    .disp_free_tag_q (u_disp.disp_free_tag_q),
+    .disp_tag_busy_q (u_disp.disp_tag_busy_q),
+    .disp_job_valid  (disp_job_valid),
+    .disp_job_tag    (disp_job_tag),
+    .disp_cpl_valid  (disp_cpl_valid),
+    .wr_cpl_ready    (wr_cpl_ready),
+    .disp_cpl_tag    (disp_cpl_tag),
+    .eng_res_valid   (eng_res_valid),
+    .wr_res_ready    (wr_res_ready),
+    .eng_res_tag     (eng_res_tag),
+    .wr_move_s3      (u_wr.wr_move_s3),
+    .wr_tag_s3       (u_wr.wr_tag_s3),
+    .wr_skip         (u_wr.wr_skip),
+    .wr_tag_s2       (u_wr.wr_tag_s2),
+    .wr_release_valid(wr_release_valid),
+    .wr_release_tag  (wr_release_tag),
+    .prof_slot_copy  (prof_slot_copy),
+    .disp_pin_valid  (disp_pin_valid),
+    .disp_pin_slot   (disp_pin_slot),
+    .disp_unpin_valid(disp_unpin_valid),
+    .disp_unpin_slot (disp_unpin_slot),
+    .disp_unpin_copy (disp_unpin_copy)
+);

@@ -27,6 +27,8 @@ module cln_prof_checker #(
     input logic                     cmd_refuse,
     input logic                     cmd_pinned,
     input logic                     commit_end,
+    input logic                     commit_swap,
+    input logic [              2:0] commit_slot_q,
     input logic                     refuse_pending_q,
     input logic                     beat_row,
     input logic [              3:0] commit_copy_q,
@@ -37,6 +39,7 @@ module cln_prof_checker #(
 
   localparam int COPIES = 16;
   localparam int PIN_MAX = 63;
+  localparam int TAGS = 32;
   localparam logic [3:0] RESULT_DONE = 4'd1;
   localparam logic [3:0] RESULT_BUSY = 4'd3;
 
@@ -45,10 +48,12 @@ module cln_prof_checker #(
   logic [6:0] model_pins  [COPIES];
   logic [1:0] busy_owed;
   logic       busy_result;
+  logic [3:0] shadow_copy;
 
   assign pin_copy    = {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
   assign unpin_copy  = {disp_unpin_slot, disp_unpin_copy};
   assign busy_result = prof_result_valid && prof_result_code == RESULT_BUSY;
+  assign shadow_copy = {commit_slot_q, !prof_slot_copy[commit_slot_q]};
 
   // pin model
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,8 +61,8 @@ module cln_prof_checker #(
       for (int copy = 0; copy < COPIES; copy++) model_pins[copy] <= '0;
     end else begin
       for (int copy = 0; copy < COPIES; copy++) begin
-        model_pins[copy] <= model_pins[copy] + 7'(disp_pin_valid && pin_copy == copy) -
-            7'(disp_unpin_valid && unpin_copy == copy);
+        model_pins[copy] <= model_pins[copy] + 7'(disp_pin_valid && pin_copy == 4'(copy)) -
+            7'(disp_unpin_valid && unpin_copy == 4'(copy));
       end
     end
   end
@@ -75,6 +80,9 @@ module cln_prof_checker #(
       pin_conservation :
       assert property (@(posedge clk) disable iff (!rst_n)
           7'(prof_pins[6*copy+:6]) == model_pins[copy]);
+
+      pin_one_per_tag :
+      assert property (@(posedge clk) disable iff (!rst_n) model_pins[copy] <= 7'(TAGS));
     end
 
     for (genvar slot = 0; slot < 8; slot++) begin : g_slot
@@ -110,6 +118,22 @@ module cln_prof_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_pin_valid && !(disp_unpin_valid && unpin_copy == pin_copy) |->
       prof_pins[6*pin_copy+:6] != 6'(PIN_MAX));
+
+  // the copy under commit is the unpinned shadow until the swap
+  commit_into_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) prof_busy |-> commit_copy_q == shadow_copy);
+
+  shadow_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_busy |-> prof_pins[6*commit_copy_q+:6] == 6'd0);
+
+  swap_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_swap |-> prof_pins[6*commit_copy_q+:6] == 6'd0);
+
+  pin_not_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_busy && disp_pin_valid |-> pin_copy != commit_copy_q);
 
   // busy rule
   busy_refuses :

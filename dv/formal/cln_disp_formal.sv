@@ -1,0 +1,393 @@
+module cln_disp_formal (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  4:0] watch_tag,
+    input logic [  7:0] regs_q_enable,
+    input logic [  7:0] regs_q_drain,
+    input logic [ 63:0] regs_q_weight,
+    input logic [  7:0] regs_q_abort,
+    input logic [  7:0] regs_q_reset,
+    input logic [511:0] regs_sq_base,
+    input logic [ 31:0] regs_sq_size,
+    input logic [ 31:0] regs_cq_size,
+    input logic [127:0] regs_sq_tail,
+    input logic [127:0] regs_cq_head,
+    input logic [  1:0] regs_eng_park,
+    input logic [127:0] wr_cq_tail,
+    input logic [  7:0] wr_q_fatal,
+    input logic         rdma_req_ready,
+    input logic         rdma_rsp_valid,
+    input logic [255:0] rdma_rsp_data,
+    input logic         rdma_rsp_last,
+    input logic         rdma_rsp_error,
+    input logic [  1:0] eng_job_ready,
+    input logic [127:0] prof_slot_gen,
+    input logic [  7:0] prof_slot_copy,
+    input logic         wr_cpl_ready,
+    input logic [  4:0] wr_tag_rd_tag,
+    input logic         wr_release_valid,
+    input logic [  4:0] wr_release_tag
+);
+
+  localparam int TAGS = 32;
+  localparam int ENGINES = 2;
+
+  // dispatcher outputs
+  logic [127:0] disp_sq_head;
+  logic [ 47:0] disp_q_inflight;
+  logic [  7:0] disp_q_idle;
+  logic [  7:0] disp_q_abort_busy;
+  logic [  7:0] disp_q_reset_busy;
+  logic [  7:0] disp_q_reset_done;
+  logic         disp_rdma_req_valid;
+  logic [ 63:0] disp_rdma_req_addr;
+  logic [ 19:0] disp_rdma_req_len;
+  logic         disp_rdma_rsp_ready;
+  logic [  1:0] disp_job_valid;
+  logic [  4:0] disp_job_tag;
+  logic [  1:0] disp_job_mode;
+  logic         disp_job_protein;
+  logic         disp_job_cigar;
+  logic         disp_job_qrc;
+  logic         disp_job_qenc;
+  logic         disp_job_tenc;
+  logic [  1:0] disp_job_qoff;
+  logic [  1:0] disp_job_toff;
+  logic [ 63:0] disp_job_qaddr;
+  logic [ 63:0] disp_job_taddr;
+  logic [ 15:0] disp_job_qlen;
+  logic [ 15:0] disp_job_tlen;
+  logic [  2:0] disp_job_slot;
+  logic         disp_job_copy;
+  logic         disp_pin_valid;
+  logic [  2:0] disp_pin_slot;
+  logic         disp_unpin_valid;
+  logic [  2:0] disp_unpin_slot;
+  logic         disp_unpin_copy;
+  logic         disp_cpl_valid;
+  logic [  4:0] disp_cpl_tag;
+  logic [  7:0] disp_cpl_status;
+  logic [ 63:0] disp_tag_cookie;
+  logic [  2:0] disp_tag_queue;
+  logic [ 15:0] disp_tag_sqidx;
+  logic [  2:0] disp_tag_slot;
+  logic [ 15:0] disp_tag_gen;
+  logic [  1:0] disp_tag_engine;
+  logic [ 63:0] disp_tag_raddr;
+  logic [ 31:0] disp_tag_rsize;
+  logic [ 31:0] disp_tag_abort;
+  logic [ 31:0] disp_tag_squash;
+
+  cln_disp #(
+      .NUM_ENGINES(ENGINES)
+  ) u_disp (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_q_enable      (regs_q_enable),
+      .regs_q_drain       (regs_q_drain),
+      .regs_q_weight      (regs_q_weight),
+      .regs_q_abort       (regs_q_abort),
+      .regs_q_reset       (regs_q_reset),
+      .regs_sq_base       (regs_sq_base),
+      .regs_sq_size       (regs_sq_size),
+      .regs_cq_size       (regs_cq_size),
+      .regs_sq_tail       (regs_sq_tail),
+      .regs_cq_head       (regs_cq_head),
+      .regs_eng_park      (regs_eng_park),
+      .disp_sq_head       (disp_sq_head),
+      .disp_q_inflight    (disp_q_inflight),
+      .disp_q_idle        (disp_q_idle),
+      .disp_q_abort_busy  (disp_q_abort_busy),
+      .disp_q_reset_busy  (disp_q_reset_busy),
+      .disp_q_reset_done  (disp_q_reset_done),
+      .wr_cq_tail         (wr_cq_tail),
+      .wr_q_fatal         (wr_q_fatal),
+      .disp_rdma_req_valid(disp_rdma_req_valid),
+      .rdma_req_ready     (rdma_req_ready),
+      .disp_rdma_req_addr (disp_rdma_req_addr),
+      .disp_rdma_req_len  (disp_rdma_req_len),
+      .rdma_rsp_valid     (rdma_rsp_valid),
+      .disp_rdma_rsp_ready(disp_rdma_rsp_ready),
+      .rdma_rsp_data      (rdma_rsp_data),
+      .rdma_rsp_last      (rdma_rsp_last),
+      .rdma_rsp_error     (rdma_rsp_error),
+      .disp_job_valid     (disp_job_valid),
+      .eng_job_ready      (eng_job_ready),
+      .disp_job_tag       (disp_job_tag),
+      .disp_job_mode      (disp_job_mode),
+      .disp_job_protein   (disp_job_protein),
+      .disp_job_cigar     (disp_job_cigar),
+      .disp_job_qrc       (disp_job_qrc),
+      .disp_job_qenc      (disp_job_qenc),
+      .disp_job_tenc      (disp_job_tenc),
+      .disp_job_qoff      (disp_job_qoff),
+      .disp_job_toff      (disp_job_toff),
+      .disp_job_qaddr     (disp_job_qaddr),
+      .disp_job_taddr     (disp_job_taddr),
+      .disp_job_qlen      (disp_job_qlen),
+      .disp_job_tlen      (disp_job_tlen),
+      .disp_job_slot      (disp_job_slot),
+      .disp_job_copy      (disp_job_copy),
+      .prof_slot_gen      (prof_slot_gen),
+      .prof_slot_copy     (prof_slot_copy),
+      .disp_pin_valid     (disp_pin_valid),
+      .disp_pin_slot      (disp_pin_slot),
+      .disp_unpin_valid   (disp_unpin_valid),
+      .disp_unpin_slot    (disp_unpin_slot),
+      .disp_unpin_copy    (disp_unpin_copy),
+      .disp_cpl_valid     (disp_cpl_valid),
+      .wr_cpl_ready       (wr_cpl_ready),
+      .disp_cpl_tag       (disp_cpl_tag),
+      .disp_cpl_status    (disp_cpl_status),
+      .wr_tag_rd_tag      (wr_tag_rd_tag),
+      .disp_tag_cookie    (disp_tag_cookie),
+      .disp_tag_queue     (disp_tag_queue),
+      .disp_tag_sqidx     (disp_tag_sqidx),
+      .disp_tag_slot      (disp_tag_slot),
+      .disp_tag_gen       (disp_tag_gen),
+      .disp_tag_engine    (disp_tag_engine),
+      .disp_tag_raddr     (disp_tag_raddr),
+      .disp_tag_rsize     (disp_tag_rsize),
+      .disp_tag_abort     (disp_tag_abort),
+      .disp_tag_squash    (disp_tag_squash),
+      .wr_release_valid   (wr_release_valid),
+      .wr_release_tag     (wr_release_tag)
+  );
+
+  // one reset at the start, and one watched tag
+  logic       init_q = 1'b1;
+  logic [4:0] watch_q;
+
+  always_ff @(posedge clk) begin
+    init_q  <= 1'b0;
+    watch_q <= watch_tag;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n && watch_tag == watch_q);
+    end
+  end
+
+  // descriptor reads, two beats each, answered in order and only while ready
+  logic       desc_take;
+  logic       desc_beat;
+  logic [4:0] desc_open_q;
+  logic       desc_second_q;
+
+  assign desc_take = disp_rdma_req_valid && rdma_req_ready;
+  assign desc_beat = rdma_rsp_valid && disp_rdma_rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_open_q   <= '0;
+      desc_second_q <= 1'b0;
+    end else begin
+      desc_open_q <= desc_open_q + 5'(desc_take) - 5'(desc_beat && rdma_rsp_last);
+      if (desc_beat) desc_second_q <= !rdma_rsp_last;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && rdma_rsp_valid) begin
+      assume (disp_rdma_rsp_ready && desc_open_q != 5'd0);
+      assume (rdma_rsp_last == desc_second_q);
+    end
+  end
+
+  // a tag is released only after the dispatcher handed it to an engine or to the writer
+  logic [TAGS-1:0] handed_q;
+  logic            cpl_take;
+
+  assign cpl_take = disp_cpl_valid && wr_cpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_q <= '0;
+    end else begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if ((disp_job_valid != 0 && disp_job_tag == tag) || (cpl_take && disp_cpl_tag == tag)) begin
+          handed_q[tag] <= 1'b1;
+        end else if (wr_release_valid && wr_release_tag == tag) begin
+          handed_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && wr_release_valid) assume (handed_q[wr_release_tag]);
+  end
+
+  // life of the watched tag in the dispatcher
+  localparam logic [1:0] TAG_FREE = 2'd0;
+  localparam logic [1:0] TAG_FETCHED = 2'd1;
+  localparam logic [1:0] TAG_HANDED = 2'd2;
+
+  logic [1:0] life_q;
+  logic       pinned_q;
+  logic [3:0] pin_copy_q;
+  logic       issue;
+  logic       bind_watch;
+  logic       cpl_watch;
+  logic       release_watch;
+
+  assign issue = u_disp.disp_decide && u_disp.disp_free_tag_q == watch_q;
+  assign bind_watch = disp_job_valid != 0 && disp_job_tag == watch_q;
+  assign cpl_watch = cpl_take && disp_cpl_tag == watch_q;
+  assign release_watch = wr_release_valid && wr_release_tag == watch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      life_q     <= TAG_FREE;
+      pinned_q   <= 1'b0;
+      pin_copy_q <= '0;
+    end else begin
+      if (issue) life_q <= TAG_FETCHED;
+      if (bind_watch || cpl_watch) life_q <= TAG_HANDED;
+      if (release_watch) life_q <= TAG_FREE;
+
+      if (bind_watch) begin
+        pinned_q   <= 1'b1;
+        pin_copy_q <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
+      end else if (release_watch) begin
+        pinned_q <= 1'b0;
+      end
+    end
+  end
+
+  // a tag is issued only while free and leaves the dispatcher once per issue
+  always_comb begin
+    if (rst_n) begin
+      if (issue) assert (life_q == TAG_FREE);
+      if (bind_watch) assert (life_q == TAG_FETCHED && !pinned_q);
+      if (cpl_watch) assert (life_q == TAG_FETCHED);
+      assert (!(bind_watch && cpl_watch));
+      assert (u_disp.disp_tag_busy_q[watch_q] == (life_q != TAG_FREE));
+    end
+  end
+
+  // the unpin follows the release of a pinned tag by one cycle, with the copy it pinned
+  logic release_pinned_q;
+  logic release_unpinned_q;
+  logic release_any_q;
+  logic [3:0] release_copy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pinned_q   <= 1'b0;
+      release_unpinned_q <= 1'b0;
+      release_any_q      <= 1'b0;
+      release_copy_q     <= '0;
+    end else begin
+      release_pinned_q   <= release_watch && pinned_q;
+      release_unpinned_q <= release_watch && !pinned_q;
+      release_any_q      <= wr_release_valid;
+      release_copy_q     <= pin_copy_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (disp_pin_valid) assert (disp_job_valid != 0);
+      if (release_pinned_q) begin
+        assert (disp_unpin_valid && {disp_unpin_slot, disp_unpin_copy} == release_copy_q);
+      end
+      if (release_unpinned_q) assert (!disp_unpin_valid);
+      if (disp_unpin_valid) assert (release_any_q);
+    end
+  end
+
+  // the watched tag goes round, pinned or completed by the dispatcher, and is issued again
+  logic reissue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reissue_q <= 1'b0;
+    end else if (release_watch) begin
+      reissue_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (release_pinned_q);
+      cover (release_unpinned_q);
+      cover (issue && reissue_q);
+    end
+  end
+
+  // where the watched tag sits, used as induction strengthening
+  logic [4:0] meta_hits;
+  logic [1:0] job_hits;
+  logic [1:0] bad_hits;
+  logic       chk_hit;
+  logic [5:0] hits;
+
+  always_comb begin
+    meta_hits = '0;
+    for (int entry = 0; entry < 16; entry++) begin
+      if (5'(entry) < u_disp.u_meta_fifo.count &&
+          u_disp.u_meta_fifo.fifo_array[4'(u_disp.u_meta_fifo.fifo_rd_ptr + 4'(entry))][4:0] == watch_q) begin
+        meta_hits += 5'd1;
+      end
+    end
+    job_hits = '0;
+    bad_hits = '0;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (2'(entry) < u_disp.u_job_fifo.count &&
+          u_disp.u_job_fifo.fifo_array[1'(u_disp.u_job_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
+        job_hits += 2'd1;
+      end
+      if (2'(entry) < u_disp.u_bad_fifo.count &&
+          u_disp.u_bad_fifo.fifo_array[1'(u_disp.u_bad_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
+        bad_hits += 2'd1;
+      end
+    end
+  end
+
+  assign chk_hit = u_disp.disp_chk_valid_q && u_disp.disp_chk_tag_q == watch_q;
+  assign hits = 6'(meta_hits) + 6'(job_hits) + 6'(bad_hits) + 6'(chk_hit);
+
+  always_comb begin
+    if (rst_n) begin
+      assert (life_q != 2'd3);
+      assert (u_disp.u_meta_fifo.count <= 5'd16);
+      assert (u_disp.u_meta_fifo.count ==
+              5'(4'(u_disp.u_meta_fifo.fifo_wr_ptr - u_disp.u_meta_fifo.fifo_rd_ptr)) ||
+              (u_disp.u_meta_fifo.count == 5'd16 &&
+               u_disp.u_meta_fifo.fifo_wr_ptr == u_disp.u_meta_fifo.fifo_rd_ptr));
+      assert (u_disp.u_req_fifo.count <= 3'd4);
+      assert (u_disp.u_job_fifo.count <= 2'd2);
+      assert (u_disp.u_job_fifo.count ==
+              2'(1'(u_disp.u_job_fifo.fifo_wr_ptr - u_disp.u_job_fifo.fifo_rd_ptr)) ||
+              (u_disp.u_job_fifo.count == 2'd2 &&
+               u_disp.u_job_fifo.fifo_wr_ptr == u_disp.u_job_fifo.fifo_rd_ptr));
+      assert (u_disp.u_bad_fifo.count <= 2'd2);
+      assert (u_disp.u_bad_fifo.count ==
+              2'(1'(u_disp.u_bad_fifo.fifo_wr_ptr - u_disp.u_bad_fifo.fifo_rd_ptr)) ||
+              (u_disp.u_bad_fifo.count == 2'd2 &&
+               u_disp.u_bad_fifo.fifo_wr_ptr == u_disp.u_bad_fifo.fifo_rd_ptr));
+      assert (u_disp.disp_req_count_q == 3'(u_disp.u_req_fifo.count) +
+              3'(u_disp.disp_fetch_valid_s1) + 3'(u_disp.disp_fetch_valid_s2));
+      assert (u_disp.disp_decide_q == u_disp.disp_fetch_valid_s1);
+      assert (6'(u_disp.u_meta_fifo.count) == 6'(u_disp.disp_req_count_q) + 6'(desc_open_q));
+      assert (u_disp.disp_rsp_beat_q == desc_second_q);
+      if (desc_second_q) assert (desc_open_q != 5'd0);
+      if (u_disp.disp_chk_free_q) assert (!u_disp.disp_chk_valid_q);
+      if (!u_disp.disp_decide_q && u_disp.disp_tag_free_q) begin
+        assert (!u_disp.disp_tag_busy_q[u_disp.disp_free_tag_q]);
+      end
+      assert (hits == ((life_q == TAG_FETCHED) ? 6'd1 : 6'd0));
+      assert (handed_q[watch_q] == (life_q == TAG_HANDED));
+      assert (pinned_q == u_disp.disp_tag_pinned_q[watch_q]);
+      if (pinned_q) begin
+        assert (life_q == TAG_HANDED);
+        assert (pin_copy_q == {u_disp.disp_tag_slot_q[3*watch_q+:3], u_disp.disp_tag_copy_q[watch_q]});
+      end
+    end
+  end
+
+endmodule

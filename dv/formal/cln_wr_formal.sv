@@ -1,0 +1,320 @@
+module cln_wr_formal (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  4:0] watch_tag,
+    input logic [511:0] regs_cq_base,
+    input logic [ 31:0] regs_cq_size,
+    input logic [  1:0] eng_res_valid,
+    input logic [  9:0] eng_res_tag,
+    input logic [ 15:0] eng_res_status,
+    input logic [ 15:0] eng_res_flags,
+    input logic [ 63:0] eng_res_score,
+    input logic [ 31:0] eng_res_qstart,
+    input logic [ 31:0] eng_res_qend,
+    input logic [ 31:0] eng_res_tstart,
+    input logic [ 31:0] eng_res_tend,
+    input logic [ 63:0] eng_res_words,
+    input logic         disp_cpl_valid,
+    input logic [  4:0] disp_cpl_tag,
+    input logic [  7:0] disp_cpl_status,
+    input logic [ 63:0] disp_tag_cookie,
+    input logic [  2:0] disp_tag_queue,
+    input logic [ 15:0] disp_tag_sqidx,
+    input logic [  2:0] disp_tag_slot,
+    input logic [ 15:0] disp_tag_gen,
+    input logic [  1:0] disp_tag_engine,
+    input logic [ 63:0] disp_tag_raddr,
+    input logic [ 31:0] disp_tag_rsize,
+    input logic [ 31:0] disp_tag_abort,
+    input logic [ 31:0] disp_tag_squash,
+    input logic [  7:0] disp_q_reset_done,
+    input logic         m_axi_awready,
+    input logic         m_axi_wready,
+    input logic [  1:0] m_axi_bresp,
+    input logic         m_axi_bvalid
+);
+
+  localparam int ENGINES = 2;
+
+  logic [  1:0] wr_res_ready;
+  logic         wr_cpl_ready;
+  logic [  4:0] wr_tag_rd_tag;
+  logic         wr_release_valid;
+  logic [  4:0] wr_release_tag;
+  logic [127:0] wr_cq_tail;
+  logic [  7:0] wr_cq_phase;
+  logic [  7:0] wr_cpl_done;
+  logic [  7:0] wr_q_fatal;
+  logic [  4:0] m_axi_awid;
+  logic [ 63:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_awlock;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic [255:0] m_axi_wdata;
+  logic [ 31:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_bready;
+
+  cln_wr #(
+      .NUM_ENGINES(ENGINES)
+  ) u_wr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_cq_base     (regs_cq_base),
+      .regs_cq_size     (regs_cq_size),
+      .eng_res_valid    (eng_res_valid),
+      .wr_res_ready     (wr_res_ready),
+      .eng_res_tag      (eng_res_tag),
+      .eng_res_status   (eng_res_status),
+      .eng_res_flags    (eng_res_flags),
+      .eng_res_score    (eng_res_score),
+      .eng_res_qstart   (eng_res_qstart),
+      .eng_res_qend     (eng_res_qend),
+      .eng_res_tstart   (eng_res_tstart),
+      .eng_res_tend     (eng_res_tend),
+      .eng_res_words    (eng_res_words),
+      .disp_cpl_valid   (disp_cpl_valid),
+      .wr_cpl_ready     (wr_cpl_ready),
+      .disp_cpl_tag     (disp_cpl_tag),
+      .disp_cpl_status  (disp_cpl_status),
+      .wr_tag_rd_tag    (wr_tag_rd_tag),
+      .disp_tag_cookie  (disp_tag_cookie),
+      .disp_tag_queue   (disp_tag_queue),
+      .disp_tag_sqidx   (disp_tag_sqidx),
+      .disp_tag_slot    (disp_tag_slot),
+      .disp_tag_gen     (disp_tag_gen),
+      .disp_tag_engine  (disp_tag_engine),
+      .disp_tag_raddr   (disp_tag_raddr),
+      .disp_tag_rsize   (disp_tag_rsize),
+      .disp_tag_abort   (disp_tag_abort),
+      .disp_tag_squash  (disp_tag_squash),
+      .wr_release_valid (wr_release_valid),
+      .wr_release_tag   (wr_release_tag),
+      .wr_cq_tail       (wr_cq_tail),
+      .wr_cq_phase      (wr_cq_phase),
+      .wr_cpl_done      (wr_cpl_done),
+      .wr_q_fatal       (wr_q_fatal),
+      .disp_q_reset_done(disp_q_reset_done),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready)
+  );
+
+  // one reset at the start, and one watched tag
+  logic       init_q = 1'b1;
+  logic [4:0] watch_q;
+
+  always_ff @(posedge clk) begin
+    init_q  <= 1'b0;
+    watch_q <= watch_tag;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n && watch_tag == watch_q);
+    end
+  end
+
+  // results and dispatcher completions hold until taken
+  logic [ENGINES:0] offer_wait_q;
+  logic [     14:0] offer_tag_q;
+  logic [ENGINES:0] offer_valid;
+  logic [ENGINES:0] offer_ready;
+  logic [     14:0] offer_tag;
+
+  assign offer_valid = {disp_cpl_valid, eng_res_valid};
+  assign offer_ready = {wr_cpl_ready, wr_res_ready};
+  assign offer_tag   = {disp_cpl_tag, eng_res_tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_wait_q <= '0;
+      offer_tag_q  <= '0;
+    end else begin
+      offer_wait_q <= offer_valid & ~offer_ready;
+      offer_tag_q  <= offer_tag;
+    end
+  end
+
+  // the watched tag is offered by one source at a time and only while the writer does not hold it
+  logic       held_q;
+  logic [1:0] offers;
+  logic       intake;
+
+  always_comb begin
+    offers = '0;
+    intake = 1'b0;
+    for (int source = 0; source <= ENGINES; source++) begin
+      if (offer_valid[source] && offer_tag[5*source+:5] == watch_q) begin
+        offers += 2'd1;
+        if (offer_ready[source]) intake = 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (genvar source = 0; source <= ENGINES; source++) begin : g_source
+      always_comb begin
+        if (rst_n && offer_wait_q[source]) begin
+          assume (offer_valid[source] && offer_tag[5*source+:5] == offer_tag_q[5*source+:5]);
+        end
+      end
+    end
+  endgenerate
+
+  always_comb begin
+    if (rst_n) begin
+      assume (offers <= 2'd1);
+      if (held_q) assume (offers == 2'd0);
+    end
+  end
+
+  // write responses only for writes whose address and data were accepted
+  logic [5:0] aw_open_q;
+  logic [5:0] w_open_q;
+  logic       b_wait_q;
+  logic [1:0] bresp_q;
+  logic       b_take;
+
+  assign b_take = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+      b_wait_q  <= 1'b0;
+      bresp_q   <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + 6'(m_axi_awvalid && m_axi_awready) - 6'(b_take);
+      w_open_q  <= w_open_q + 6'(m_axi_wvalid && m_axi_wready) - 6'(b_take);
+      b_wait_q  <= m_axi_bvalid && !m_axi_bready;
+      bresp_q   <= m_axi_bresp;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && m_axi_bvalid) assume (aw_open_q != 6'd0 && w_open_q != 6'd0);
+    if (rst_n && b_wait_q) assume (m_axi_bvalid && m_axi_bresp == bresp_q);
+  end
+
+  // life of the watched tag in the writer
+  localparam logic [1:0] TAG_OUT = 2'd0;
+  localparam logic [1:0] TAG_TAKEN = 2'd1;
+  localparam logic [1:0] TAG_ENDED = 2'd2;
+
+  logic [1:0] life_q;
+  logic       write_watch;
+  logic       skip_watch;
+  logic       release_watch;
+
+  assign write_watch = u_wr.wr_move_s3 && u_wr.wr_tag_s3 == watch_q;
+  assign skip_watch = u_wr.wr_skip && u_wr.wr_tag_s2 == watch_q;
+  assign release_watch = wr_release_valid && wr_release_tag == watch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      life_q <= TAG_OUT;
+      held_q <= 1'b0;
+    end else begin
+      if (intake) life_q <= TAG_TAKEN;
+      if (write_watch || skip_watch) life_q <= TAG_ENDED;
+      if (release_watch) life_q <= TAG_OUT;
+      if (intake) held_q <= 1'b1;
+      else if (release_watch) held_q <= 1'b0;
+    end
+  end
+
+  // the watched tag leaves by a write and by a skip
+  logic written_q;
+  logic skipped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 1'b0;
+      skipped_q <= 1'b0;
+    end else begin
+      if (write_watch) written_q <= 1'b1;
+      if (skip_watch) skipped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (release_watch && written_q);
+      cover (release_watch && skipped_q);
+    end
+  end
+
+  // one entry write or one skip per intake, then one release
+  always_comb begin
+    if (rst_n) begin
+      if (write_watch || skip_watch) assert (life_q == TAG_TAKEN && !(write_watch && skip_watch));
+      if (release_watch) assert (life_q == TAG_ENDED);
+      if (intake) assert (life_q == TAG_OUT);
+    end
+  end
+
+  // where the watched tag sits, used as induction strengthening
+  logic [4:0] b_hits;
+
+  always_comb begin
+    b_hits = '0;
+    for (int entry = 0; entry < 16; entry++) begin
+      if (5'(entry) < u_wr.u_b_fifo.count &&
+          u_wr.u_b_fifo.fifo_array[4'(u_wr.u_b_fifo.fifo_rd_ptr + 4'(entry))][4:0] == watch_q) begin
+        b_hits += 5'd1;
+      end
+    end
+  end
+
+  logic in_s1;
+  logic in_s2;
+  logic in_s3;
+  logic in_release;
+
+  assign in_s1 = u_wr.wr_valid_s1 && u_wr.wr_tag_s1 == watch_q;
+  assign in_s2 = u_wr.wr_valid_s2 && u_wr.wr_tag_s2 == watch_q;
+  assign in_s3 = u_wr.wr_valid_s3 && u_wr.wr_tag_s3 == watch_q;
+  assign in_release = u_wr.wr_release_valid_q && u_wr.wr_release_tag_q == watch_q;
+
+  always_comb begin
+    if (rst_n) begin
+      assert (held_q == (life_q != TAG_OUT));
+      assert (life_q != 2'd3);
+      assert (u_wr.wr_arb_ptr_q <= 2'(ENGINES));
+      assert (u_wr.u_b_fifo.count <= 5'd16);
+      assert (u_wr.u_b_fifo.count == 5'(4'(u_wr.u_b_fifo.fifo_wr_ptr - u_wr.u_b_fifo.fifo_rd_ptr)) ||
+              (u_wr.u_b_fifo.count == 5'd16 && u_wr.u_b_fifo.fifo_wr_ptr == u_wr.u_b_fifo.fifo_rd_ptr));
+      if (life_q == TAG_OUT) assert (!in_s1 && !in_s2 && !in_s3 && b_hits == 5'd0 && !in_release);
+      if (life_q == TAG_TAKEN) begin
+        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && b_hits == 5'd0 && !in_release);
+      end
+      if (life_q == TAG_ENDED) begin
+        assert (!in_s1 && !in_s2 && !in_s3 && 5'(in_release) + b_hits == 5'd1);
+      end
+    end
+  end
+
+endmodule

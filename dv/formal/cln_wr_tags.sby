@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+timeout 300
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -I. cln_fifo.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
+prep -flatten -top cln_wr_formal
+setundef -anyseq
+opt_clean
+
+[files]
+../../rtl/include/cln_defs.vh
+../../rtl/common/cln_fifo.v
+../../rtl/host/cln_wr.v
+cln_wr_formal.sv

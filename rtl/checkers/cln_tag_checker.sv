@@ -1,0 +1,144 @@
+module cln_tag_checker #(
+    parameter int NUM_ENGINES = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     disp_decide,
+    input logic [              4:0] disp_free_tag_q,
+    input logic [             31:0] disp_tag_busy_q,
+    input logic [  NUM_ENGINES-1:0] disp_job_valid,
+    input logic [              4:0] disp_job_tag,
+    input logic                     disp_cpl_valid,
+    input logic                     wr_cpl_ready,
+    input logic [              4:0] disp_cpl_tag,
+    input logic [  NUM_ENGINES-1:0] eng_res_valid,
+    input logic [  NUM_ENGINES-1:0] wr_res_ready,
+    input logic [5*NUM_ENGINES-1:0] eng_res_tag,
+    input logic                     wr_move_s3,
+    input logic [              4:0] wr_tag_s3,
+    input logic                     wr_skip,
+    input logic [              4:0] wr_tag_s2,
+    input logic                     wr_release_valid,
+    input logic [              4:0] wr_release_tag,
+    input logic [              7:0] prof_slot_copy,
+    input logic                     disp_pin_valid,
+    input logic [              2:0] disp_pin_slot,
+    input logic                     disp_unpin_valid,
+    input logic [              2:0] disp_unpin_slot,
+    input logic                     disp_unpin_copy
+);
+
+  localparam int TAGS = 32;
+  localparam logic [2:0] TAG_FREE = 3'd0;
+  localparam logic [2:0] TAG_FETCHED = 3'd1;
+  localparam logic [2:0] TAG_BOUND = 3'd2;
+  localparam logic [2:0] TAG_RESULT = 3'd3;
+  localparam logic [2:0] TAG_ENDED = 3'd4;
+
+  logic [  TAGS-1:0] issue;
+  logic [  TAGS-1:0] bound;
+  logic [  TAGS-1:0] cpl_taken;
+  logic [  TAGS-1:0] result_taken;
+  logic [  TAGS-1:0] written;
+  logic [  TAGS-1:0] skipped;
+  logic [  TAGS-1:0] released;
+  logic [       2:0] life_q       [TAGS];
+  logic [  TAGS-1:0] pinned_q;
+  logic [4*TAGS-1:0] pin_copy_q;
+
+  // events per tag
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      issue[tag] = disp_decide && disp_free_tag_q == 5'(tag);
+      bound[tag] = disp_job_valid != 0 && disp_job_tag == 5'(tag);
+      cpl_taken[tag] = disp_cpl_valid && wr_cpl_ready && disp_cpl_tag == 5'(tag);
+      result_taken[tag] = 1'b0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (eng_res_valid[engine] && wr_res_ready[engine] && eng_res_tag[5*engine+:5] == 5'(tag)) begin
+          result_taken[tag] = 1'b1;
+        end
+      end
+      written[tag]  = wr_move_s3 && wr_tag_s3 == 5'(tag);
+      skipped[tag]  = wr_skip && wr_tag_s2 == 5'(tag);
+      released[tag] = wr_release_valid && wr_release_tag == 5'(tag);
+    end
+  end
+
+  // life of every tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        life_q[tag] <= TAG_FREE;
+      end
+      pinned_q   <= '0;
+      pin_copy_q <= '0;
+    end else begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (issue[tag]) life_q[tag] <= TAG_FETCHED;
+        if (bound[tag]) life_q[tag] <= TAG_BOUND;
+        if (cpl_taken[tag] || result_taken[tag]) life_q[tag] <= TAG_RESULT;
+        if (written[tag] || skipped[tag]) life_q[tag] <= TAG_ENDED;
+        if (released[tag]) life_q[tag] <= TAG_FREE;
+
+        if (bound[tag]) begin
+          pinned_q[tag] <= 1'b1;
+          pin_copy_q[4*tag+:4] <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
+        end else if (released[tag]) begin
+          pinned_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+      // one step of each kind per issue, in order
+      issue_free :
+      assert property (@(posedge clk) disable iff (!rst_n) issue[tag] |-> life_q[tag] == TAG_FREE);
+
+      bind_fetched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bound[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag]);
+
+      cpl_fetched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cpl_taken[tag] |-> life_q[tag] == TAG_FETCHED);
+
+      result_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          result_taken[tag] |-> life_q[tag] == TAG_BOUND);
+
+      write_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          written[tag] || skipped[tag] |-> life_q[tag] == TAG_RESULT && !(written[tag] && skipped[tag]));
+
+      release_ended :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          released[tag] |-> life_q[tag] == TAG_ENDED);
+
+      busy_while_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          disp_tag_busy_q[tag] == (life_q[tag] != TAG_FREE));
+
+      // the release returns the pin the tag took, and only that one
+      unpin_pinned :
+      assert property (@(posedge clk) disable iff (!rst_n) released[tag] && pinned_q[tag] |=>
+          disp_unpin_valid && {disp_unpin_slot, disp_unpin_copy} == $past(
+          pin_copy_q[4*tag+:4]
+      ));
+
+      no_unpin_unpinned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          released[tag] && !pinned_q[tag] |=> !disp_unpin_valid);
+    end
+  endgenerate
+
+  pin_with_binding :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_pin_valid |-> disp_job_valid != 0);
+
+  unpin_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_unpin_valid |-> $past(
+      wr_release_valid
+  ));
+
+endmodule
