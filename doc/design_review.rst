@@ -35,14 +35,16 @@ known-issues list in the README carries every such row.
        never drains or the job runs under the wrong generation.
      - high
      - A job pins once, at its first binding, and keeps pin, copy and generation when handed back.
-     - planned: ``test_park_handback_keeps_pin``, pin-count proof
+     - ``cln_disp_tags`` and ``cln_prof_pins`` of ``make formal`` (one pin per issue, released on the
+       copy it took, counts conserved). Planned: ``test_park_handback_keeps_pin``
    * - R4
      - A queue reset is acknowledged while a job and a descriptor read of the queue are in flight, which
        later write into the new ring or leak a tag and a pin.
      - high
      - Each queue has an epoch. Old-epoch jobs are squashed at every stage, their reads dropped on return,
        and the reset completes only when nothing of the old epoch remains.
-     - ``test_queue_reset`` (jobs of the reset queue in flight, pins returned). Planned:
+     - ``test_queue_reset`` (jobs of the reset queue in flight, pins returned), ``cln_disp_tags`` and
+       ``cln_wr_tags`` of ``make formal`` (a squashed tag is released once, with its pin). Planned:
        ``test_queue_reset_every_stage``
    * - R5
      - A semi-global job has already found a qualifying cell, its band then decays, and early rejection
@@ -57,7 +59,8 @@ known-issues list in the README carries every such row.
      - medium
      - A commit is refused while another is in progress or the shadow copy is pinned, and the swap is one
        cycle after the check.
-     - ``test_profile_commit_errors``, ``test_commit_under_traffic``
+     - ``test_profile_commit_errors``, ``test_commit_under_traffic``, ``cln_prof_pins`` of ``make formal``
+       (the swap only with the shadow unpinned)
    * - R7
      - Local CIGAR jobs whose trace meets a zero cell inside the overlap, or whose alignment starts in a
        later tile than committed runs.

@@ -42,12 +42,13 @@ block is written in Verilog-2005 with SystemVerilog checkers.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the arithmetic in
 [doc/algorithm.rst](doc/algorithm.rst), the units in [doc/design.rst](doc/design.rst) and the review of
-the architecture in [doc/design_review.rst](doc/design_review.rst). Software sees the block through
+the architecture in [doc/design_review.rst](doc/design_review.rst) and the proofs and checkers in
+[doc/verification.rst](doc/verification.rst). Software sees the block through
 [sw/cln_swa_regs.h](sw/cln_swa_regs.h).
 
 ## Build and test
 
-The test command is `make ci`. It runs four targets:
+The test command is `make ci`. It runs the first four targets below:
 
 | target | what it runs |
 | --- | --- |
@@ -55,6 +56,7 @@ The test command is `make ci`. It runs four targets:
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the reference model's self-tests, the read DMA and array testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store and of tag and pin life in the dispatcher and the writer, at two engines |
 
 `.ci/run` creates a Python 3.11 virtual environment in `build/venv` from `dv/requirements.txt` and calls
 `make ci`. It needs Verilator 5.052, Yosys with slang, slang and Verible on the PATH. `make pnr` and
@@ -107,8 +109,9 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   one resumes.
 - CI takes longer than the ten minutes it aims at, because each top-level build of four engines takes about
   five minutes and the top-level suite about twelve.
-- The formal proofs (pin-count conservation and completion uniqueness at two engines of four cells), the
-  coverage target and the synthesized-netlist simulation are not built.
+- The coverage target and the synthesized-netlist simulation are not built. The proofs of `make formal`
+  leave the engines out and check the dispatcher and the writer each on its own. `make ci` does not run
+  them.
 - The mutant rows of the units tested at the top level (22 of 30) have not been run, because each needs a
   rebuild of the whole top. `make mutants` runs them. Mutant m18 survived its test and is waived in
   `dv/mutants/waivers.tsv` with its reason. It was not proved equivalent with eqy or mcy.
