@@ -4,7 +4,7 @@ BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
 
 .PHONY: ci lint elab test test-model formal mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-ci: lint elab test mutants-units
+ci: lint elab formal test mutants-units
 
 lint: $(addprefix lint-,$(BUILDS))
 
