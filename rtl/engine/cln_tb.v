@@ -321,7 +321,9 @@ module cln_tb #(
   wire walk_move = walk_go && !end_a;
   wire walk_done = walk_go && end_a;
   wire [T_W-1:0] t_new = take_b ? t_b : t_a;
-  wire walk_shift = walk_move && (t_new[T_W-1:2] != walk_h);
+  // the walk leaves its group when it descends further than its offset in the group
+  wire [2:0] descent = {1'b0, diag_a, !diag_a} + (take_b ? {1'b0, diag_b, !diag_b} : 3'd0);
+  wire walk_shift = walk_move && (descent > {1'b0, walk_u});
 
   wire [1:0] query_a = {1'b0, diag_a || ins_a};
   wire [1:0] target_a = {1'b0, diag_a || (op_a == CLN_SRC_DEL)};
