@@ -37,7 +37,10 @@ module cln_wr_checker #(
     input logic [               4:0] wr_issue_tag,
     input logic                      wr_move_s3,
     input logic [               4:0] wr_tag_s3,
-    input logic [               4:0] wr_tag_s2
+    input logic [               4:0] wr_tag_s2,
+    input logic [              31:0] disp_tag_abort,
+    input logic [              31:0] disp_tag_squash,
+    input logic [              31:0] wr_err_q
 );
 
   localparam int NUM_TAGS = 32;
@@ -151,6 +154,10 @@ module cln_wr_checker #(
 
   skip_after_payload :
   assert property (@(posedge clk) disable iff (!rst_n) wr_skip |-> open_q[wr_tag_s2] == 0);
+
+  payload_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue_payload |->
+      !disp_tag_abort[wr_issue_tag] && !disp_tag_squash[wr_issue_tag] && !wr_err_q[wr_issue_tag]);
 
   payload_response_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) wr_b_payload_take |-> open_q[wr_b_tag] != 0);
