@@ -14,17 +14,10 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
-    "test_cigar",
-    "test_cigar_modes",
-    "test_cigar_write_error",
-    "test_cigar_overflow",
-    "test_cigar_long_then_short",
     "test_tiled_cigar",
     "test_local_long_cigar",
     "test_gap_across_tile",
     "test_zdrop_tile_edge",
-    "test_read_error_mid_tile",
-    "test_throughput",
     # a park keeps a bound job that has not started on the parked engine instead of handing it back
     "test_park_handback_keeps_pin",
     "test_reconfiguration",
