@@ -1,0 +1,603 @@
+from driver import GLOBAL, SEMI, Host, dna_profile, model_seq, mutate, qreg, race_logic_profile, random_dna
+from env import BEAT_BYTES, DEFS, ENTRY_BYTES, testcase
+from test_review import check_invariants
+
+# cycles after the CTRL write in which a completion already on its way may still be issued
+RESET_SLACK = 16
+HOLD_LATENCY = 3000
+LONG = 1100
+
+
+def fit(rng, symbols, length):
+    return (symbols + random_dna(rng, length))[:length]
+
+
+def related(rng, length, rate=0.05):
+    query = random_dna(rng, length)
+    return query, fit(rng, mutate(rng, query, rate), length)
+
+
+def overlaps(ranges, lo, hi):
+    return any(start < hi and lo < end for start, end in ranges)
+
+
+def sequence_lines(job):
+    lines = set()
+    for addr, size in ((job.qaddr, job.qbytes), (job.taddr, job.tbytes)):
+        lines.update(range(addr & ~(BEAT_BYTES - 1), addr + size, BEAT_BYTES))
+    return lines
+
+
+class Traffic:
+    # every write burst, every read beat by its 32-byte line, and lines that fail once read again
+    def __init__(self, env, host):
+        self.env = env
+        self.host = host
+        self.bursts = []
+        self.beats = {}
+        self.rearmed = set()
+        self.closed = []
+        port = env.port
+        previous = port.write_hook
+
+        def on_write(burst):
+            self.bursts.append(burst)
+            self.check_closed(burst, entries=False)
+            previous(burst)
+            self.check_closed(burst, entries=True)
+
+        port.write_hook = on_write
+        memory = port.memory
+        traffic = self
+
+        class Watched:
+            def __getattr__(self, name):
+                return getattr(memory, name)
+
+            def read(self, addr, length):
+                traffic.on_beat(addr)
+                return memory.read(addr, length)
+
+        port.memory = Watched()
+        self.aw_held = False
+        step = port.step_write_address
+
+        def held_step(cycle):
+            step(cycle)
+            if self.aw_held:
+                port.drive("awready", 0)
+
+        port.step_write_address = held_step
+
+    def on_beat(self, addr):
+        line = addr & ~(BEAT_BYTES - 1)
+        self.beats.setdefault(line, []).append(self.env.cycle)
+        if line in self.rearmed and len(self.beats[line]) == 2:
+            self.env.port.read_errors.append((line, line + BEAT_BYTES))
+
+    def fail_on_reread(self, addr):
+        line = addr & ~(BEAT_BYTES - 1)
+        self.rearmed.add(line)
+        return line
+
+    def reread(self, job, steps):
+        # a line of the job read again after its forward pass could have ended, which only a tile refetch does
+        first = self.first_read(job)
+        if first is None:
+            return None
+        again = [cycle for line in sequence_lines(job) for cycle in self.beats.get(line, ())[1:]
+                 if cycle >= first + steps]
+        return min(again, default=None)
+
+    def first_read(self, job):
+        cycles = [self.beats[line][0] for line in sequence_lines(job) if line in self.beats]
+        return min(cycles) if cycles else None
+
+    def writes_to(self, lo, hi):
+        return [burst for burst in self.bursts if overlaps(burst.byte_ranges(), lo, hi)]
+
+    def close(self, queue, jobs, request, ack):
+        # nothing of the squashed jobs may be written once the reset is acknowledged
+        ranges = [(job.raddr, job.raddr + 4 * (job.rsize // 4)) for job in jobs if job.cigar]
+        cookies = {job.cookie for job in jobs}
+        record = (queue.index, request, ack, ranges, cookies)
+        self.closed.append(record)
+        for burst in self.bursts:
+            self.check_burst(burst, record)
+
+    def check_closed(self, burst, entries):
+        for record in self.closed:
+            self.check_burst(burst, record, entries)
+
+    def check_burst(self, burst, record, entries=True):
+        index, request, ack, ranges, cookies = record
+        late = burst.first_cycle > ack
+        if late and any(overlaps(ranges, lo, hi) for lo, hi in burst.byte_ranges()):
+            self.env.fail(f"write to {burst.addr:#x} at cycle {burst.first_cycle} reaches the buffer of a job "
+                          f"squashed by the reset of queue {index}, acknowledged at cycle {ack}")
+        for queue, entry in burst.entries if entries else ():
+            if queue.index == index and entry["cookie"] in cookies and burst.first_cycle > request + RESET_SLACK:
+                self.env.fail(f"queue {index} completion for cookie {entry['cookie']:#x} issued at cycle "
+                              f"{burst.first_cycle}, after the queue reset requested at cycle {request}")
+
+
+async def start(env, profiles, queues, **options):
+    host = Host(env)
+    for slot, profile in profiles.items():
+        await host.commit(slot, profile)
+    for index, sizes in queues.items():
+        await host.setup_queue(index, sq_log2=sizes[0], cq_log2=sizes[1], **options)
+    return host, Traffic(env, host), env.watch_lite()
+
+
+def everyone(env):
+    return (1 << env.num_engines) - 1
+
+
+async def wait_for(env, condition, what, limit=50_000):
+    waited = 0
+    while not condition():
+        if waited >= limit:
+            env.fail(f"{what} not seen within {limit} cycles")
+        await env.cycles(4)
+        waited += 4
+
+
+async def reset_queue(env, host, traffic, lite, index, release=None):
+    # reset request and acknowledgement as seen on the register port
+    queue = host.queues[index]
+    mark = env.cycle
+    control = qreg(index, DEFS.QREG_CTRL)
+    status = qreg(index, DEFS.QREG_STATUS)
+
+    async def released():
+        await wait_for(env, lambda: any(cycle >= mark and addr == control for cycle, addr, _ in lite.writes),
+                       "the reset request")
+        release()
+
+    if release is not None:
+        env.start_task(released())
+    squashed = await host.reset_queue(index)
+    request = min(cycle for cycle, addr, value in lite.writes
+                  if cycle >= mark and addr == control and value >> DEFS.QCTRL_RESET & 1)
+    polls = sorted(cycle for cycle, addr in lite.reads if cycle >= request and addr == status)
+    ack = polls[-2]
+    traffic.close(queue, squashed, request, ack)
+    env.log.info("queue %d reset squashed %d jobs, acknowledged %d cycles after the request", index,
+                 len(squashed), ack - request)
+    return squashed, request, ack
+
+
+async def pins(host, slot):
+    value = await host.read(DEFS.REG_PROF_PINS + 4 * slot)
+    return (value & 0x3F) + (value >> 8 & 0x3F)
+
+
+async def check_pins(env, host, slot, expected, when):
+    seen = await pins(host, slot)
+    env.check(seen == expected, f"PROF_PINS[{slot}] counts {seen} pins {when}, expected {expected}")
+
+
+async def run_checked(env, host, jobs, profiles):
+    await host.run(jobs, batch=len(jobs))
+    await host.wait_jobs(jobs)
+    stats = {"race_logic": profiles.get(1)}
+    for job in jobs:
+        check_invariants(env, job, profiles[job.slot], stats)
+    return stats
+
+
+def followers(host, rng, queue, long_slot=0):
+    jobs = [host.job(queue, *related(rng, LONG, 0.04), slot=long_slot, cigar=True)]
+    for slot in (0, 1):
+        query, target = related(rng, rng.randint(100, 300), 0.1)
+        jobs.append(host.job(queue, query, target, slot=slot, cigar=True))
+    return jobs
+
+
+@testcase(cycles=250_000)
+async def test_backward_pass_end(env):
+    rng = env.rng
+    profiles = {0: dna_profile(), 1: race_logic_profile()}
+    host, traffic, lite = await start(env, profiles, {0: (4, 4)})
+    engine = rng.randrange(env.num_engines)
+    await host.park(everyone(env) & ~(1 << engine))
+    checked = []
+    stats = {}
+
+    def refetched(job):
+        return traffic.reread(job, 2 * LONG - 1) is not None or job.entry is not None
+
+    async def victim(prepare):
+        job = host.job(0, *related(rng, LONG, 0.04), cigar=True, isolate=True)
+        env.check(job.outcome(1).result.tiles == 3, "the victim does not span three tiles")
+        await prepare(job)
+        return job
+
+    async def then_followers(victim_job, expected):
+        env.check(victim_job.entry["status"] == expected, f"a 3-tile CIGAR job ended in its backward pass "
+                  f"completed {victim_job.entry['status']:#x}, expected {expected:#x}")
+        jobs = followers(host, rng, 0)
+        for key, value in (await run_checked(env, host, jobs, profiles)).items():
+            if key != "race_logic":
+                stats[key] = stats.get(key, 0) + value
+        for job in jobs:
+            env.check(job.entry["engine"] == engine and job.entry["status"] == DEFS.ST_OK,
+                      f"a follower completed {job.entry['status']:#x} on engine {job.entry['engine']}")
+        checked.extend(jobs)
+
+    # write error on the CIGAR beats
+    async def write_error(job):
+        env.port.write_errors.append((job.raddr, job.raddr + job.rsize))
+        job.accept = (DEFS.ST_WRITE_ERR,)
+        await host.submit(job)
+        await job.done.wait()
+        env.port.write_errors.clear()
+
+    job = await victim(write_error)
+    await then_followers(job, DEFS.ST_WRITE_ERR)
+
+    # read error on a tile refetch only, in the middle of tile 1
+    async def refetch_error(job):
+        byte = int(model_seq.symbol_bytes(LONG, four_bit=job.tenc == 1, offset=job.toff, protein=False)[600])
+        line = traffic.fail_on_reread(job.taddr + byte)
+        host.mark_error(job, "target", byte)
+        await host.submit(job)
+        await job.done.wait()
+        reads = traffic.beats.get(line, [])
+        env.check(len(reads) > 1 and reads[1] >= traffic.first_read(job) + 2 * LONG - 1,
+                  f"the target line {line:#x} was read at cycles {reads}, never again after the forward pass")
+
+    hits = env.port.read_error_hits
+    job = await victim(refetch_error)
+    env.check(env.port.read_error_hits > hits, "no refetch of the target line answered with the injected error")
+    await then_followers(job, DEFS.ST_SEQ_READ_ERR)
+    env.port.read_errors.clear()
+
+    # queue abort in the backward pass
+    async def abort(job):
+        job.accept = (DEFS.ST_ABORTED,)
+        await host.submit(job)
+        await wait_for(env, lambda: refetched(job), "a tile refetch")
+        env.check(job.entry is None, "the victim completed before its backward pass")
+        await env.cycles(rng.randint(100, 600))
+        await host.abort_queue(0)
+        await job.done.wait()
+
+    job = await victim(abort)
+    await then_followers(job, DEFS.ST_ABORTED)
+
+    # queue reset in the backward pass
+    job = host.job(0, *related(rng, LONG, 0.04), cigar=True, isolate=True)
+    await host.submit(job)
+    await wait_for(env, lambda: refetched(job), "a tile refetch")
+    env.check(job.entry is None, "the victim completed before its backward pass")
+    await env.cycles(rng.randint(100, 600))
+    squashed, _, _ = await reset_queue(env, host, traffic, lite, 0)
+    env.check(job in squashed and job.entry is None, "the reset job was not squashed")
+    await check_pins(env, host, 0, 0, "after the queue reset")
+    await host.set_ctrl(0, enable=True)
+    jobs = followers(host, rng, 0)
+    await run_checked(env, host, jobs, profiles)
+    checked.extend(jobs)
+
+    await host.park(0)
+    await host.finish()
+    for slot in profiles:
+        await check_pins(env, host, slot, 0, "with every job complete")
+    env.log.info("%d followers exact, band held the optimal path in %d", len(checked), stats.get("held", 0))
+
+
+@testcase(cycles=200_000, read_latency=200, backpressure=0.1)
+async def test_refetch_with_prefetch(env):
+    rng = env.rng
+    profiles = {0: dna_profile(), 1: race_logic_profile(), 3: dna_profile(3, -3, 3, 1)}
+    host, traffic, lite = await start(env, profiles, {0: (4, 4), 1: (5, 5)})
+    all_engines = everyone(env)
+
+    # a long CIGAR job on every engine, each placed before the next is sent
+    long_jobs = []
+    for engine in range(env.num_engines):
+        await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
+        slot = engine % 2
+        job = host.job(0, *related(rng, LONG, 0.04), slot=slot, cigar=True)
+        long_jobs.append(await host.submit(job))
+        await host.poll(DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1)
+
+    # a short job bound behind each, seen by its pin
+    bound = []
+    for engine in range(env.num_engines):
+        await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
+        query, target = related(rng, rng.randint(60, 200), 0.1)
+        job = await host.submit(host.job(0, query, target, slot=3, cigar=rng.random() < 0.5))
+        bound.append(job)
+        await host.poll(DEFS.REG_PROF_PINS + 4 * 3,
+                        lambda value, count=len(bound): (value & 0x3F) + (value >> 8 & 0x3F) >= count)
+    await host.write(DEFS.REG_ENG_PARK, 0)
+    running = sum(1 for job in long_jobs if job.entry is None)
+    env.check(running == env.num_engines, f"only {running} long jobs still ran when the bound jobs were placed")
+
+    # descriptor fetches and commits go on while the long jobs run
+    state = {"stop": False, "commits": 0, "fetched": 0, "last": env.cycle, "done": 0}
+    traffic_jobs = []
+
+    async def feed():
+        while not state["stop"] and len(traffic_jobs) < 12:
+            query, target = related(rng, rng.randint(20, 120), 0.1)
+            job = host.job(1, query, target, slot=rng.choice((0, 1)), cigar=rng.random() < 0.5)
+            traffic_jobs.append(job)
+            await host.submit(job)
+            await env.cycles(rng.randint(200, 600))
+
+    async def commit():
+        while not state["stop"]:
+            await host.commit(5, dna_profile(rng.randint(1, 4), -rng.randint(1, 5), 3, 1))
+            state["commits"] += 1
+            await env.cycles(rng.randint(100, 400))
+
+    async def watchdog():
+        while True:
+            await env.cycles(256)
+            if len(host.completed) != state["done"]:
+                state["done"] = len(host.completed)
+                state["last"] = env.cycle
+            elif host.pending and env.cycle - state["last"] > 30_000:
+                env.fail(f"no completion for {env.cycle - state['last']} cycles with {host.pending} jobs "
+                         "outstanding")
+
+    guard = host.spawn(watchdog())
+    feeder = host.spawn(feed())
+    committer = host.spawn(commit())
+    head = await host.read_queue(1, DEFS.QREG_SQ_HEAD)
+    commits = state["commits"]
+    while any(job.entry is None for job in long_jobs):
+        await env.cycles(256)
+    fetched = (await host.read_queue(1, DEFS.QREG_SQ_HEAD) - head) % 32
+    committed = state["commits"] - commits
+    state["stop"] = True
+    await feeder
+    await committer
+    env.check(fetched >= 3 and committed >= 2, f"while the long jobs ran {fetched} descriptors were fetched and "
+              f"{committed} commits completed")
+    await host.finish()
+    guard.cancel()
+
+    stats = {"race_logic": profiles[1]}
+    for job in long_jobs:
+        env.check(job.entry["status"] == DEFS.ST_OK, f"a long CIGAR job completed {job.entry['status']:#x}")
+        check_invariants(env, job, profiles[job.slot], stats)
+    env.log.info("%d long, %d bound and %d other jobs exact, %d descriptors fetched and %d commits during the "
+                 "long jobs", len(long_jobs), len(bound), len(traffic_jobs), fetched, committed)
+    for slot in (0, 1, 3):
+        await check_pins(env, host, slot, 0, "with every job complete")
+
+
+@testcase(cycles=250_000)
+async def test_queue_reset_every_stage(env):
+    rng = env.rng
+    victim_slot = 2
+    profiles = {0: dna_profile(), 1: race_logic_profile(), victim_slot: dna_profile(3, -3, 3, 1)}
+    host, traffic, lite = await start(env, profiles, {0: (4, 4), 1: (6, 6)})
+    port = env.port
+    all_engines = everyone(env)
+    engine = rng.randrange(env.num_engines)
+    others = all_engines & ~(1 << engine)
+    durations = {}
+
+    def short(queue, cigar=False, slot=None):
+        query, target = related(rng, rng.randint(40, 200), 0.1)
+        return host.job(queue, query, target, slot=victim_slot if slot is None else slot, cigar=cigar,
+                        isolate=queue == 1)
+
+    async def after_reset(stage, squashed, request, ack, alone=False):
+        durations[stage] = ack - request
+        for job in squashed:
+            port.forbidden.extend(job.blocks)
+        await check_pins(env, host, victim_slot, 0, f"after the reset with jobs {stage}")
+        if alone:
+            held = await host.read(DEFS.REG_ENG_STATUS) >> 8 & ~others & all_engines
+            env.check(not held, f"ENG_STATUS shows engine {engine} still holding the job squashed while {stage}")
+        await host.set_ctrl(1, enable=True)
+        again = [short(1, cigar=True), short(1)]
+        await host.run(again, batch=2)
+        await host.wait_jobs(again)
+
+    async def background():
+        jobs = [short(0, slot=0) for _ in range(2)]
+        await host.run(jobs, batch=2)
+        return jobs
+
+    # descriptor read in flight
+    background_jobs = await background()
+    port.read_latency = HOLD_LATENCY
+    ring = host.queues[1]
+    lo, hi = ring.sq_base, ring.sq_base + 64 * ring.sq_size
+    victims = [short(1) for _ in range(2)]
+    await host.run(victims, batch=2)
+    await wait_for(env, lambda: any(lo <= burst.first < hi for burst in port.reads), "a descriptor read")
+    pending = [burst for burst in port.reads if lo <= burst.first < hi]
+    finished = {}
+
+    async def watch_reads():
+        while len(finished) < len(pending):
+            for burst in pending:
+                if burst not in port.reads and burst not in finished:
+                    finished[burst] = env.cycle
+            await env.cycles(1)
+
+    watcher = env.start_task(watch_reads())
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
+    port.read_latency = 100
+    env.check(len(finished) == len(pending) and max(finished.values()) <= ack,
+              f"queue reset acknowledged at cycle {ack} with its descriptor read still outstanding")
+    watcher.cancel()
+    await after_reset("reading descriptors", squashed, request, ack)
+
+    # waiting for an engine
+    await host.wait_jobs(background_jobs)
+    await host.park(all_engines)
+    victims = [short(1) for _ in range(3)]
+    await host.run(victims, batch=3)
+    await host.poll(qreg(1, DEFS.QREG_SQ_HEAD), lambda value: value == ring.tail)
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
+    await host.park(0)
+    await after_reset("waiting for an engine", squashed, request, ack)
+
+    # bound behind a long job of the other queue, not started
+    await host.park(others)
+    blocker = await host.submit(host.job(0, *related(rng, 2000, 0.05), slot=0))
+    await host.poll(DEFS.REG_ENG_STATUS, lambda value: value >> 8 + engine & 1)
+    victim = await host.submit(short(1))
+    await host.poll(DEFS.REG_PROF_PINS + 4 * victim_slot, lambda value: value & 0x3F or value >> 8 & 0x3F)
+    env.check(blocker.entry is None, "the long job finished before a job was bound behind it")
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
+    await check_pins(env, host, victim_slot, 0, "after the reset with a bound job")
+    await host.wait_jobs([blocker])
+    await after_reset("bound", squashed, request, ack)
+
+    # running
+    victim = await host.submit(host.job(1, *related(rng, 2000, 0.05), slot=victim_slot, isolate=True))
+    await wait_for(env, lambda: traffic.first_read(victim) is not None, "the running job's first read")
+    await env.cycles(600)
+    env.check(victim.entry is None, "the long job finished before the reset")
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
+    await after_reset("running", squashed, request, ack, alone=True)
+
+    # tracing, with the walk held by the write address channel
+    traffic.aw_held = True
+    query, target = related(rng, 500, 0.2)
+    victim = await host.submit(host.job(1, query, target, slot=victim_slot, cigar=True, isolate=True))
+    words = victim.outcome(1).completion["words"]
+    env.check(words >= 60, f"the traced job has only {words} CIGAR words")
+    await wait_for(env, lambda: traffic.first_read(victim) is not None, "the traced job's first read")
+    await env.cycles(1500)
+    env.check(not traffic.writes_to(victim.raddr, victim.raddr + victim.rsize),
+              "the traced job wrote with the write address channel held")
+
+    def release():
+        traffic.aw_held = False
+
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1, release=release)
+    traffic.aw_held = False
+    await after_reset("tracing", squashed, request, ack, alone=True)
+
+    # payload writes in flight
+    port.write_latency = HOLD_LATENCY
+    victim = await host.submit(short(1, cigar=True))
+    buffer = (victim.raddr, victim.raddr + victim.rsize)
+    await wait_for(env, lambda: traffic.writes_to(*buffer), "a CIGAR write")
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
+    port.write_latency = 100
+    payload = traffic.writes_to(*buffer)
+    env.check(all(burst.b_cycle is not None and burst.b_cycle <= ack for burst in payload),
+              f"queue reset acknowledged at cycle {ack} before the response of a CIGAR write issued before it")
+    await after_reset("writing CIGAR words", squashed, request, ack)
+
+    # completion write in flight
+    port.write_latency = HOLD_LATENCY
+    cq = (ring.cq_base, ring.cq_base + ENTRY_BYTES * ring.cq_size)
+    before = len(traffic.writes_to(*cq))
+    victim = await host.submit(short(1))
+    await wait_for(env, lambda: len(traffic.writes_to(*cq)) > before, "a completion write")
+    squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
+    port.write_latency = 100
+    entries = traffic.writes_to(*cq)[before:]
+    env.check(all(burst.b_cycle is not None and burst.b_cycle <= ack for burst in entries),
+              f"queue reset acknowledged at cycle {ack} before the response of a completion write")
+    await after_reset("writing the completion", squashed, request, ack)
+
+    # every tag is free again: with the engines parked exactly 32 descriptors are fetched
+    await host.wait_idle()
+    await host.park(all_engines)
+    before = ring.tail
+    probe = [short(1) for _ in range(40)]
+    await host.run(probe, batch=40)
+    await env.cycles(2000)
+    head = (await host.read_queue(1, DEFS.QREG_SQ_HEAD) - before) % ring.sq_size
+    status = await host.queue_status(1)
+    in_flight = status >> DEFS.QSTAT_INFLIGHT_LSB & 0x3F
+    env.check(head == DEFS.NUM_TAGS and in_flight == DEFS.NUM_TAGS, f"with every engine parked SQ_HEAD stopped "
+              f"at {head} with {in_flight} jobs in flight, expected {DEFS.NUM_TAGS}")
+    await host.park(0)
+    await host.finish()
+    for slot in profiles:
+        await check_pins(env, host, slot, 0, "with every job complete")
+    print("QUEUE_RESET " + " ".join(f"{stage.replace(' ', '_')}={cycles}" for stage, cycles in durations.items()))
+
+
+async def abort_round(env, host, traffic, lite, running, queue=2):
+    # one running job per engine, a bound one behind each and one more waiting
+    all_engines = everyone(env)
+    for engine, job in enumerate(running):
+        await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
+        await host.submit(job)
+        await host.poll(DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1)
+    rng = env.rng
+    extra = []
+    for _ in range(len(running) + 1):
+        query, target = related(rng, rng.randint(50, 200), 0.1)
+        extra.append(await host.submit(host.job(queue, query, target)))
+    await host.write(DEFS.REG_ENG_PARK, 0)
+    await wait_for(env, lambda: all(traffic.first_read(job) is not None for job in running), "the first reads")
+    await env.cycles(400)
+    jobs = running + extra
+    for job in jobs:
+        job.accept = (DEFS.ST_ABORTED,)
+    mark = env.cycle
+    await host.abort_queue(queue)
+    control = qreg(queue, DEFS.QREG_CTRL)
+    request = min(cycle for cycle, addr, value in lite.writes
+                  if cycle >= mark and addr == control and value >> DEFS.QCTRL_ABORT & 1)
+    idle = env.cycle
+    await host.wait_jobs(jobs)
+    aborted = [job for job in jobs if job.entry["status"] == DEFS.ST_ABORTED]
+    latest = max((job.entry_cycle for job in aborted), default=request)
+    return jobs, aborted, latest - request, idle - request
+
+
+@testcase(cycles=200_000)
+async def test_abort_running(env):
+    rng = env.rng
+    profiles = {0: dna_profile()}
+    host, traffic, lite = await start(env, profiles, {2: (4, 4)})
+    figures = []
+
+    # score-only 20,000 x 20,000 jobs
+    running = []
+    for engine in range(env.num_engines):
+        mode = (GLOBAL, SEMI)[engine % 2]
+        running.append(host.job(2, *related(rng, 20_000 if engine < 2 else 4000, 0.03), mode=mode,
+                                isolate=True))
+    jobs, aborted, latency, busy = await abort_round(env, host, traffic, lite, running)
+    for job in running:
+        env.check(job.entry["status"] == DEFS.ST_ABORTED, f"a running {len(job.query)}x{len(job.target)} "
+                  f"score-only job completed {job.entry['status']:#x} after the abort")
+    figures.append(f"score_only={latency} status_clear={busy}")
+    print(f"ABORT score-only last ABORTED completion {latency} cycles after the request, STATUS[2] clear "
+          f"within {busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
+
+    # CIGAR jobs, one spanning three tiles and one in a single tile
+    await host.set_ctrl(2, enable=True)
+    running = []
+    for engine in range(env.num_engines):
+        length = LONG if engine % 2 == 0 else 510
+        running.append(host.job(2, *related(rng, length, 0.1), cigar=True, isolate=True))
+    jobs, aborted, latency, busy = await abort_round(env, host, traffic, lite, running)
+    for job in running:
+        if len(job.query) == LONG:
+            env.check(job.entry["status"] == DEFS.ST_ABORTED, f"a running 3-tile CIGAR job completed "
+                      f"{job.entry['status']:#x} after the abort")
+    figures.append(f"cigar={latency} status_clear={busy}")
+    print(f"ABORT CIGAR last ABORTED completion {latency} cycles after the request, STATUS[2] clear within "
+          f"{busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
+
+    # the queue runs again
+    await host.set_ctrl(2, enable=True)
+    again = []
+    for _ in range(3):
+        query, target = related(rng, rng.randint(50, 300), 0.1)
+        again.append(host.job(2, query, target, cigar=True))
+    await run_checked(env, host, again, profiles)
+    await host.finish()
+    await check_pins(env, host, 0, 0, "with every job complete")
+    print("ABORT_LATENCY " + " ".join(figures))
