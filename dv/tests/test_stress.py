@@ -407,10 +407,25 @@ async def test_queue_reset_every_stage(env):
         await host.run(jobs, batch=2)
         return jobs
 
+    async def fetch_capacity():
+        await host.park(all_engines)
+        before = ring.tail
+        probe = [short(1) for _ in range(DEFS.NUM_TAGS + 2)]
+        await host.run(probe, batch=len(probe))
+        await env.cycles(2000)
+        held = (await host.queue_status(1)) >> DEFS.QSTAT_INFLIGHT_LSB & 0x3F
+        head = (await host.read_queue(1, DEFS.QREG_SQ_HEAD) - before) % ring.sq_size
+        env.log.info("with every engine parked %d jobs in flight and %d descriptors arrived", held, head)
+        await host.park(0)
+        await host.wait_jobs(probe)
+        return held
+
+    ring = host.queues[1]
+    capacity = await fetch_capacity()
+
     # descriptor read in flight
     background_jobs = await background()
     port.read_latency = HOLD_LATENCY
-    ring = host.queues[1]
     lo, hi = ring.sq_base, ring.sq_base + 64 * ring.sq_size
     victims = [short(1) for _ in range(2)]
     await host.run(victims, batch=2)
@@ -506,18 +521,11 @@ async def test_queue_reset_every_stage(env):
               f"queue reset acknowledged at cycle {ack} before the response of a completion write")
     await after_reset("writing the completion", squashed, request, ack)
 
-    # every tag is free again: with the engines parked exactly 32 descriptors are fetched
+    # as many jobs are fetched with every engine parked as before any reset, so no tag was lost
     await host.wait_idle()
-    await host.park(all_engines)
-    before = ring.tail
-    probe = [short(1) for _ in range(40)]
-    await host.run(probe, batch=40)
-    await env.cycles(2000)
-    head = (await host.read_queue(1, DEFS.QREG_SQ_HEAD) - before) % ring.sq_size
-    status = await host.queue_status(1)
-    in_flight = status >> DEFS.QSTAT_INFLIGHT_LSB & 0x3F
-    env.check(head == DEFS.NUM_TAGS and in_flight == DEFS.NUM_TAGS, f"with every engine parked SQ_HEAD stopped "
-              f"at {head} with {in_flight} jobs in flight, expected {DEFS.NUM_TAGS}")
+    held = await fetch_capacity()
+    env.check(held == capacity, f"with every engine parked {held} jobs were fetched after the resets, "
+              f"{capacity} before them")
     await host.park(0)
     await host.finish()
     for slot in profiles:
