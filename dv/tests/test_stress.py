@@ -1,4 +1,4 @@
-from driver import GLOBAL, SEMI, Host, dna_profile, model_seq, mutate, qreg, race_logic_profile, random_dna
+from driver import GLOBAL, SEMI, Host, dna_profile, model_align, model_seq, mutate, qreg, race_logic_profile, random_dna
 from env import BEAT_BYTES, DEFS, ENTRY_BYTES, testcase
 from test_review import check_invariants
 
@@ -210,7 +210,8 @@ async def test_backward_pass_end(env):
 
     async def victim(prepare):
         job = host.job(0, *related(rng, LONG, 0.04), cigar=True, isolate=True)
-        env.check(job.outcome(1).result.tiles == 3, "the victim does not span three tiles")
+        tiles = model_align.align(job.query, job.target, profiles[0], GLOBAL).tiles
+        env.check(tiles == 3, f"the victim spans {tiles} tiles")
         await prepare(job)
         return job
 
