@@ -366,6 +366,7 @@ async def test_refetch_with_prefetch(env):
     stats = {"race_logic": profiles[1]}
     for job in long_jobs:
         env.check(job.entry["status"] == DEFS.ST_OK, f"a long CIGAR job completed {job.entry['status']:#x}")
+    for job in long_jobs + bound + traffic_jobs:
         check_invariants(env, job, profiles[job.slot], stats)
     env.log.info("%d long, %d bound and %d other jobs exact, %d descriptors fetched and %d commits during the "
                  "long jobs", len(long_jobs), len(bound), len(traffic_jobs), fetched, committed)
@@ -399,9 +400,7 @@ async def test_queue_reset_every_stage(env):
             held = await host.read(DEFS.REG_ENG_STATUS) >> 8 & ~others & all_engines
             env.check(not held, f"ENG_STATUS shows engine {engine} still holding the job squashed while {stage}")
         await host.set_ctrl(1, enable=True)
-        again = [short(1, cigar=True), short(1)]
-        await host.run(again, batch=2)
-        await host.wait_jobs(again)
+        await run_checked(env, host, [short(1, cigar=True), short(1, slot=1)], profiles)
 
     async def background():
         jobs = [short(0, slot=0) for _ in range(2)]
