@@ -143,6 +143,14 @@ async def wait_for(env, condition, what, limit=50_000):
         waited += 4
 
 
+async def poll(env, host, offset, done, what, limit=20_000):
+    end = env.cycle + limit
+    while not done(await host.read(offset)):
+        if env.cycle > end:
+            env.fail(f"{what} not seen within {limit} cycles")
+        await env.cycles(16)
+
+
 async def reset_queue(env, host, traffic, lite, index, release=None):
     # reset request and acknowledgement as seen on the register port
     queue = host.queues[index]
@@ -303,7 +311,8 @@ async def test_refetch_with_prefetch(env):
         slot = engine % 2
         job = host.job(0, *related(rng, LONG, 0.04), slot=slot, cigar=True)
         long_jobs.append(await host.submit(job))
-        await host.poll(DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1)
+        await poll(env, host, DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1,
+                   f"engine {engine} taking a long job")
 
     # a short job bound behind each, seen by its pin
     bound = []
@@ -312,8 +321,9 @@ async def test_refetch_with_prefetch(env):
         query, target = related(rng, rng.randint(60, 200), 0.1)
         job = await host.submit(host.job(0, query, target, slot=3, cigar=rng.random() < 0.5))
         bound.append(job)
-        await host.poll(DEFS.REG_PROF_PINS + 4 * 3,
-                        lambda value, count=len(bound): (value & 0x3F) + (value >> 8 & 0x3F) >= count)
+        await poll(env, host, DEFS.REG_PROF_PINS + 4 * 3,
+                   lambda value, count=len(bound): (value & 0x3F) + (value >> 8 & 0x3F) >= count,
+                   f"a short job bound behind the long job of engine {engine}")
     await host.write(DEFS.REG_ENG_PARK, 0)
     running = sum(1 for job in long_jobs if job.entry is None)
     env.check(running == env.num_engines, f"only {running} long jobs still ran when the bound jobs were placed")
@@ -453,7 +463,7 @@ async def test_queue_reset_every_stage(env):
     await host.park(all_engines)
     victims = [short(1) for _ in range(3)]
     await host.run(victims, batch=3)
-    await host.poll(qreg(1, DEFS.QREG_SQ_HEAD), lambda value: value == ring.tail)
+    await poll(env, host, qreg(1, DEFS.QREG_SQ_HEAD), lambda value: value == ring.tail, "the descriptors arriving")
     squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
     await host.park(0)
     await after_reset("waiting for an engine", squashed, request, ack)
@@ -461,9 +471,10 @@ async def test_queue_reset_every_stage(env):
     # bound behind a long job of the other queue, not started
     await host.park(others)
     blocker = await host.submit(host.job(0, *related(rng, 2000, 0.05), slot=0))
-    await host.poll(DEFS.REG_ENG_STATUS, lambda value: value >> 8 + engine & 1)
+    await poll(env, host, DEFS.REG_ENG_STATUS, lambda value: value >> 8 + engine & 1, "the long job bound")
     victim = await host.submit(short(1))
-    await host.poll(DEFS.REG_PROF_PINS + 4 * victim_slot, lambda value: value & 0x3F or value >> 8 & 0x3F)
+    await poll(env, host, DEFS.REG_PROF_PINS + 4 * victim_slot, lambda value: value & 0x3F or value >> 8 & 0x3F,
+               "a job bound behind the long job")
     env.check(blocker.entry is None, "the long job finished before a job was bound behind it")
     squashed, request, ack = await reset_queue(env, host, traffic, lite, 1)
     await check_pins(env, host, victim_slot, 0, "after the reset with a bound job")
@@ -488,6 +499,8 @@ async def test_queue_reset_every_stage(env):
     await env.cycles(1500)
     env.check(not traffic.writes_to(victim.raddr, victim.raddr + victim.rsize),
               "the traced job wrote with the write address channel held")
+    held = await host.read(DEFS.REG_ENG_STATUS) >> 8 + engine & 1
+    env.check(held, f"engine {engine} no longer held the traced job when the walk was to be held")
 
     def release():
         traffic.aw_held = False
@@ -539,7 +552,8 @@ async def abort_round(env, host, traffic, lite, running, queue=2):
     for engine, job in enumerate(running):
         await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
         await host.submit(job)
-        await host.poll(DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1)
+        await poll(env, host, DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1,
+                   f"engine {engine} taking a job")
     rng = env.rng
     extra = []
     for _ in range(len(running) + 1):
