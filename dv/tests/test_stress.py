@@ -224,8 +224,9 @@ async def test_backward_pass_end(env):
         return job
 
     async def then_followers(victim_job, expected):
-        env.check(victim_job.entry["status"] == expected, f"a 3-tile CIGAR job ended in its backward pass "
-                  f"completed {victim_job.entry['status']:#x}, expected {expected:#x}")
+        if expected is not None:
+            env.check(victim_job.entry["status"] == expected, f"a 3-tile CIGAR job ended in its backward pass "
+                      f"completed {victim_job.entry['status']:#x}, expected {expected:#x}")
         jobs = followers(host, rng, 0)
         for key, value in (await run_checked(env, host, jobs, profiles)).items():
             if key != "race_logic":
@@ -286,9 +287,7 @@ async def test_backward_pass_end(env):
     env.check(job in squashed and job.entry is None, "the reset job was not squashed")
     await check_pins(env, host, 0, 0, "after the queue reset")
     await host.set_ctrl(0, enable=True)
-    jobs = followers(host, rng, 0)
-    await run_checked(env, host, jobs, profiles)
-    checked.extend(jobs)
+    await then_followers(job, None)
 
     await host.park(0)
     await host.finish()
