@@ -358,11 +358,14 @@ async def test_refetch_with_prefetch(env):
     guard = host.spawn(watchdog())
     feeder = host.spawn(feed())
     committer = host.spawn(commit())
-    head = await host.read_queue(1, DEFS.QREG_SQ_HEAD)
+    window = env.cycle
     commits = state["commits"]
     while any(job.entry is None for job in long_jobs):
         await env.cycles(256)
-    fetched = (await host.read_queue(1, DEFS.QREG_SQ_HEAD) - head) % 32
+    ring = host.queues[1]
+    fetched = len({(line - ring.sq_base) // 64 for line, cycles in traffic.beats.items()
+                   if ring.sq_base <= line < ring.sq_base + 64 * ring.sq_size
+                   and any(window <= cycle <= env.cycle for cycle in cycles)})
     committed = state["commits"] - commits
     state["stop"] = True
     await feeder
