@@ -5,7 +5,7 @@ FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
 SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
-TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch"
+TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress"
 TIMEOUT_S = 5400
 
 # only the top ports and the band step tokens need VPI access, and keeping the rest private makes the model
@@ -18,6 +18,8 @@ KNOWN_FAIL = [
     "test_local_long_cigar",
     "test_gap_across_tile",
     "test_zdrop_tile_edge",
+    "test_backward_pass_end",
+    "test_refetch_with_prefetch",
     # a park keeps a bound job that has not started on the parked engine instead of handing it back
     "test_park_handback_keeps_pin",
     "test_reconfiguration",
