@@ -22,14 +22,14 @@ known-issues list in the README carries every such row.
      - Successive jobs take the two ends of the pointer store in turn. A job starts at an end only after the
        walker has finished the job that last used that end, and the array never writes a word the walker
        still has to read. It stalls instead.
-     - planned: ``test_cigar_long_then_short`` (rescoring every CIGAR)
+     - ``test_cigar_long_then_short`` (rescoring every CIGAR), ``tb.test_long_short_long``
    * - R2
      - One-port pointer banks with 256-bit rows cannot take an array write and two walker reads per cycle,
        and a row plus its move bit does not fit 512 times in 131,072 bits.
      - high
      - Banks are 1R1W, 256 words of 512 bits, two rows per word, alternating between banks. Move bits sit in
        a separate 1,024-entry register array.
-     - planned: throughput measurement and the walker-rate check of the traceback testbench
+     - ``test_throughput`` (88% of peak), ``tb.test_walker_rate`` (at least 1.9 moves per cycle)
    * - R3
      - A job handed back by a park is bound to another engine and pins the slot's new copy, so the old copy
        never drains or the job runs under the wrong generation.
@@ -44,14 +44,14 @@ known-issues list in the README carries every such row.
      - Each queue has an epoch. Old-epoch jobs are squashed at every stage, their reads dropped on return,
        and the reset completes only when nothing of the old epoch remains.
      - ``test_queue_reset`` (jobs of the reset queue in flight, pins returned), ``cln_disp_tags`` and
-       ``cln_wr_tags`` of ``make formal`` (a squashed tag is released once, with its pin). Planned:
+       ``cln_wr_tags`` of ``make formal`` (a squashed tag is released once, with its pin),
        ``test_queue_reset_every_stage``
    * - R5
      - A semi-global job has already found a qualifying cell, its band then decays, and early rejection
        throws the result away.
      - high
      - Early rejection applies only while no reportable result reaches the minimum.
-     - ``test_early_rejection`` (random jobs of all modes against the model). Planned:
+     - ``test_early_rejection`` (random jobs of all modes against the model),
        ``test_rejection_after_qualifying``
    * - R6
      - Two commits to one slot a few cycles apart both fill the shadow copy, so jobs pin a mix of two images
@@ -81,7 +81,7 @@ known-issues list in the README carries every such row.
      - high
      - The band slides along the last query row, and the next job's start band is preloaded so a switch
        costs no fill cycles.
-     - planned: ``test_throughput``
+     - ``test_throughput`` (88% of peak), ``test_job_switch``
    * - R10
      - A tiled CIGAR job whose optimal path misses a restart cell scores lower than the unbanded optimum
        although the band covered that path.
@@ -94,7 +94,7 @@ known-issues list in the README carries every such row.
        rejection test of one step at a time rejects a job the diagonal path would pass.
      - high
      - Rejection needs the bound to fail on two consecutive steps, because every path visits one of them.
-     - model self-test ``test_early_rejection_needs_two_steps``. Planned: ``test_rejection_two_steps``
+     - model self-test ``test_early_rejection_needs_two_steps``, ``test_rejection_two_steps``
    * - S2
      - A long local CIGAR job whose first tile holds only chance matches ends at that tile's best cell
        outside the overlap, far below the alignment the band holds later.
@@ -108,8 +108,8 @@ known-issues list in the README carries every such row.
        last-row cell with a false insertion instead of the clipped best cell.
      - medium
      - The last row counts as reached only from the first step whose band maximum lies on it.
-     - model self-test ``test_semi_zdrop_clips_before_last_row``, and ``test_zdrop`` against the model.
-       Planned: ``test_zdrop_read_end``
+     - model self-test ``test_semi_zdrop_clips_before_last_row``, ``test_zdrop`` against the model, and
+       ``test_zdrop_read_end``
    * - S4
      - A gap that ends on a restart cell is charged two opens by the tiles but written as one merged run,
        so the CIGAR rescores higher than the reported score.
