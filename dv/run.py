@@ -2,6 +2,7 @@
 import argparse
 import importlib.util
 import os
+import shutil
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -103,6 +104,17 @@ def run_suite(name, path):
     return read_results(results), set(getattr(config, "KNOWN_FAIL", []))
 
 
+def use_compiler_cache():
+    # mutant copies differ in one module, so most objects of a rebuild come from the cache
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*")
@@ -111,6 +123,7 @@ def main():
     parser.add_argument("--testcase", action="append", default=[])
     args = parser.parse_args()
     TESTCASES[:] = args.testcase
+    use_compiler_cache()
 
     suites = discover()
     if args.list:

@@ -59,7 +59,8 @@ def run(row, python, build_jobs):
     command = [python, "dv/run.py", row["suite"], "-j", str(build_jobs)]
     if row["test"]:
         command += ["--testcase", row["test"]]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    environment = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"), CCACHE_BASEDIR=str(copy))
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=environment)
     (copy / "mutant.log").write_text(result.stdout + result.stderr)
     if result.returncode == TEST_FAILED:
         return "killed"
