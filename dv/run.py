@@ -22,7 +22,10 @@ BUILD_ARGS = [
     "-CFLAGS", "-O1",
 ]
 PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+# line coverage counts every branch arm as its own point, toggle coverage is left out to keep the top small
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 TESTCASES = []
+OPTIONS = {"coverage": False}
 
 
 def discover():
@@ -55,7 +58,8 @@ def read_results(path):
 
 def run_suite(name, path):
     config = load_config(name, path)
-    build_dir = ROOT / "build" / "sim" / name
+    coverage = OPTIONS["coverage"]
+    build_dir = ROOT / "build" / ("cov" if coverage else "sim") / name
     build_dir.mkdir(parents=True, exist_ok=True)
     filelist_args = []
     for filelist in config.FILELISTS:
@@ -68,7 +72,8 @@ def run_suite(name, path):
             hdl_toplevel=config.TOPLEVEL,
             parameters=config.PARAMETERS,
             defines=config.DEFINES,
-            build_args=BUILD_ARGS + filelist_args + list(getattr(config, "BUILD_ARGS", [])),
+            build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []) + filelist_args +
+            list(getattr(config, "BUILD_ARGS", [])),
             build_dir=build_dir,
             cwd=ROOT,
             log_file=build_dir / "build.log",
@@ -81,6 +86,11 @@ def run_suite(name, path):
     os.environ["SIM_CMD_PREFIX"] = f"timeout {getattr(config, 'TIMEOUT_S', DEFAULT_TIMEOUT_S)}"
     sys.path[:0] = [str(path.parent), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests")]
     results = build_dir / "results.xml"
+    plusargs = list(PLUSARGS)
+    if coverage:
+        data = build_dir / "coverage.dat"
+        data.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data}")
     try:
         sim.test(
             test_module=config.TEST_MODULE,
@@ -88,7 +98,7 @@ def run_suite(name, path):
             hdl_toplevel_lang="verilog",
             testcase=TESTCASES or getattr(config, "TESTCASES", None),
             seed=SEED,
-            plusargs=PLUSARGS,
+            plusargs=plusargs,
             build_dir=build_dir,
             results_xml=str(results),
         )
@@ -109,8 +119,11 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--testcase", action="append", default=[])
+    parser.add_argument("--coverage", action="store_true",
+                        help="build in build/cov with coverage and write build/cov/<suite>/coverage.dat")
     args = parser.parse_args()
     TESTCASES[:] = args.testcase
+    OPTIONS["coverage"] = args.coverage
 
     suites = discover()
     if args.list:

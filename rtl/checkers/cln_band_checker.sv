@@ -41,6 +41,9 @@ module cln_band_checker #(
     input logic                           tb_start_ok,
     input logic                           tb_row_stall,
     input logic                           tb_pend_q,
+    input logic                           nj_ready,
+    input logic                           credit_ok,
+    input logic                           loop_free,
     input logic [$clog2(RES_DEPTH+1)-1:0] band_credit_q
 );
 
@@ -115,5 +118,10 @@ module cln_band_checker #(
 
   no_step_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv && cj_rows |-> !tb_row_stall);
+
+  // test plan covers
+  start_held_by_store :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nj_valid_q && !nj_refuse_q && nj_cigar_q && nj_ready && credit_ok && loop_free && !tb_start_ok);
 
 endmodule

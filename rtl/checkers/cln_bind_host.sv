@@ -33,5 +33,7 @@ bind cln_top cln_tag_checker #(
     .disp_pin_slot   (disp_pin_slot),
     .disp_unpin_valid(disp_unpin_valid),
     .disp_unpin_slot (disp_unpin_slot),
-    .disp_unpin_copy (disp_unpin_copy)
+    .disp_unpin_copy (disp_unpin_copy),
+    .regs_eng_park   (regs_eng_park),
+    .eng_busy        (eng_busy)
 );

@@ -5,6 +5,8 @@ module cln_disp_checker #(
     input logic                   rst_n,
     input logic [NUM_ENGINES-1:0] regs_eng_park,
     input logic [           47:0] disp_q_inflight,
+    input logic [            7:0] regs_q_reset,
+    input logic [            7:0] disp_q_reset_done,
     input logic                   disp_rdma_req_valid,
     input logic                   rdma_req_ready,
     input logic [           63:0] disp_rdma_req_addr,
@@ -157,5 +159,25 @@ module cln_disp_checker #(
 
   waiting_jobs_hold_tags :
   assert property (@(posedge clk) disable iff (!rst_n) waiting <= 6'($countones(disp_tag_busy_q)));
+
+  // test plan covers
+  logic [7:0] reset_with_jobs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_with_jobs_q <= '0;
+    end else begin
+      for (int queue = 0; queue < 8; queue++) begin
+        if (regs_q_reset[queue] && disp_q_inflight[6*queue+:6] != '0) begin
+          reset_with_jobs_q[queue] <= 1'b1;
+        end else if (disp_q_reset_done[queue]) begin
+          reset_with_jobs_q[queue] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  reset_done_with_jobs :
+  cover property (@(posedge clk) disable iff (!rst_n) (disp_q_reset_done & reset_with_jobs_q) != '0);
 
 endmodule

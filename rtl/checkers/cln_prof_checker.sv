@@ -183,4 +183,8 @@ module cln_prof_checker #(
       prof_rdma_req_addr
   ));
 
+  // test plan covers
+  commit_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) busy_result);
+
 endmodule

@@ -25,7 +25,9 @@ module cln_tag_checker #(
     input logic [              2:0] disp_pin_slot,
     input logic                     disp_unpin_valid,
     input logic [              2:0] disp_unpin_slot,
-    input logic                     disp_unpin_copy
+    input logic                     disp_unpin_copy,
+    input logic [  NUM_ENGINES-1:0] regs_eng_park,
+    input logic [  NUM_ENGINES-1:0] eng_busy
 );
 
   localparam int TAGS = 32;
@@ -140,5 +142,9 @@ module cln_tag_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) disp_unpin_valid |-> $past(
       wr_release_valid
   ));
+
+  // test plan covers
+  park_bound_job :
+  cover property (@(posedge clk) disable iff (!rst_n) (regs_eng_park & eng_busy) != '0);
 
 endmodule

@@ -108,4 +108,8 @@ module cln_tb_checker #(
   slots_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) ((slot_valid_q + 1'b1) & slot_valid_q) == '0);
 
+  // test plan covers
+  store_end_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_row_stall);
+
 endmodule

@@ -12,6 +12,7 @@ module cln_term_checker #(
     input logic [15:0] term_res_qend,
     input logic [15:0] term_res_tend,
     input logic        term_res_walk,
+    input logic        term_res_local,
     input logic [16:0] term_res_step,
     input logic [ 6:0] term_cells,
     input logic        band_info_valid,
@@ -24,7 +25,10 @@ module cln_term_checker #(
     input logic        p3_valid_q,
     input logic        p3_empty_q,
     input logic        finish,
-    input logic        step_live
+    input logic        step_live,
+    input logic        p3_last_q,
+    input logic        zdrop,
+    input logic        reject
 );
 
   result_held :
@@ -61,5 +65,25 @@ module cln_term_checker #(
 
   cells_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(term_cells) <= NUM_CELLS);
+
+  // test plan covers
+  localparam logic [7:0] STATUS_OK = 8'h00;
+  localparam logic [7:0] STATUS_SEQ_READ_ERR = 8'h21;
+
+  logic result_taken;
+  assign result_taken = term_res_valid && tb_res_ready;
+
+  local_zero_score :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_taken && term_res_local && term_res_status == STATUS_OK && term_res_score == '0);
+
+  zdrop_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) step_live && zdrop && !p3_last_q);
+
+  early_rejection :
+  cover property (@(posedge clk) disable iff (!rst_n) step_live && reject && !p3_last_q);
+
+  sequence_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) result_taken && term_res_status == STATUS_SEQ_READ_ERR);
 
 endmodule

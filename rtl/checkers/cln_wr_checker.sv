@@ -24,6 +24,8 @@ module cln_wr_checker #(
     input logic [             255:0] m_axi_wdata,
     input logic                      m_axi_bvalid,
     input logic                      m_axi_bready,
+    input logic                      wr_b_error,
+    input logic                      wr_overflow_s1,
     input logic                      wr_b_out_valid,
     input logic [               5:0] wr_b_count,
     input logic                      wr_valid_s1,
@@ -170,5 +172,15 @@ module cln_wr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_done != 0 |-> $onehot(
       wr_cpl_done
   ) && wr_release_valid);
+
+  // test plan covers
+  payload_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_b_payload_take && wr_b_error);
+
+  cigar_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_move_s1 && wr_overflow_s1);
+
+  two_engines_write :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(eng_cig_valid & wr_cig_ready) > 1);
 
 endmodule
