@@ -2,7 +2,7 @@ PYTHON ?= build/venv/bin/python
 TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
 
-.PHONY: ci lint elab test test-model formal mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab test test-model formal coverage mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci: lint elab formal test mutants-units
 
@@ -35,6 +35,10 @@ formal:
 	    (cd dv/formal && sby -f -d ../../build/formal/$${proof}_$$task $$proof.sby $$task); \
 	  done; \
 	done
+
+# the top-level suite and the unit testbenches, built with coverage in build/cov
+coverage:
+	$(PYTHON) dv/coverage/run.py
 
 # rows of units whose own testbench passes run in CI, the rest with make mutants
 mutants-units:

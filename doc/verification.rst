@@ -103,3 +103,81 @@ dispatcher, the engines and the writer. ``cln_prof_checker`` holds the pin-count
      - ``issue_free``, ``bind_fetched``, ``cpl_fetched``, ``result_bound``, ``write_once``,
        ``release_ended``, ``busy_while_live``, ``unpin_pinned``, ``no_unpin_unpinned``,
        ``pin_with_binding``, ``unpin_after_release``
+
+Coverage
+--------
+
+``make coverage`` builds the top-level suite and the testbenches of the read DMA, the array, the traceback
+walker and the result writer with Verilator line and user coverage in ``build/cov/<suite>``, runs them and
+merges their data files with ``verilator_coverage``. Verilator counts every arm of an ``if`` or ``case``
+statement as a point of its own beside the block points of the lines, so lines and branches are both read
+from the same data. A point counts as hit when any instance of its module hits it, and the unit testbenches
+add to the figures of the files they share with the top. Toggle coverage is not collected.
+
+The target reports lines and branches for every RTL file and in total. It fails when lines and branches
+together fall below 90%, when a cover point of the table below is never hit, when a suite writes no data
+file or when a test fails that its configuration does not list in ``KNOWN_FAIL``. The points that were
+never hit are listed in ``build/cov/missed.txt``, and annotated sources are written to
+``build/cov/annotated``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with a file pattern, a region and its reason.
+A region is a whole file (``*``), the lines that contain a text (``line TEXT``), or the lines from one text
+to the next line that contains another (``from TEXT to TEXT``). Regions are found by their text so that a
+row still holds after the file is edited, and a row whose file or text is not found fails the target. Code
+is excluded only when it cannot run in this build, never because no test reaches it. The bound checkers are
+excluded because they are testbench code, and the two RAM wrappers because their arrays are behavioural
+models of the memory macros that the layout build uses instead.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in the bound checkers. The list that
+the target checks is ``dv/coverage/cover_points.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - point
+     - checker
+     - situation
+   * - ``commit_busy``
+     - ``cln_prof_checker``
+     - A profile commit is answered with ``BUSY``.
+   * - ``reset_done_with_jobs``
+     - ``cln_disp_checker``
+     - A queue reset that was requested while jobs of the queue were in flight is acknowledged.
+   * - ``park_bound_job``
+     - ``cln_tag_checker``
+     - An engine is parked while it still holds a job bound to it.
+   * - ``payload_write_error``
+     - ``cln_wr_checker``
+     - A payload write gets an error response.
+   * - ``cigar_overflow``
+     - ``cln_wr_checker``
+     - A result leaves the first writer stage with more CIGAR words than its buffer holds.
+   * - ``two_engines_write``
+     - ``cln_wr_checker``
+     - Two engines hand CIGAR words to the writer in the same cycle.
+   * - ``local_zero_score``
+     - ``cln_term_checker``
+     - A local job completes with status ``OK`` and score 0.
+   * - ``zdrop_stop``
+     - ``cln_term_checker``
+     - A job is stopped by Z-drop before its last step.
+   * - ``early_rejection``
+     - ``cln_term_checker``
+     - A job is stopped by early rejection before its last step.
+   * - ``sequence_read_error``
+     - ``cln_term_checker``
+     - A job completes with ``SEQ_READ_ERR`` after a read error on one of its sequences.
+   * - ``store_end_stall``
+     - ``cln_tb_checker``
+     - The walker raises ``tb_row_stall`` because the array has reached the end of the pointer store that
+       the walker still has to read.
+   * - ``start_held_by_store``
+     - ``cln_band_checker``
+     - A CIGAR job that is otherwise ready to start waits for ``tb_start_ok``.
