@@ -159,7 +159,7 @@ def main():
 
     points = read_points(merged)
     user = {ident: count for ident, count in points.items() if ident[3] == "user"}
-    code = {ident: count for ident, count in points.items() if ident[3] == "line"}
+    code = {ident: count for ident, count in points.items() if ident[3] in ("line", "branch")}
     kept, dropped, problems = apply_exclusions(code, load_table(EXCLUSIONS))
     failures += problems
 
@@ -168,7 +168,7 @@ def main():
     missed = defaultdict(list)
     for ident, count in kept.items():
         row = per_file[ident[0]]
-        offset = 0 if ident[4] == "block" else 2
+        offset = 0 if ident[3] == "line" else 2
         row[offset] += count > 0
         row[offset + 1] += 1
         if not count:
