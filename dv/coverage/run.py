@@ -11,7 +11,10 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv/coverage"
 WORK = ROOT / "build/cov"
-SUITES = ["tests", "array", "rdma", "tb", "wr"]
+# the top-level suite and the unit testbenches run side by side, each stream one suite after another
+STREAMS = [["tests"], ["array", "rdma", "tb", "wr"]]
+SUITES = [suite for stream in STREAMS for suite in stream]
+SUMMARY = ("PASS", "FAIL", "XFAIL", "XPASS", "ERROR", "known issues")
 EXCLUSIONS = HERE / "exclusions.tsv"
 COVER_POINTS = HERE / "cover_points.tsv"
 GOAL = 90.0
@@ -133,12 +136,22 @@ def main():
     failures = []
 
     if not args.no_run:
+        WORK.mkdir(parents=True, exist_ok=True)
         started = time.monotonic()
-        command = [args.python, str(ROOT / "dv/run.py"), "--coverage", "-j", str(args.jobs)] + SUITES
-        status = subprocess.run(command, cwd=ROOT).returncode
+        runs = []
+        for number, stream in enumerate(STREAMS):
+            log = WORK / f"stream{number}.log"
+            command = [args.python, str(ROOT / "dv/run.py"), "--coverage", "-j", str(args.jobs)] + stream
+            runs.append((stream, log, subprocess.Popen(command, cwd=ROOT, stdout=open(log, "w"),
+                                                       stderr=subprocess.STDOUT)))
+        for stream, log, process in runs:
+            status = process.wait()
+            for line in log.read_text(errors="replace").splitlines():
+                if line.startswith(SUMMARY) or line.endswith("skipped"):
+                    print(line)
+            if status:
+                failures.append(f"dv/run.py --coverage {' '.join(stream)} returned {status}, see {log}")
         print(f"coverage run took {(time.monotonic() - started) / 60:.1f} minutes")
-        if status:
-            failures.append(f"dv/run.py --coverage returned {status}")
 
     files = []
     for suite in SUITES:
