@@ -109,10 +109,11 @@ Coverage
 
 ``make coverage`` builds the top-level suite and the testbenches of the read DMA, the array, the traceback
 walker and the result writer with Verilator line and user coverage in ``build/cov/<suite>``, runs them and
-merges their data files with ``verilator_coverage``. Verilator counts every arm of an ``if`` or ``case``
-statement as a point of its own beside the block points of the lines, so lines and branches are both read
-from the same data. A point counts as hit when any instance of its module hits it, and the unit testbenches
-add to the figures of the files they share with the top. Toggle coverage is not collected.
+merges their data files with ``verilator_coverage``. The top-level suite runs beside the four unit
+testbenches, which run one after another. Verilator gives a block of statements and every arm of an ``if``
+or ``case`` statement a point of its own, filed either as a line or as a branch, and the target reports both
+kinds as Verilator files them. A point counts as hit when any instance of its module hits it, and the unit
+testbenches add to the figures of the files they share with the top. Toggle coverage is not collected.
 
 The target reports lines and branches for every RTL file and in total. It fails when lines and branches
 together fall below 90%, when a cover point of the table below is never hit, when a suite writes no data
