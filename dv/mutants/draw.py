@@ -110,9 +110,12 @@ def main():
         drawn += [keys[key] for key in shuf(lines, count, f"{args.seed}-{kind}")]
 
     rows = existing[:]
+    # a row whose line is gone leaves the table, and its number is not given again
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for path, number, kind, old, new in drawn:
         suite, test = suite_for(path)
-        rows.append([f"m{len(rows) + 1:02d}", path, str(number), kind, old.strip(), new.strip(), suite, test])
+        rows.append([f"m{next_id:02d}", path, str(number), kind, old.strip(), new.strip(), suite, test])
+        next_id += 1
     TABLE.write_text("\t".join(COLUMNS) + "\n" + "".join("\t".join(row) + "\n" for row in rows))
     print(f"{len(drawn)} rows added, {len(rows)} in {TABLE.relative_to(ROOT)}")
 
