@@ -154,15 +154,36 @@ Dispatcher and engines
    * - ``disp_job_slot[2:0]``, ``disp_job_copy``
      - out
      - pinned profile slot and copy
+   * - ``disp_park[n]``
+     - out
+     - ``ENG_PARK[n]``, the engine starts no job and hands back those it has not started
+   * - ``eng_handback_valid[n]``, ``eng_handback_tag[5n +: 5]``
+     - in
+     - a job handed back, at most one per engine per cycle, taken in the cycle it is offered
    * - ``eng_busy[n]``
      - in
-     - the engine holds a job in any stage
+     - the engine holds a job in any stage, a handed-back job excluded
    * - ``eng_cells[7n +: 7]``
      - in
      - cell updates counted this cycle
 
 ``eng_job_ready`` is high while the lane has room for a job. The dispatcher binds to the lowest-numbered
 ready engine that is not parked.
+
+At its first binding a job pins the active copy of its slot, and the dispatcher writes the job with that
+copy and its generation into a job table of 32 entries, one per tag. A parked engine hands back the job in
+its band's next-job slot and then, one per cycle in binding order, the jobs its lane holds that it has not
+offered to the band. The dispatcher marks each tag it takes back, reads the lowest marked tag from the job
+table into a return register, and binds that job ahead of the job queue to the next engine that is ready
+and not parked. The rebinding takes no pin and keeps the copy and generation, and the tag table entry
+is rewritten with the new engine. An aborted or squashed job that was handed back is bound again, and the
+writer replaces or drops its result as for any running job.
+
+A job handed back by the lane is marked as offered and flushed, and one handed back by the band has its
+lane context flushed, so both streams drop the job's reads as they return, in request order, before they
+move on to the next job. The sequence number of a handed-back next job goes to the job after it. The
+dropped contexts do not count toward ``eng_busy``, so a park completes while they drain, and a read of a
+handed-back job never reaches the band.
 
 Profile store
 ~~~~~~~~~~~~~
@@ -317,6 +338,9 @@ filled at one row and one symbol per cycle.
    * - ``band_flush``
      - in
      - the job has stopped, so the lane drops the rest of its streams
+   * - ``band_back``, ``band_back_tag[4:0]``
+     - in
+     - the next job leaves the band unstarted because of a park, so the lane drops its streams
    * - ``band_rewind_valid``, ``lane_rewind_ready``
      - in, out
      - restart both streams of the running job, for the recompute of a tile

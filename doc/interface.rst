@@ -593,9 +593,12 @@ queue fetches nothing more and its remaining jobs complete as usual, until a que
 Parking
 -------
 
-Setting ``ENG_PARK[n]`` stops engine n from taking new jobs. A job bound to the engine that has not started
-is handed back to the dispatcher and runs on another engine. ``ENG_STATUS[n]`` sets when the engine holds
-no job, within the remaining cycles of its longest job plus 32. Clearing the bit unparks the engine.
+Setting ``ENG_PARK[n]`` stops engine n from taking new jobs. Every job bound to the engine that has not
+reached its step 0 is handed back to the dispatcher and runs on another engine, with the tag, pin, copy and
+generation of its first binding, and reads its sequences again there. Its completion entry names the
+engine that ran it. A handed-back job waits while every engine is parked. ``ENG_STATUS[n]`` sets when the
+engine holds no job, within the remaining cycles of its running job plus 32. Clearing the bit unparks the
+engine.
 
 Interrupts
 ----------

@@ -75,7 +75,7 @@ Assumptions
      - The read DMA answers every accepted descriptor request with two beats, the second marked last, in
        request order, and offers a beat only while the dispatcher is ready. The writer releases a tag only
        after the dispatcher has handed it out, once per hand-out. The profile store is free, so the active
-       copy and the generations may change in any cycle.
+       copy and the generations may change in any cycle. No engine hands a job back.
    * - ``cln_wr_tags``
      - Engine results and dispatcher completions hold valid and tag until taken. A tag is offered by at
        most one source at a time and is not offered again until the writer has released it, which follows
@@ -88,7 +88,9 @@ Bound checkers
 
 Every property of the proofs is also a concurrent assertion that runs in the top-level simulation.
 ``cln_tag_checker`` is bound to ``cln_top`` and follows the life and pin of all 32 tags across the
-dispatcher, the engines and the writer. ``cln_prof_checker`` holds the pin-count model and the commit rules.
+dispatcher, the engines and the writer. It also checks that a tag is held by one engine at a time, that
+only that engine hands it back or reports its result, and that a handed-back tag is bound again without
+a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules.
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +102,6 @@ dispatcher, the engines and the writer. ``cln_prof_checker`` holds the pin-count
      - ``pin_conservation``, ``pin_one_per_tag``, ``no_underflow``, ``no_overflow``,
        ``commit_into_shadow``, ``shadow_unpinned``, ``swap_unpinned``, ``pin_not_shadow``
    * - ``cln_tag_checker``
-     - ``issue_free``, ``bind_fetched``, ``cpl_fetched``, ``result_bound``, ``write_once``,
-       ``release_ended``, ``busy_while_live``, ``unpin_pinned``, ``no_unpin_unpinned``,
-       ``pin_with_binding``, ``unpin_after_release``
+     - ``issue_free``, ``bind_fetched``, ``rebind_unpinned``, ``pin_kept_when_back``, ``handback_bound``,
+       ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
+       ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_with_binding``, ``unpin_after_release``

@@ -173,6 +173,9 @@ module cln_top #(
   wire [              15:0] disp_job_tlen;
   wire [               2:0] disp_job_slot;
   wire                      disp_job_copy;
+  wire [   NUM_ENGINES-1:0] disp_park;
+  wire [   NUM_ENGINES-1:0] eng_handback_valid;
+  wire [ 5*NUM_ENGINES-1:0] eng_handback_tag;
   wire [   NUM_ENGINES-1:0] eng_busy;
   wire [ 7*NUM_ENGINES-1:0] eng_cells;
 
@@ -323,6 +326,9 @@ module cln_top #(
       .disp_job_tlen      (disp_job_tlen),
       .disp_job_slot      (disp_job_slot),
       .disp_job_copy      (disp_job_copy),
+      .disp_park          (disp_park),
+      .eng_handback_valid (eng_handback_valid),
+      .eng_handback_tag   (eng_handback_tag),
       .prof_slot_gen      (prof_slot_gen),
       .prof_slot_copy     (prof_slot_copy),
       .disp_pin_valid     (disp_pin_valid),
@@ -514,6 +520,9 @@ module cln_top #(
           .disp_job_tlen     (disp_job_tlen),
           .disp_job_slot     (disp_job_slot),
           .disp_job_copy     (disp_job_copy),
+          .disp_park         (disp_park[engine]),
+          .eng_handback_valid(eng_handback_valid[engine]),
+          .eng_handback_tag  (eng_handback_tag[5*engine+:5]),
           .eng_busy          (eng_busy[engine]),
           .eng_cells         (eng_cells[7*engine+:7]),
           .eng_tbl_req_valid (eng_tbl_req_valid[engine]),

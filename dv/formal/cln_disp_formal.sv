@@ -59,6 +59,7 @@ module cln_disp_formal (
   logic [ 15:0] disp_job_tlen;
   logic [  2:0] disp_job_slot;
   logic         disp_job_copy;
+  logic [  1:0] disp_park;
   logic         disp_pin_valid;
   logic [  2:0] disp_pin_slot;
   logic         disp_unpin_valid;
@@ -128,6 +129,9 @@ module cln_disp_formal (
       .disp_job_tlen      (disp_job_tlen),
       .disp_job_slot      (disp_job_slot),
       .disp_job_copy      (disp_job_copy),
+      .disp_park          (disp_park),
+      .eng_handback_valid (2'b00),
+      .eng_handback_tag   (10'd0),
       .prof_slot_gen      (prof_slot_gen),
       .prof_slot_copy     (prof_slot_copy),
       .disp_pin_valid     (disp_pin_valid),
@@ -380,6 +384,8 @@ module cln_disp_formal (
       if (!u_disp.disp_decide_q && u_disp.disp_tag_free_q) begin
         assert (!u_disp.disp_tag_busy_q[u_disp.disp_free_tag_q]);
       end
+      // the proof covers the dispatcher without hand-backs
+      assert (u_disp.disp_tag_back_q == '0 && !u_disp.disp_ret_valid_q);
       assert (hits == ((life_q == TAG_FETCHED) ? 6'd1 : 6'd0));
       assert (handed_q[watch_q] == (life_q == TAG_HANDED));
       assert (pinned_q == u_disp.disp_tag_pinned_q[watch_q]);

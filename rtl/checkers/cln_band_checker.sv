@@ -41,7 +41,12 @@ module cln_band_checker #(
     input logic                           tb_start_ok,
     input logic                           tb_row_stall,
     input logic                           tb_pend_q,
-    input logic [$clog2(RES_DEPTH+1)-1:0] band_credit_q
+    input logic [$clog2(RES_DEPTH+1)-1:0] band_credit_q,
+    input logic                           disp_park,
+    input logic                           band_back,
+    input logic                           job_start,
+    input logic                           shadow_row_want,
+    input logic                           shadow_sym_want
 );
 
   function automatic logic contiguous(input logic [NUM_CELLS-1:0] mask);
@@ -49,9 +54,10 @@ module cln_band_checker #(
   endfunction
 
   // lane handshakes hold
+  // only a park withdraws an offered job
   job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_job_valid && !band_job_ready |=>
+      lane_job_valid && !band_job_ready |=> disp_park ||
       lane_job_valid && $stable(
       {lane_job_tag, lane_job_qlen, lane_job_tlen, lane_job_header, lane_job_status}
   ));
@@ -96,6 +102,17 @@ module cln_band_checker #(
   width_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       nj_valid_q && !nj_refuse_q |-> nj_width_q >= 7'd1 && 32'(nj_width_q) <= NUM_CELLS);
+
+  // a parked band starts nothing and hands its next job back at once
+  parked_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_park |-> !job_start && !shadow_row_want && !shadow_sym_want);
+
+  back_next_job :
+  assert property (@(posedge clk) disable iff (!rst_n) band_back |-> nj_valid_q && disp_park);
+
+  back_empties_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) band_back |=> !nj_valid_q);
 
   // live and matrix intervals
   live_interval :

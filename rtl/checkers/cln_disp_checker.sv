@@ -1,46 +1,52 @@
 module cln_disp_checker #(
     parameter int NUM_ENGINES = 4
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [NUM_ENGINES-1:0] regs_eng_park,
-    input logic [           47:0] disp_q_inflight,
-    input logic                   disp_rdma_req_valid,
-    input logic                   rdma_req_ready,
-    input logic [           63:0] disp_rdma_req_addr,
-    input logic                   rdma_rsp_valid,
-    input logic                   disp_rdma_rsp_ready,
-    input logic                   rdma_rsp_last,
-    input logic [NUM_ENGINES-1:0] disp_job_valid,
-    input logic [NUM_ENGINES-1:0] eng_job_ready,
-    input logic [            4:0] disp_job_tag,
-    input logic                   disp_pin_valid,
-    input logic                   disp_cpl_valid,
-    input logic                   wr_cpl_ready,
-    input logic [            4:0] disp_cpl_tag,
-    input logic [            7:0] disp_cpl_status,
-    input logic                   wr_release_valid,
-    input logic [            4:0] wr_release_tag,
-    input logic [           31:0] disp_tag_busy_q,
-    input logic [            4:0] disp_free_tag_q,
-    input logic                   disp_decide,
-    input logic [            2:0] disp_sel,
-    input logic [            7:0] disp_elig_q,
-    input logic [            2:0] disp_req_count_q,
-    input logic                   disp_fetch_valid_s1,
-    input logic                   disp_fetch_valid_s2,
-    input logic                   disp_req_fifo_in_ready,
-    input logic [            2:0] disp_req_fifo_count,
-    input logic [            4:0] disp_meta_count,
-    input logic                   disp_meta_out_valid,
-    input logic                   disp_rsp_beat_q,
-    input logic                   disp_chk_valid_q,
-    input logic [            1:0] disp_job_count,
-    input logic [            1:0] disp_bad_count,
-    input logic                   disp_head_valid,
-    input logic                   disp_head_cpl,
-    input logic                   disp_head_pop,
-    input logic                   disp_bad_push
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [  NUM_ENGINES-1:0] regs_eng_park,
+    input logic [             47:0] disp_q_inflight,
+    input logic                     disp_rdma_req_valid,
+    input logic                     rdma_req_ready,
+    input logic [             63:0] disp_rdma_req_addr,
+    input logic                     rdma_rsp_valid,
+    input logic                     disp_rdma_rsp_ready,
+    input logic                     rdma_rsp_last,
+    input logic [  NUM_ENGINES-1:0] disp_job_valid,
+    input logic [  NUM_ENGINES-1:0] eng_job_ready,
+    input logic [              4:0] disp_job_tag,
+    input logic                     disp_pin_valid,
+    input logic                     disp_cpl_valid,
+    input logic                     wr_cpl_ready,
+    input logic [              4:0] disp_cpl_tag,
+    input logic [              7:0] disp_cpl_status,
+    input logic                     wr_release_valid,
+    input logic [              4:0] wr_release_tag,
+    input logic [             31:0] disp_tag_busy_q,
+    input logic [              4:0] disp_free_tag_q,
+    input logic                     disp_decide,
+    input logic [              2:0] disp_sel,
+    input logic [              7:0] disp_elig_q,
+    input logic [              2:0] disp_req_count_q,
+    input logic                     disp_fetch_valid_s1,
+    input logic                     disp_fetch_valid_s2,
+    input logic                     disp_req_fifo_in_ready,
+    input logic [              2:0] disp_req_fifo_count,
+    input logic [              4:0] disp_meta_count,
+    input logic                     disp_meta_out_valid,
+    input logic                     disp_rsp_beat_q,
+    input logic                     disp_chk_valid_q,
+    input logic [              1:0] disp_job_count,
+    input logic [              1:0] disp_bad_count,
+    input logic                     disp_head_valid,
+    input logic                     disp_head_cpl,
+    input logic                     disp_head_pop,
+    input logic                     disp_bad_push,
+    input logic                     disp_ret_valid_q,
+    input logic                     disp_ret_bind,
+    input logic                     disp_new_bind,
+    input logic [             31:0] disp_tag_back_q,
+    input logic [  NUM_ENGINES-1:0] eng_handback_valid,
+    input logic [5*NUM_ENGINES-1:0] eng_handback_tag
 );
 
   logic       rsp_take;
@@ -123,11 +129,22 @@ module cln_disp_checker #(
       ((disp_job_valid - 1'b1) & eng_job_ready & ~regs_eng_park) == 0);
 
   bind_good_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_bound |-> disp_head_valid && !disp_head_cpl && disp_tag_busy_q[disp_job_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) job_bound |->
+      (disp_ret_valid_q || (disp_head_valid && !disp_head_cpl)) && disp_tag_busy_q[disp_job_tag]);
 
-  pin_with_bind :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_pin_valid == job_bound);
+  pin_with_first_bind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_pin_valid == disp_new_bind && (disp_new_bind || disp_ret_bind) == job_bound);
+
+  // hand-back
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_handback
+    handback_busy_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_handback_valid[engine] |->
+        disp_tag_busy_q[eng_handback_tag[5*engine+:5]] && !disp_tag_back_q[eng_handback_tag[5*engine+:5]]);
+  end
+
+  back_tags_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (disp_tag_back_q & ~disp_tag_busy_q) == '0);
 
   // completions without an engine
   cpl_held :
@@ -143,7 +160,9 @@ module cln_disp_checker #(
       disp_cpl_valid |-> disp_cpl_status != 8'h00 && disp_tag_busy_q[disp_cpl_tag]);
 
   tag_table_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(disp_head_pop && disp_bad_push));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {disp_head_pop, disp_bad_push, disp_ret_bind}
+  ));
 
   // tags and credits
   release_busy_tag :

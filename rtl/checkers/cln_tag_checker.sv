@@ -8,6 +8,8 @@ module cln_tag_checker #(
     input logic [             31:0] disp_tag_busy_q,
     input logic [  NUM_ENGINES-1:0] disp_job_valid,
     input logic [              4:0] disp_job_tag,
+    input logic [  NUM_ENGINES-1:0] eng_handback_valid,
+    input logic [5*NUM_ENGINES-1:0] eng_handback_tag,
     input logic                     disp_cpl_valid,
     input logic                     wr_cpl_ready,
     input logic [              4:0] disp_cpl_tag,
@@ -34,28 +36,47 @@ module cln_tag_checker #(
   localparam logic [2:0] TAG_BOUND = 3'd2;
   localparam logic [2:0] TAG_RESULT = 3'd3;
   localparam logic [2:0] TAG_ENDED = 3'd4;
+  localparam logic [2:0] TAG_BACK = 3'd5;
 
   logic [  TAGS-1:0] issue;
   logic [  TAGS-1:0] bound;
+  logic [  TAGS-1:0] handed_back;
+  logic [  TAGS-1:0] back_wrong_engine;
+  logic [  TAGS-1:0] result_wrong_engine;
+  logic [       1:0] bind_engine;
   logic [  TAGS-1:0] cpl_taken;
   logic [  TAGS-1:0] result_taken;
   logic [  TAGS-1:0] written;
   logic [  TAGS-1:0] skipped;
   logic [  TAGS-1:0] released;
-  logic [       2:0] life_q       [TAGS];
+  logic [       2:0] life_q              [TAGS];
   logic [  TAGS-1:0] pinned_q;
   logic [4*TAGS-1:0] pin_copy_q;
+  logic [2*TAGS-1:0] engine_q;
+  logic [  TAGS-1:0] was_back_q;
 
   // events per tag
   always_comb begin
+    bind_engine = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (disp_job_valid[engine]) bind_engine = 2'(engine);
+    end
     for (int tag = 0; tag < TAGS; tag++) begin
       issue[tag] = disp_decide && disp_free_tag_q == 5'(tag);
       bound[tag] = disp_job_valid != 0 && disp_job_tag == 5'(tag);
       cpl_taken[tag] = disp_cpl_valid && wr_cpl_ready && disp_cpl_tag == 5'(tag);
       result_taken[tag] = 1'b0;
+      result_wrong_engine[tag] = 1'b0;
+      handed_back[tag] = 1'b0;
+      back_wrong_engine[tag] = 1'b0;
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         if (eng_res_valid[engine] && wr_res_ready[engine] && eng_res_tag[5*engine+:5] == 5'(tag)) begin
           result_taken[tag] = 1'b1;
+          if (engine_q[2*tag+:2] != 2'(engine)) result_wrong_engine[tag] = 1'b1;
+        end
+        if (eng_handback_valid[engine] && eng_handback_tag[5*engine+:5] == 5'(tag)) begin
+          if (handed_back[tag] || engine_q[2*tag+:2] != 2'(engine)) back_wrong_engine[tag] = 1'b1;
+          handed_back[tag] = 1'b1;
         end
       end
       written[tag]  = wr_move_s3 && wr_tag_s3 == 5'(tag);
@@ -72,20 +93,26 @@ module cln_tag_checker #(
       end
       pinned_q   <= '0;
       pin_copy_q <= '0;
+      engine_q   <= '0;
+      was_back_q <= '0;
     end else begin
       for (int tag = 0; tag < TAGS; tag++) begin
         if (issue[tag]) life_q[tag] <= TAG_FETCHED;
         if (bound[tag]) life_q[tag] <= TAG_BOUND;
+        if (handed_back[tag]) life_q[tag] <= TAG_BACK;
         if (cpl_taken[tag] || result_taken[tag]) life_q[tag] <= TAG_RESULT;
         if (written[tag] || skipped[tag]) life_q[tag] <= TAG_ENDED;
         if (released[tag]) life_q[tag] <= TAG_FREE;
 
-        if (bound[tag]) begin
+        if (bound[tag] && !pinned_q[tag]) begin
           pinned_q[tag] <= 1'b1;
           pin_copy_q[4*tag+:4] <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
         end else if (released[tag]) begin
           pinned_q[tag] <= 1'b0;
         end
+        if (bound[tag]) engine_q[2*tag+:2] <= bind_engine;
+        if (issue[tag]) was_back_q[tag] <= 1'b0;
+        if (handed_back[tag]) was_back_q[tag] <= 1'b1;
       end
     end
   end
@@ -96,9 +123,20 @@ module cln_tag_checker #(
       issue_free :
       assert property (@(posedge clk) disable iff (!rst_n) issue[tag] |-> life_q[tag] == TAG_FREE);
 
+      // a tag is held by one engine at a time, and only its first binding pins
       bind_fetched :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bound[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag]);
+          bound[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag] || life_q[tag] == TAG_BACK);
+
+      rebind_unpinned :
+      assert property (@(posedge clk) disable iff (!rst_n) bound[tag] && was_back_q[tag] |-> !disp_pin_valid);
+
+      pin_kept_when_back :
+      assert property (@(posedge clk) disable iff (!rst_n) life_q[tag] == TAG_BACK |-> pinned_q[tag]);
+
+      handback_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          handed_back[tag] |-> life_q[tag] == TAG_BOUND && !back_wrong_engine[tag]);
 
       cpl_fetched :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,7 +144,7 @@ module cln_tag_checker #(
 
       result_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          result_taken[tag] |-> life_q[tag] == TAG_BOUND);
+          result_taken[tag] |-> life_q[tag] == TAG_BOUND && !result_wrong_engine[tag]);
 
       write_once :
       assert property (@(posedge clk) disable iff (!rst_n)

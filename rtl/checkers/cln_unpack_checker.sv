@@ -35,7 +35,17 @@ module cln_unpack_checker #(
     input logic             q_tbl_valid_q,
     input logic             q_in_ready,
     input logic             t_sym_valid,
-    input logic             t_in_ready
+    input logic             t_in_ready,
+    input logic             disp_park,
+    input logic             band_back,
+    input logic [      4:0] band_back_tag,
+    input logic             band_back_held,
+    input logic             lane_back,
+    input logic             present_ptr_q,
+    input logic [      1:0] ctx_presented_q,
+    input logic [      1:0] ctx_back_q,
+    input logic [      1:0] ctx_flush_q,
+    input logic [      4:0] ctx_tag_q         [2]
 );
 
   logic [6:0] tbl_outstanding;
@@ -61,12 +71,28 @@ module cln_unpack_checker #(
       {eng_tbl_req_slot, eng_tbl_req_copy, eng_tbl_req_row}
   ));
 
+  // only a park withdraws a job offered to the band
   job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_job_valid && !band_job_ready |=>
+      lane_job_valid && !band_job_ready |=> disp_park ||
       lane_job_valid && $stable(
       {lane_job_tag, lane_job_header, lane_job_status}
   ));
+
+  // hand-back
+  nothing_offered_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_park |-> !lane_job_valid);
+
+  lane_back_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_back |-> disp_park && !band_back);
+
+  band_back_own_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_back_held |-> band_back_tag == ctx_tag_q[!present_ptr_q]);
+
+  back_ctx_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctx_back_q & ~(ctx_presented_q & ctx_flush_q)) == 2'b00);
 
   qrow_held :
   assert property (@(posedge clk) disable iff (!rst_n)

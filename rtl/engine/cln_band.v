@@ -25,6 +25,9 @@ module cln_band #(
     input  wire                 lane_tsym_error,
     output wire                 band_flush,
     output wire                 band_busy,
+    input  wire                 disp_park,
+    output wire                 band_back,
+    output wire [          4:0] band_back_tag,
     output wire                 arr_adv,
     output wire                 arr_load,
     output wire                 arr_pipe_adv,
@@ -165,6 +168,12 @@ module cln_band #(
 
   assign band_job_ready = !nj_valid_q;
 
+  // a park hands the next job back before its step 0
+  wire nj_kept = nj_valid_q && !disp_park;
+
+  assign band_back = disp_park && nj_valid_q;
+  assign band_back_tag = nj_tag_q;
+
   // stream needs of the current job
   wire cj_more = cj_step_q != cj_last_q;
   wire row_need = cj_active_q && cj_more && (arr_move_next == CLN_MOVE_DOWN) && (cj_rows_left_q != 17'd0);
@@ -190,8 +199,8 @@ module cln_band #(
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
   // a cigar job waits for its end of the store, and for the first row of the cigar job before it
   wire store_ok = !nj_cigar_q || (tb_start_ok && !tb_pend_q);
-  wire start_run = nj_valid_q && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
-  wire start_empty = nj_valid_q && nj_refuse_q && credit_ok && !cj_active_q;
+  wire start_run = nj_kept && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
+  wire start_empty = nj_kept && nj_refuse_q && credit_ok && !cj_active_q;
   wire job_start = start_run || start_empty;
 
   assign arr_load   = start_run;
@@ -200,8 +209,8 @@ module cln_band #(
   // shadow intake
   wire rows_free = !cj_active_q || (cj_rows_left_q == 17'd0);
   wire syms_free = !cj_active_q || (cj_syms_left_q == 17'd0);
-  wire shadow_row_want = nj_valid_q && !nj_refuse_q && rows_free && (nj_rows_got_q != nj_rows_need_q);
-  wire shadow_sym_want = nj_valid_q && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
+  wire shadow_row_want = nj_kept && !nj_refuse_q && rows_free && (nj_rows_got_q != nj_rows_need_q);
+  wire shadow_sym_want = nj_kept && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
 
   assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || shadow_row_want);
   assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || shadow_sym_want);
@@ -330,6 +339,11 @@ module cln_band #(
         nj_geo_q <= nj_valid_q;
         if (job_start) begin
           nj_valid_q <= 1'b0;
+        end
+        // the sequence number goes to the next job, so the term unit sees no gap
+        if (band_back) begin
+          nj_valid_q <= 1'b0;
+          band_seq_q <= nj_seq_q;
         end
         if (shadow_row_take) begin
           nj_rows_got_q <= nj_rows_got_q + 7'd1;

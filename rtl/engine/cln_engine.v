@@ -20,6 +20,9 @@ module cln_engine #(
     input  wire [ 15:0] disp_job_tlen,
     input  wire [  2:0] disp_job_slot,
     input  wire         disp_job_copy,
+    input  wire         disp_park,
+    output wire         eng_handback_valid,
+    output wire [  4:0] eng_handback_tag,
     output wire         eng_busy,
     output wire [  6:0] eng_cells,
     output wire         eng_tbl_req_valid,
@@ -88,6 +91,8 @@ module cln_engine #(
   wire                    lane_tsym_error;
   wire                    band_flush;
   wire                    lane_busy;
+  wire                    band_back;
+  wire [             4:0] band_back_tag;
 
   // band to array
   wire                    arr_adv;
@@ -232,7 +237,12 @@ module cln_engine #(
       .lane_tsym_data    (lane_tsym_data),
       .lane_tsym_error   (lane_tsym_error),
       .band_flush        (band_flush),
-      .lane_busy         (lane_busy)
+      .lane_busy         (lane_busy),
+      .disp_park         (disp_park),
+      .band_back         (band_back),
+      .band_back_tag     (band_back_tag),
+      .eng_handback_valid(eng_handback_valid),
+      .eng_handback_tag  (eng_handback_tag)
   );
 
   cln_band #(
@@ -262,6 +272,9 @@ module cln_engine #(
       .lane_tsym_error    (lane_tsym_error),
       .band_flush         (band_flush),
       .band_busy          (band_busy),
+      .disp_park          (disp_park),
+      .band_back          (band_back),
+      .band_back_tag      (band_back_tag),
       .arr_adv            (arr_adv),
       .arr_load           (arr_load),
       .arr_pipe_adv       (arr_pipe_adv),

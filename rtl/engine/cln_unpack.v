@@ -59,7 +59,12 @@ module cln_unpack #(
     output wire [      4:0] lane_tsym_data,
     output wire             lane_tsym_error,
     input  wire             band_flush,
-    output wire             lane_busy
+    output wire             lane_busy,
+    input  wire             disp_park,
+    input  wire             band_back,
+    input  wire [      4:0] band_back_tag,
+    output wire             eng_handback_valid,
+    output wire [      4:0] eng_handback_tag
 );
 
   // the shared definitions are included whole
@@ -99,6 +104,7 @@ module cln_unpack #(
   reg [1:0] ctx_flush_q;
   reg [1:0] ctx_q_done_q;
   reg [1:0] ctx_t_done_q;
+  reg [1:0] ctx_back_q;
   reg [2:0] ctx_setup_q[0:1];
   reg [4:0] ctx_tag_q[0:1];
   reg [1:0] ctx_mode_q[0:1];
@@ -148,6 +154,13 @@ module cln_unpack #(
   wire flush_open;
   wire tbl_rsp_last;
 
+  // a park hands back the band's next job first, then the jobs the band has not taken, oldest first
+  wire lane_back = disp_park && !band_back && ctx_held_q[present_ptr_q] && !ctx_presented_q[present_ptr_q];
+  wire band_back_held = band_back && ctx_held_q[!present_ptr_q] && ctx_presented_q[!present_ptr_q];
+
+  assign eng_handback_valid = band_back || lane_back;
+  assign eng_handback_tag   = band_back ? band_back_tag : ctx_tag_q[present_ptr_q];
+
   // table copy
   reg [IDX_W-1:0] tbl_req_index_q;
   reg [IDX_W-1:0] tbl_rsp_index_q;
@@ -162,8 +175,9 @@ module cln_unpack #(
   wire [TBL_ROW_AW-1:0] tbl_rsp_row_index = tbl_rsp_index_q[TBL_ROW_AW-1:0] - 1'b1;
 
 
+  // a handed-back job only drains its reads, so it no longer counts as held
   assign eng_job_ready = !ctx_held_q[accept_ptr_q];
-  assign lane_busy     = |ctx_held_q;
+  assign lane_busy     = |(ctx_held_q & ~ctx_back_q);
 
   genvar ctx;
   generate
@@ -232,6 +246,7 @@ module cln_unpack #(
           ctx_flush_q[ctx]     <= 1'b0;
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
+          ctx_back_q[ctx]      <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b111;
         end else if (accept_this) begin
           ctx_held_q[ctx]      <= 1'b1;
@@ -241,6 +256,7 @@ module cln_unpack #(
           ctx_flush_q[ctx]     <= 1'b0;
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
+          ctx_back_q[ctx]      <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b000;
         end else begin
           ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
@@ -265,6 +281,13 @@ module cln_unpack #(
           if (t_pass && t_ptr_q == THIS_CTX) begin
             ctx_t_done_q[ctx] <= 1'b1;
           end
+
+          // hand-back, the streams drop what was fetched for the job
+          if ((lane_back && present_ptr_q == THIS_CTX) || (band_back_held && present_ptr_q != THIS_CTX)) begin
+            ctx_presented_q[ctx] <= 1'b1;
+            ctx_flush_q[ctx]     <= 1'b1;
+            ctx_back_q[ctx]      <= 1'b1;
+          end
         end
       end
     end
@@ -283,14 +306,15 @@ module cln_unpack #(
       if (head_retire) begin
         head_ptr_q <= !head_ptr_q;
       end
-      if (job_present) begin
+      if (job_present || lane_back) begin
         present_ptr_q <= !present_ptr_q;
       end
     end
   end
 
   // job to the band
-  assign lane_job_valid   = ctx_held_q[present_ptr_q] && !ctx_presented_q[present_ptr_q] && ctx_hdr_done_q[present_ptr_q];
+  assign lane_job_valid   = !disp_park && ctx_held_q[present_ptr_q] && !ctx_presented_q[present_ptr_q] &&
+      ctx_hdr_done_q[present_ptr_q];
   assign lane_job_tag = ctx_tag_q[present_ptr_q];
   assign lane_job_mode = ctx_mode_q[present_ptr_q];
   assign lane_job_cigar = ctx_cigar_q[present_ptr_q];

@@ -39,23 +39,26 @@ module cln_disp #(
     input  wire         rdma_rsp_error,
 
     // engines
-    output wire [NUM_ENGINES-1:0] disp_job_valid,
-    input  wire [NUM_ENGINES-1:0] eng_job_ready,
-    output wire [            4:0] disp_job_tag,
-    output wire [            1:0] disp_job_mode,
-    output wire                   disp_job_protein,
-    output wire                   disp_job_cigar,
-    output wire                   disp_job_qrc,
-    output wire                   disp_job_qenc,
-    output wire                   disp_job_tenc,
-    output wire [            1:0] disp_job_qoff,
-    output wire [            1:0] disp_job_toff,
-    output wire [           63:0] disp_job_qaddr,
-    output wire [           63:0] disp_job_taddr,
-    output wire [           15:0] disp_job_qlen,
-    output wire [           15:0] disp_job_tlen,
-    output wire [            2:0] disp_job_slot,
-    output wire                   disp_job_copy,
+    output wire [  NUM_ENGINES-1:0] disp_job_valid,
+    input  wire [  NUM_ENGINES-1:0] eng_job_ready,
+    output wire [              4:0] disp_job_tag,
+    output wire [              1:0] disp_job_mode,
+    output wire                     disp_job_protein,
+    output wire                     disp_job_cigar,
+    output wire                     disp_job_qrc,
+    output wire                     disp_job_qenc,
+    output wire                     disp_job_tenc,
+    output wire [              1:0] disp_job_qoff,
+    output wire [              1:0] disp_job_toff,
+    output wire [             63:0] disp_job_qaddr,
+    output wire [             63:0] disp_job_taddr,
+    output wire [             15:0] disp_job_qlen,
+    output wire [             15:0] disp_job_tlen,
+    output wire [              2:0] disp_job_slot,
+    output wire                     disp_job_copy,
+    output wire [  NUM_ENGINES-1:0] disp_park,
+    input  wire [  NUM_ENGINES-1:0] eng_handback_valid,
+    input  wire [5*NUM_ENGINES-1:0] eng_handback_tag,
 
     // profile pins
     input  wire [127:0] prof_slot_gen,
@@ -123,6 +126,9 @@ module cln_disp #(
   localparam JOB_RADDR_LSB = JOB_TADDR_LSB + 64;
   localparam JOB_W = JOB_RADDR_LSB + 64;
 
+  // job table entry, the job as first bound with the copy and generation it pinned
+  localparam JT_W = JOB_W + 1 + CLN_GEN_W;
+
   // tag table entry
   localparam TT_COOKIE_LSB = 0;
   localparam TT_QUEUE_LSB = TT_COOKIE_LSB + 64;
@@ -189,6 +195,8 @@ module cln_disp #(
   reg [TAG_W-1:0] disp_free_tag_q;
   reg disp_tag_free_q;
   reg [TAG_W-1:0] disp_free_tag;
+  reg [NUM_TAGS-1:0] disp_tag_back_q;
+  reg [TAG_W-1:0] disp_back_tag;
 
   // round robin and fetch issue
   reg [2:0] disp_ptr_q;
@@ -509,6 +517,7 @@ module cln_disp #(
   wire disp_head_valid;
   wire [JOB_W-1:0] disp_head;
   wire disp_head_pop;
+  wire disp_tt_job;
   wire disp_good_push = disp_chk_valid_q && !disp_chk_bad && disp_good_in_ready;
 
   cln_fifo #(
@@ -531,7 +540,7 @@ module cln_disp #(
   wire disp_bad_in_ready;
   wire disp_bad_valid;
   wire [TAG_W+7:0] disp_bad;
-  wire disp_bad_push = disp_chk_valid_q && disp_chk_bad && disp_bad_in_ready && !disp_head_pop;
+  wire disp_bad_push = disp_chk_valid_q && disp_chk_bad && disp_bad_in_ready && !disp_tt_job;
   wire disp_bad_pop;
 
   cln_fifo #(
@@ -551,15 +560,30 @@ module cln_disp #(
 
   assign disp_chk_push = disp_good_push || disp_bad_push;
 
-  // binding
+  // binding, a handed-back job goes ahead of the queued ones and is not pinned again
+  reg disp_ret_valid_q;
+  wire [JT_W-1:0] disp_ret_entry;
+  wire [JOB_W-1:0] disp_ret_job = disp_ret_entry[JOB_W-1:0];
+  wire disp_ret_copy = disp_ret_entry[JOB_W];
+  wire [CLN_GEN_W-1:0] disp_ret_gen = disp_ret_entry[JOB_W+1+:CLN_GEN_W];
+
   wire [TAG_W-1:0] disp_head_tag = disp_head[JOB_TAG_LSB+:TAG_W];
-  wire [CTRL_W-1:0] disp_head_ctrl = disp_head[JOB_CTRL_LSB+:CTRL_W];
-  wire [2:0] disp_head_slot = disp_head_ctrl[CLN_CTRL_SLOT_LSB+:3];
+  wire [2:0] disp_head_slot = disp_head[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3];
   wire disp_head_abort = disp_tag_abort_q[disp_head_tag] || disp_tag_squash_q[disp_head_tag];
   wire disp_head_cpl = disp_head_valid && disp_head_abort;
+  wire disp_head_cpl_take;
   wire [NUM_ENGINES-1:0] disp_eng_free = eng_job_ready & ~regs_eng_park;
   wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
-  wire disp_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free;
+  wire disp_ret_bind = disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_take;
+  wire disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q;
+  wire disp_bind = disp_ret_bind || disp_new_bind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the result buffer, cookie and ring index go to the tag table only
+  wire [JOB_W-1:0] disp_bind_job = disp_ret_valid_q ? disp_ret_job : disp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTRL_W-1:0] disp_bind_ctrl = disp_bind_job[JOB_CTRL_LSB+:CTRL_W];
+  wire [2:0] disp_bind_slot = disp_bind_ctrl[CLN_CTRL_SLOT_LSB+:3];
+  wire [CLN_GEN_W-1:0] disp_bind_gen = disp_ret_valid_q ? disp_ret_gen : prof_slot_gen[16*disp_head_slot+:16];
   reg [ENGINE_W-1:0] disp_bind_engine;
 
   integer engine;
@@ -573,24 +597,65 @@ module cln_disp #(
   end
 
   assign disp_job_valid = disp_bind ? disp_eng_pick : {NUM_ENGINES{1'b0}};
-  assign disp_job_tag = disp_head_tag;
-  assign disp_job_mode = disp_head_ctrl[CLN_CTRL_MODE_LSB+:2];
-  assign disp_job_protein = disp_head_ctrl[CLN_CTRL_PROTEIN];
-  assign disp_job_cigar = disp_head_ctrl[CLN_CTRL_CIGAR];
-  assign disp_job_qrc = disp_head_ctrl[CLN_CTRL_QRC];
-  assign disp_job_qenc = disp_head_ctrl[CLN_CTRL_QENC];
-  assign disp_job_tenc = disp_head_ctrl[CLN_CTRL_TENC];
-  assign disp_job_qoff = disp_head_ctrl[CLN_CTRL_QOFF_LSB+:2];
-  assign disp_job_toff = disp_head_ctrl[CLN_CTRL_TOFF_LSB+:2];
-  assign disp_job_qaddr = disp_head[JOB_QADDR_LSB+:64];
-  assign disp_job_taddr = disp_head[JOB_TADDR_LSB+:64];
-  assign disp_job_qlen = disp_head[JOB_QLEN_LSB+:CLN_LEN_W];
-  assign disp_job_tlen = disp_head[JOB_TLEN_LSB+:CLN_LEN_W];
-  assign disp_job_slot = disp_head_slot;
-  assign disp_job_copy = prof_slot_copy[disp_head_slot];
+  assign disp_job_tag = disp_bind_job[JOB_TAG_LSB+:TAG_W];
+  assign disp_job_mode = disp_bind_ctrl[CLN_CTRL_MODE_LSB+:2];
+  assign disp_job_protein = disp_bind_ctrl[CLN_CTRL_PROTEIN];
+  assign disp_job_cigar = disp_bind_ctrl[CLN_CTRL_CIGAR];
+  assign disp_job_qrc = disp_bind_ctrl[CLN_CTRL_QRC];
+  assign disp_job_qenc = disp_bind_ctrl[CLN_CTRL_QENC];
+  assign disp_job_tenc = disp_bind_ctrl[CLN_CTRL_TENC];
+  assign disp_job_qoff = disp_bind_ctrl[CLN_CTRL_QOFF_LSB+:2];
+  assign disp_job_toff = disp_bind_ctrl[CLN_CTRL_TOFF_LSB+:2];
+  assign disp_job_qaddr = disp_bind_job[JOB_QADDR_LSB+:64];
+  assign disp_job_taddr = disp_bind_job[JOB_TADDR_LSB+:64];
+  assign disp_job_qlen = disp_bind_job[JOB_QLEN_LSB+:CLN_LEN_W];
+  assign disp_job_tlen = disp_bind_job[JOB_TLEN_LSB+:CLN_LEN_W];
+  assign disp_job_slot = disp_bind_slot;
+  assign disp_job_copy = disp_ret_valid_q ? disp_ret_copy : prof_slot_copy[disp_head_slot];
 
-  assign disp_pin_valid = disp_bind;
+  assign disp_pin_valid = disp_new_bind;
   assign disp_pin_slot = disp_head_slot;
+
+  // parked engines hand back the jobs they have not started
+  assign disp_park = regs_eng_park;
+
+  integer back;
+  always @* begin
+    disp_back_tag = {TAG_W{1'b0}};
+    for (back = NUM_TAGS - 1; back >= 0; back = back - 1) begin
+      if (disp_tag_back_q[back]) begin
+        disp_back_tag = back[TAG_W-1:0];
+      end
+    end
+  end
+
+  wire disp_ret_load = |disp_tag_back_q && (!disp_ret_valid_q || disp_ret_bind);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_ret_valid_q <= 1'b0;
+    end else begin
+      if (disp_ret_load) begin
+        disp_ret_valid_q <= 1'b1;
+      end else if (disp_ret_bind) begin
+        disp_ret_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  cln_ram_1r1w #(
+      .DATA_W(JT_W),
+      .DEPTH (NUM_TAGS),
+      .ADDR_W(TAG_W)
+  ) u_job_table (
+      .clk    (clk),
+      .wr_en  (disp_new_bind),
+      .wr_addr(disp_head_tag),
+      .wr_data({prof_slot_gen[16*disp_head_slot+:16], prof_slot_copy[disp_head_slot], disp_head}),
+      .rd_en  (disp_ret_load),
+      .rd_addr(disp_back_tag),
+      .rd_data(disp_ret_entry)
+  );
 
   // completions without an engine, the source is held while wr_cpl_ready is low
   reg  disp_cpl_hold_q;
@@ -602,7 +667,8 @@ module cln_disp #(
   assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_head_tag;
   assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
   assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
-  assign disp_head_pop = disp_bind || (disp_cpl_take && !disp_cpl_from_bad);
+  assign disp_head_cpl_take = disp_cpl_take && !disp_cpl_from_bad;
+  assign disp_head_pop = disp_new_bind || disp_head_cpl_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -614,16 +680,21 @@ module cln_disp #(
     end
   end
 
-  // tag table, written when a good job leaves or a failed one arrives
-  wire [TT_W-1:0] disp_tt_wr_data = disp_head_pop ? {
-    disp_head[JOB_RSIZE_LSB+:32],
-    disp_head[JOB_RADDR_LSB+:64],
+  // tag table, written when a job is bound or leaves without an engine, or a failed one arrives
+  assign disp_tt_job = disp_head_pop || disp_ret_bind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the sequence fields go to the engine only
+  wire [JOB_W-1:0] disp_tt_job_rec = disp_ret_bind ? disp_ret_job : disp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TT_W-1:0] disp_tt_wr_data = disp_tt_job ? {
+    disp_tt_job_rec[JOB_RSIZE_LSB+:32],
+    disp_tt_job_rec[JOB_RADDR_LSB+:64],
     disp_bind ? disp_bind_engine : {ENGINE_W{1'b0}},
-    disp_bind ? prof_slot_gen[16*disp_head_slot+:16] : 16'd0,
-    disp_head_slot,
-    disp_head[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
-    disp_head[JOB_QUEUE_LSB+:CLN_QUEUE_W],
-    disp_head[JOB_COOKIE_LSB+:64]
+    disp_bind ? disp_bind_gen : 16'd0,
+    disp_tt_job_rec[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3],
+    disp_tt_job_rec[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
+    disp_tt_job_rec[JOB_QUEUE_LSB+:CLN_QUEUE_W],
+    disp_tt_job_rec[JOB_COOKIE_LSB+:64]
   } : {
     32'd0,
     64'd0,
@@ -642,8 +713,8 @@ module cln_disp #(
       .ADDR_W(TAG_W)
   ) u_tag_table (
       .clk    (clk),
-      .wr_en  (disp_head_pop || disp_bad_push),
-      .wr_addr(disp_head_pop ? disp_head_tag : disp_chk_tag_q),
+      .wr_en  (disp_tt_job || disp_bad_push),
+      .wr_addr(disp_tt_job ? disp_tt_job_rec[JOB_TAG_LSB+:TAG_W] : disp_chk_tag_q),
       .wr_data(disp_tt_wr_data),
       .rd_en  (1'b1),
       .rd_addr(wr_tag_rd_tag),
@@ -677,6 +748,7 @@ module cln_disp #(
   end
 
   integer tag;
+  integer source;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -687,6 +759,7 @@ module cln_disp #(
       disp_tag_pinned_q <= {NUM_TAGS{1'b0}};
       disp_tag_slot_q <= {3 * NUM_TAGS{1'b0}};
       disp_tag_copy_q <= {NUM_TAGS{1'b0}};
+      disp_tag_back_q <= {NUM_TAGS{1'b0}};
       disp_free_tag_q <= {TAG_W{1'b0}};
       disp_tag_free_q <= 1'b0;
       disp_unpin_valid_q <= 1'b0;
@@ -714,10 +787,22 @@ module cln_disp #(
           if (disp_tag_busy_q[tag] && regs_q_reset[disp_tag_queue_q[3*tag+:3]]) begin
             disp_tag_squash_q[tag] <= 1'b1;
           end
-          if (disp_bind && disp_head_tag == tag[TAG_W-1:0]) begin
+          if (disp_new_bind && disp_head_tag == tag[TAG_W-1:0]) begin
             disp_tag_pinned_q[tag] <= 1'b1;
             disp_tag_slot_q[3*tag+:3] <= disp_head_slot;
             disp_tag_copy_q[tag] <= prof_slot_copy[disp_head_slot];
+          end
+        end
+      end
+
+      // hand-backs of every engine are taken in the cycle they are offered
+      for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
+        if (disp_ret_load && disp_back_tag == tag[TAG_W-1:0]) begin
+          disp_tag_back_q[tag] <= 1'b0;
+        end
+        for (source = 0; source < NUM_ENGINES; source = source + 1) begin
+          if (eng_handback_valid[source] && eng_handback_tag[5*source+:5] == tag[TAG_W-1:0]) begin
+            disp_tag_back_q[tag] <= 1'b1;
           end
         end
       end

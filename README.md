@@ -39,7 +39,8 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   early rejection over two consecutive steps.
 - Traceback of CIGAR jobs of up to 1,024 steps from a two-ended pointer store of two 1R1W banks, with a
   walker that retires up to two moves per cycle and the start cell of local jobs.
-- Queue drain, abort and reset, and engine park for new bindings.
+- Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
+  another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the arithmetic in
@@ -104,8 +105,6 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   `KNOWN_FAIL`.
 - The throughput target is not measured, because its workload asks for CIGAR output. `test_throughput`
   fails and is listed in `KNOWN_FAIL`.
-- A park does not hand back a job that is bound to the parked engine but has not started. The engine runs
-  it. The design-review case R3 is therefore not covered.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
   stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
   at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
