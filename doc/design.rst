@@ -181,9 +181,9 @@ writer replaces or drops its result as for any running job.
 
 A job handed back by the lane is marked as offered and flushed, and one handed back by the band has its
 lane context flushed, so both streams drop the job's reads as they return, in request order, before they
-move on to the next job. The sequence number of a handed-back next job goes to the job after it. The
-dropped contexts do not count toward ``eng_busy``, so a park completes while they drain, and a read of a
-handed-back job never reaches the band.
+move on to the next job. The sequence number of a handed-back next job goes to the job after it. Flushed
+contexts, of handed-back and of stopped jobs, do not count toward ``eng_busy``, so a park completes while
+they drain, and a read of a handed-back job never reaches the band.
 
 Profile store
 ~~~~~~~~~~~~~

@@ -43,7 +43,6 @@ module cln_unpack_checker #(
     input logic             lane_back,
     input logic             present_ptr_q,
     input logic [      1:0] ctx_presented_q,
-    input logic [      1:0] ctx_back_q,
     input logic [      1:0] ctx_flush_q,
     input logic [      4:0] ctx_tag_q         [2]
 );
@@ -92,7 +91,11 @@ module cln_unpack_checker #(
 
   back_ctx_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ctx_back_q & ~(ctx_presented_q & ctx_flush_q)) == 2'b00);
+      lane_back |=> ctx_presented_q[!present_ptr_q] && ctx_flush_q[!present_ptr_q]);
+
+  band_back_ctx_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_back_held |=> ctx_flush_q[!present_ptr_q]);
 
   qrow_held :
   assert property (@(posedge clk) disable iff (!rst_n)

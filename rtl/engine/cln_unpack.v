@@ -104,7 +104,6 @@ module cln_unpack #(
   reg [1:0] ctx_flush_q;
   reg [1:0] ctx_q_done_q;
   reg [1:0] ctx_t_done_q;
-  reg [1:0] ctx_back_q;
   reg [2:0] ctx_setup_q[0:1];
   reg [4:0] ctx_tag_q[0:1];
   reg [1:0] ctx_mode_q[0:1];
@@ -175,9 +174,9 @@ module cln_unpack #(
   wire [TBL_ROW_AW-1:0] tbl_rsp_row_index = tbl_rsp_index_q[TBL_ROW_AW-1:0] - 1'b1;
 
 
-  // a handed-back job only drains its reads, so it no longer counts as held
+  // a flushed or handed-back job only drains its reads, so it no longer counts as held
   assign eng_job_ready = !ctx_held_q[accept_ptr_q];
-  assign lane_busy     = |(ctx_held_q & ~ctx_back_q);
+  assign lane_busy     = |(ctx_held_q & ~ctx_flush_q);
 
   genvar ctx;
   generate
@@ -246,7 +245,6 @@ module cln_unpack #(
           ctx_flush_q[ctx]     <= 1'b0;
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
-          ctx_back_q[ctx]      <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b111;
         end else if (accept_this) begin
           ctx_held_q[ctx]      <= 1'b1;
@@ -256,7 +254,6 @@ module cln_unpack #(
           ctx_flush_q[ctx]     <= 1'b0;
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
-          ctx_back_q[ctx]      <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b000;
         end else begin
           ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
@@ -286,7 +283,6 @@ module cln_unpack #(
           if ((lane_back && present_ptr_q == THIS_CTX) || (band_back_held && present_ptr_q != THIS_CTX)) begin
             ctx_presented_q[ctx] <= 1'b1;
             ctx_flush_q[ctx]     <= 1'b1;
-            ctx_back_q[ctx]      <= 1'b1;
           end
         end
       end
