@@ -62,16 +62,17 @@ module cln_band_checker #(
       {lane_job_tag, lane_job_qlen, lane_job_tlen, lane_job_header, lane_job_status}
   ));
 
+  // a park may withdraw the items of a job it hands back
   row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid && !band_qrow_ready && !band_flush |=>
+      lane_qrow_valid && !band_qrow_ready && !band_flush && !disp_park |=>
       lane_qrow_valid && $stable(
       {lane_qrow_data, lane_qrow_error}
   ));
 
   sym_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid && !band_tsym_ready && !band_flush |=>
+      lane_tsym_valid && !band_tsym_ready && !band_flush && !disp_park |=>
       lane_tsym_valid && $stable(
       {lane_tsym_data, lane_tsym_error}
   ));

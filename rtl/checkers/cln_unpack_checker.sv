@@ -97,16 +97,17 @@ module cln_unpack_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       band_back_held |=> ctx_flush_q[!present_ptr_q]);
 
+  // a hand-back flushes like a stop
   qrow_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid && !band_qrow_ready && !band_flush |=>
+      lane_qrow_valid && !band_qrow_ready && !band_flush && !lane_back && !band_back_held |=>
       lane_qrow_valid && $stable(
       {lane_qrow_error, lane_qrow_data}
   ));
 
   tsym_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid && !band_tsym_ready && !band_flush |=>
+      lane_tsym_valid && !band_tsym_ready && !band_flush && !lane_back && !band_back_held |=>
       lane_tsym_valid && $stable(
       {lane_tsym_error, lane_tsym_data}
   ));
