@@ -35,8 +35,11 @@ known-issues list in the README carries every such row.
        never drains or the job runs under the wrong generation.
      - high
      - A job pins once, at its first binding, and keeps pin, copy and generation when handed back.
-     - ``cln_disp_tags`` and ``cln_prof_pins`` of ``make formal`` (one pin per issue, released on the
-       copy it took, counts conserved). Planned: ``test_park_handback_keeps_pin``
+     - ``test_park_handback_keeps_pin`` (a job bound behind a long one, its copy swapped to the shadow by a
+       commit, is handed back and completes on another engine under generation 1), ``test_reconfiguration``,
+       ``cln_tag_checker`` (a handed-back tag is bound again without a pin), and ``cln_disp_tags`` and
+       ``cln_prof_pins`` of ``make formal`` (one pin per issue, released on the copy it took, counts
+       conserved)
    * - R4
      - A queue reset is acknowledged while a job and a descriptor read of the queue are in flight, which
        later write into the new ring or leak a tag and a pin.

@@ -571,10 +571,11 @@ module cln_disp #(
   wire [2:0] disp_head_slot = disp_head[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3];
   wire disp_head_abort = disp_tag_abort_q[disp_head_tag] || disp_tag_squash_q[disp_head_tag];
   wire disp_head_cpl = disp_head_valid && disp_head_abort;
+  wire disp_head_cpl_offered;
   wire disp_head_cpl_take;
   wire [NUM_ENGINES-1:0] disp_eng_free = eng_job_ready & ~regs_eng_park;
   wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
-  wire disp_ret_bind = disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_take;
+  wire disp_ret_bind = disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
   wire disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q;
   wire disp_bind = disp_ret_bind || disp_new_bind;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -667,6 +668,8 @@ module cln_disp #(
   assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_head_tag;
   assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
   assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
+  // a rebinding waits for an offered completion, which takes the tag table port when accepted
+  assign disp_head_cpl_offered = disp_head_cpl && !disp_cpl_from_bad;
   assign disp_head_cpl_take = disp_cpl_take && !disp_cpl_from_bad;
   assign disp_head_pop = disp_new_bind || disp_head_cpl_take;
 
