@@ -162,7 +162,7 @@ Dispatcher and engines
      - a job handed back, at most one per engine per cycle, taken in the cycle it is offered
    * - ``eng_busy[n]``
      - in
-     - the engine holds a job in any stage, a handed-back job excluded
+     - the engine holds a job in any stage, not counting a flushed lane context
    * - ``eng_cells[7n +: 7]``
      - in
      - cell updates counted this cycle
