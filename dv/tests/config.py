@@ -25,8 +25,7 @@ KNOWN_FAIL = [
     "test_zdrop_tile_edge",
     "test_read_error_mid_tile",
     "test_throughput",
-    # a park keeps a bound job that has not started on the parked engine instead of handing it back
-    "test_park_handback_keeps_pin",
+    # parks meet their bound, but the commit mix has 9 of the 10 refusals on a pinned shadow copy it needs
     "test_reconfiguration",
     "test_job_switch_after_stop",
 ]
