@@ -106,8 +106,8 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - The throughput target is not measured, because its workload asks for CIGAR output. `test_throughput`
   fails and is listed in `KNOWN_FAIL`.
 - `test_reconfiguration` fails on its stimulus mix. Every park meets its bound and every job checks out,
-  but only 9 of the 10 commits it asks for are refused on a pinned shadow copy, because the long jobs
-  that keep the copy pinned wait long in the saturated queues. It is listed in `KNOWN_FAIL`.
+  but only 9 of the 10 commits it asks for are refused on a pinned shadow copy. It is listed in
+  `KNOWN_FAIL`.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
   stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
   at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
