@@ -110,7 +110,7 @@ def main():
         drawn += [keys[key] for key in shuf(lines, count, f"{args.seed}-{kind}")]
 
     rows = existing[:]
-    # a row whose line is gone leaves the table, and its number is not given again
+    # numbers continue after the highest row
     next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for path, number, kind, old, new in drawn:
         suite, test = suite_for(path)
