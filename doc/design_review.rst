@@ -36,8 +36,8 @@ known-issues list in the README carries every such row.
      - high
      - A job pins once, at its first binding, and keeps pin, copy and generation when handed back.
      - ``test_park_handback_keeps_pin`` (a job bound behind a long one, its copy swapped to the shadow by a
-       commit, is handed back and completes on another engine under generation 1), ``test_reconfiguration`` (every park within its bound, but a known failure on its commit
-       mix),
+       commit, is handed back and completes on another engine under generation 1),
+       ``test_reconfiguration`` (every park within its bound, but a known failure on its commit mix),
        ``cln_tag_checker`` (a handed-back tag is bound again without a pin), and ``cln_disp_tags`` and
        ``cln_prof_pins`` of ``make formal`` (one pin per issue, released on the copy it took, counts
        conserved)
