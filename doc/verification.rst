@@ -45,10 +45,12 @@ minute. The runs are kept in ``build/formal``.
      - A tag taken in as an engine result or a dispatcher completion gets exactly one completion entry
        write or one squash release, never both and never two. It is released exactly once, after that
        write or squash, and never without an intake.
-     - k-induction (``smtbmc bitwuzla``, depth 3), unbounded
+     - bounded model check (``smtbmc bitwuzla``), 24 cycles from reset
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
-The k-induction harnesses also assert where the watched tag can be (the descriptor read queue, the check
+The writer proof is bounded, because its k-induction no longer closes since the writer gained its CIGAR
+payload lanes. It ties the CIGAR word streams low, so it covers the completion path alone. The k-induction
+harness of the dispatcher and the writer harness also assert where the watched tag can be (the descriptor read queue, the check
 stage, the job and failed-descriptor queues, the writer stages, the write response queue and the release
 register) and the pointer and count relations of those queues. These strengthening assertions are proved
 together with the properties.

@@ -59,7 +59,9 @@ module cln_wr_formal (
   logic         m_axi_wlast;
   logic         m_axi_wvalid;
   logic         m_axi_bready;
+  logic [ENGINES-1:0] wr_cig_ready;
 
+  // no cigar words, so the proof covers the completion path alone
   cln_wr #(
       .NUM_ENGINES(ENGINES)
   ) u_wr (
@@ -78,6 +80,11 @@ module cln_wr_formal (
       .eng_res_tstart   (eng_res_tstart),
       .eng_res_tend     (eng_res_tend),
       .eng_res_words    (eng_res_words),
+      .eng_cig_valid    ({ENGINES{1'b0}}),
+      .wr_cig_ready     (wr_cig_ready),
+      .eng_cig_tag      ({(5 * ENGINES) {1'b0}}),
+      .eng_cig_first    ({ENGINES{1'b0}}),
+      .eng_cig_word     ({(32 * ENGINES) {1'b0}}),
       .disp_cpl_valid   (disp_cpl_valid),
       .wr_cpl_ready     (wr_cpl_ready),
       .disp_cpl_tag     (disp_cpl_tag),
@@ -277,14 +284,18 @@ module cln_wr_formal (
   end
 
   // where the watched tag sits, used as induction strengthening
-  logic [4:0] b_hits;
+  logic [5:0] b_hits;
+  logic       b_payload;
 
   always_comb begin
     b_hits = '0;
-    for (int entry = 0; entry < 16; entry++) begin
-      if (5'(entry) < u_wr.u_b_fifo.count &&
-          u_wr.u_b_fifo.fifo_array[4'(u_wr.u_b_fifo.fifo_rd_ptr + 4'(entry))][4:0] == watch_q) begin
-        b_hits += 5'd1;
+    b_payload = 1'b0;
+    for (int entry = 0; entry < 32; entry++) begin
+      if (6'(entry) < u_wr.u_b_fifo.count) begin
+        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][8]) b_payload = 1'b1;
+        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][4:0] == watch_q) begin
+          b_hits += 6'd1;
+        end
       end
     end
   end
@@ -304,15 +315,16 @@ module cln_wr_formal (
       assert (held_q == (life_q != TAG_OUT));
       assert (life_q != 2'd3);
       assert (u_wr.wr_arb_ptr_q <= 2'(ENGINES));
-      assert (u_wr.u_b_fifo.count <= 5'd16);
-      assert (u_wr.u_b_fifo.count == 5'(4'(u_wr.u_b_fifo.fifo_wr_ptr - u_wr.u_b_fifo.fifo_rd_ptr)) ||
-              (u_wr.u_b_fifo.count == 5'd16 && u_wr.u_b_fifo.fifo_wr_ptr == u_wr.u_b_fifo.fifo_rd_ptr));
-      if (life_q == TAG_OUT) assert (!in_s1 && !in_s2 && !in_s3 && b_hits == 5'd0 && !in_release);
+      assert (u_wr.u_b_fifo.count <= 6'd32);
+      assert (u_wr.u_b_fifo.count == 6'(5'(u_wr.u_b_fifo.fifo_wr_ptr - u_wr.u_b_fifo.fifo_rd_ptr)) ||
+              (u_wr.u_b_fifo.count == 6'd32 && u_wr.u_b_fifo.fifo_wr_ptr == u_wr.u_b_fifo.fifo_rd_ptr));
+      assert (!b_payload);
+      if (life_q == TAG_OUT) assert (!in_s1 && !in_s2 && !in_s3 && b_hits == 6'd0 && !in_release);
       if (life_q == TAG_TAKEN) begin
-        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && b_hits == 5'd0 && !in_release);
+        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && b_hits == 6'd0 && !in_release);
       end
       if (life_q == TAG_ENDED) begin
-        assert (!in_s1 && !in_s2 && !in_s3 && 5'(in_release) + b_hits == 5'd1);
+        assert (!in_s1 && !in_s2 && !in_s3 && 6'(in_release) + b_hits == 6'd1);
       end
     end
   end

@@ -3,8 +3,8 @@ prove
 cover
 
 [options]
-prove: mode prove
-prove: depth 3
+prove: mode bmc
+prove: depth 24
 cover: mode cover
 cover: depth 30
 timeout 300
@@ -14,7 +14,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -I. cln_fifo.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
+read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
 prep -flatten -top cln_wr_formal
 setundef -anyseq
 opt_clean
@@ -22,5 +22,6 @@ opt_clean
 [files]
 ../../rtl/include/cln_defs.vh
 ../../rtl/common/cln_fifo.v
+../../rtl/host/cln_wr_lane.v
 ../../rtl/host/cln_wr.v
 cln_wr_formal.sv

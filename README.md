@@ -140,8 +140,9 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   profile generation, stalls the profile store's read request, makes a profile refusal meet another result
   or hands the band a job whose lane status is an error.
 - The synthesized-netlist simulation is not built. The proofs of `make formal` leave the engines out, check
-  the dispatcher and the writer each on its own, and tie the park hand-back inputs of the dispatcher to
-  zero.
+  the dispatcher and the writer each on its own, and tie the park hand-back inputs of the dispatcher and the
+  CIGAR word streams of the writer to zero. The writer proof is a bounded check of 24 cycles from reset,
+  because its induction does not close with the payload lanes.
 - The testbench accepts a new profile generation in a completion only after it has read the commit's result,
   so a job that pins a new generation and completes first would be reported as a failure.
   `test_commit_under_traffic` can therefore fail on a timing that its seed does not produce.
