@@ -81,6 +81,11 @@ reasons are in `dv/mutants/waivers.tsv`.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
+A local run of `.ci/run` on 8 cores, with the compiler cache empty, passed lint, elab, formal, the model
+self-tests, the unit testbenches, the top-level suite and the no-adaptive and no-protein builds' tests in
+33 minutes. The no-traceback build's test and the mutant stage were still running when this was written,
+so the time of a whole run was not measured.
+
 ## Measured results
 
 Every figure below names the target that measured it. Simulation figures come from Verilator at the
