@@ -20,7 +20,5 @@ KNOWN_FAIL = [
     "test_zdrop_tile_edge",
     "test_backward_pass_end",
     "test_refetch_with_prefetch",
-    # parks meet their bound, but the commit mix has 9 of the 10 refusals on a pinned shadow copy it needs
-    "test_reconfiguration",
     "test_job_switch_after_stop",
 ]

@@ -10,6 +10,9 @@ REJECTED = 1 << DEFS.FLAG_REJECTED
 CLIPPED = 1 << DEFS.FLAG_CLIPPED
 ZDROP = 1 << DEFS.FLAG_ZDROP
 PARK_SLACK = 32
+COMMITS = 200
+PINNED_REFUSALS = 12
+REFUSALS_PER_JOB = 3
 UNPARK_WINDOW = 64
 NEG = float("-inf")
 
@@ -512,14 +515,30 @@ async def test_reconfiguration(env):
             await host.doorbell(index)
             await env.cycles(rng.randrange(300))
 
-    # commits, with a long job of its own slot that keeps that slot's shadow copy pinned
+    # commits, with a long job of its own slot that keeps that slot's shadow copy pinned. Every long job takes
+    # a commit that moves its copy to the shadow and then a few commits aimed at that pinned copy, and the
+    # schedule keeps back enough of the 200 commits for the refusals still owed.
     counts = {"pinned_busy": 0}
+
+    async def long_commit(job):
+        failing = rng.random() < 0.3
+        profile = failing_image(rng) if failing else traffic_image(rng)
+        expected = model_profile.check_profile(profile, env.num_cells)
+        result = await host.tracked_commit(long_slot, profile)
+        if job.entry is None:
+            env.check(result == "BUSY", f"commit to slot {long_slot}, whose shadow copy the long job pins, "
+                      f"ended {result}")
+            counts["pinned_busy"] += 1
+        else:
+            env.check(result in (expected, "BUSY"), f"commit to slot {long_slot} after its long job completed "
+                      f"ended {result}, expected {expected} or BUSY")
 
     async def commits():
         long_job = None
         swapped = False
+        aimed = 0
         issued = 0
-        while issued < 200:
+        while issued < COMMITS:
             if long_job is None or long_job.entry is not None:
                 query = random_dna(rng, 1200)
                 long_job = host.job(rng.randrange(DEFS.NUM_QUEUES), query, mutate(rng, query, 0.05),
@@ -527,22 +546,30 @@ async def test_reconfiguration(env):
                 jobs.append(long_job)
                 await host.submit(long_job)
                 swapped = False
-            _, long_pins, _ = await host.copies(long_slot)
-            if not swapped and long_pins and long_job.entry is None:
-                # swap the long job's copy into the shadow, then commit to the slot again
-                profile = dna_profile(rng.randint(1, 4), -rng.randint(1, 5), 3, 1)
-                result = await host.tracked_commit(long_slot, profile)
-                env.check(result == "DONE",
-                          f"commit to slot {long_slot} with a free shadow copy ended {result}")
-                issued += 1
-                swapped = True
-                for _ in range(rng.randint(1, 2)):
-                    result = await host.tracked_commit(long_slot, traffic_image(rng))
+                aimed = 0
+            owed = max(0, PINNED_REFUSALS - counts["pinned_busy"])
+            tight = COMMITS - issued <= owed + -(-owed // REFUSALS_PER_JOB)
+            if not swapped:
+                _, long_pins, _ = await host.copies(long_slot)
+                if long_pins and long_job.entry is None:
+                    # swap the long job's copy into the shadow
+                    profile = dna_profile(rng.randint(1, 4), -rng.randint(1, 5), 3, 1)
+                    result = await host.tracked_commit(long_slot, profile)
+                    env.check(result == "DONE",
+                              f"commit to slot {long_slot} with a free shadow copy ended {result}")
                     issued += 1
-                    if long_job.entry is None:
-                        env.check(result == "BUSY", f"commit to slot {long_slot}, whose shadow copy the long "
-                                  f"job pins, ended {result}")
-                        counts["pinned_busy"] += 1
+                    swapped = True
+                    continue
+                if tight:
+                    await env.cycles(16)
+                    continue
+            elif aimed < REFUSALS_PER_JOB and long_job.entry is None and (tight or rng.random() < 0.5):
+                await long_commit(long_job)
+                issued += 1
+                aimed += 1
+                continue
+            elif tight:
+                await env.cycles(16)
                 continue
 
             slot = rng.choice(traffic_slots)
@@ -595,7 +622,7 @@ async def test_reconfiguration(env):
     results = host.commit_results
     env.log.info("%d jobs, commits %s with %d refused on a pinned shadow copy, band held the optimal path "
                  "in %d sampled jobs", len(jobs), results, counts["pinned_busy"], stats.get("held", 0))
-    env.check(counts["issued"] == 200, f"{counts['issued']} commits issued")
+    env.check(counts["issued"] == COMMITS, f"{counts['issued']} commits issued")
     mixed = results.get("REJECTED", 0) >= 20 and results.get("DONE", 0) >= 100 and counts["pinned_busy"] >= 10
     env.check(mixed, f"commit mix {results} with {counts['pinned_busy']} refusals on a pinned shadow copy")
     gens = {job.entry["gen"] for job in jobs}
