@@ -4,3 +4,9 @@ public_flat_rd -module "cln_band" -var "band_tok_valid"
 public_flat_rd -module "cln_band" -var "band_tok_first"
 public_flat_rd -module "cln_band" -var "band_tok_last"
 public_flat_rd -module "cln_band" -var "term_stop"
+public_flat_rd -module "cln_band" -var "lane_qrow_valid"
+public_flat_rd -module "cln_band" -var "band_qrow_ready"
+public_flat_rd -module "cln_band" -var "lane_tsym_valid"
+public_flat_rd -module "cln_band" -var "band_tsym_ready"
+public_flat_rd -module "cln_band" -var "tb_start_ok"
+public_flat_rd -module "cln_band" -var "tb_row_stall"

@@ -1,4 +1,8 @@
+import math
+import statistics
+
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from driver import (GLOBAL, LOCAL, SEMI, Host, dna_profile, model_align, model_checks, model_profile, model_seq,
                     mutate, qreg, random_dna)
@@ -771,6 +775,113 @@ async def test_fatal_queue(env):
     await host.finish()
 
 
+# every engine's band, seen at each rising edge. A cycle of an engine counts as the first that matches of
+#   step    the band advanced (band_tok_valid)
+#   idle    the engine holds no job (eng_busy low)
+#   walker  tb_row_stall high, so the traceback unit holds the band
+#   data    the band is ready for a query-profile row or a target symbol that the lane does not offer
+#   walker  tb_start_ok low, so a CIGAR job waits for its end of the pointer store
+#   other   anything else, such as the band's own cycles between jobs
+# a writer cycle, counted apart, is one in which the engine offers a result or a CIGAR word that the writer
+# does not take (eng_res_valid without wr_res_ready, or eng_cig_valid without wr_cig_ready). The traceback
+# unit queues words and holds a result, so only the writer cycles in which the band is held as well (walker,
+# data or other) can cost steps.
+class EngineWatch:
+    KINDS = ("idle", "walker", "data", "other")
+
+    def __init__(self, env):
+        self.env = env
+        self.bands = [env.dut.g_engine[engine].u_engine.u_band for engine in range(env.num_engines)]
+        self.marks = [[] for _ in self.bands]
+        self.held = [{kind: [] for kind in self.KINDS} for _ in self.bands]
+        self.writer = [[] for _ in self.bands]
+
+    async def run(self):
+        # only the step tokens and the two valid vectors are read in every cycle, the rest when needed
+        env = self.env
+        dut = env.dut
+        edge = RisingEdge(dut.clk)
+        busy = dut.eng_busy
+        res_valid = dut.eng_res_valid
+        res_ready = dut.wr_res_ready
+        cig_valid = dut.eng_cig_valid
+        cig_ready = dut.wr_cig_ready
+        engines = list(zip(range(len(self.bands)), self.bands, self.marks, self.held))
+        # a step 0 is looked for only after a last step, and a last step only after a step 0
+        starting = [True] * len(engines)
+        while True:
+            await edge
+            cycle = env.cycle
+            engines_busy = None
+            for engine, band, marks, held in engines:
+                if int(band.band_tok_valid.value):
+                    if starting[engine]:
+                        if not int(band.band_tok_first.value):
+                            continue
+                        marks.append(("first", cycle))
+                        starting[engine] = False
+                    if int(band.band_tok_last.value):
+                        marks.append(("last", cycle))
+                        starting[engine] = True
+                    continue
+                if engines_busy is None:
+                    engines_busy = int(busy.value)
+                if not engines_busy >> engine & 1:
+                    held["idle"].append(cycle)
+                elif int(band.tb_row_stall.value):
+                    held["walker"].append(cycle)
+                elif ((int(band.band_qrow_ready.value) and not int(band.lane_qrow_valid.value))
+                      or (int(band.band_tsym_ready.value) and not int(band.lane_tsym_valid.value))):
+                    held["data"].append(cycle)
+                elif not int(band.tb_start_ok.value):
+                    held["walker"].append(cycle)
+                else:
+                    held["other"].append(cycle)
+
+            offered = int(res_valid.value)
+            words = int(cig_valid.value)
+            if offered or words:
+                refused = offered & ~int(res_ready.value) | words & ~int(cig_ready.value)
+                for engine, cycles in enumerate(self.writer):
+                    if refused >> engine & 1:
+                        cycles.append(cycle)
+
+    def gaps(self, engine, first, last):
+        # last step of a job to step 0 of the next job on the same engine
+        marks = [(kind, cycle) for kind, cycle in self.marks[engine] if first <= cycle <= last]
+        return [next_cycle - cycle for (kind, cycle), (next_kind, next_cycle) in zip(marks, marks[1:])
+                if kind == "last" and next_kind == "first"]
+
+    def table(self, first, last):
+        cycles = last - first + 1
+
+        def share(seen):
+            return sum(1 for cycle in seen if first <= cycle <= last) / cycles
+
+        counts = []
+        lines = [f"{'engine':>6} {'switches':>8} {'gap min':>7} {'median':>6} {'p90':>4} {'max':>4} "
+                 f"{'step':>6} {'walker':>6} {'data':>6} {'other':>6} {'idle':>6} {'writer':>6} {'held':>6}"]
+        everyone = []
+        for engine in range(len(self.bands)):
+            gaps = sorted(self.gaps(engine, first, last))
+            everyone += gaps
+            counts.append(len(gaps))
+            held = {kind: share(self.held[engine][kind]) for kind in self.KINDS}
+            stopped = set().union(*(self.held[engine][kind] for kind in ("walker", "data", "other")))
+            writer = share(self.writer[engine])
+            writer_held = share([cycle for cycle in self.writer[engine] if cycle in stopped])
+            step = 1 - sum(held.values())
+            if gaps:
+                spread = (f"{gaps[0]:>7} {statistics.median(gaps):>6g} {gaps[math.ceil(0.9 * len(gaps)) - 1]:>4} "
+                          f"{gaps[-1]:>4}")
+            else:
+                spread = f"{'-':>7} {'-':>6} {'-':>4} {'-':>4}"
+            lines.append(f"{engine:>6} {len(gaps):>8} {spread} {step:>6.1%} {held['walker']:>6.1%} "
+                         f"{held['data']:>6.1%} {held['other']:>6.1%} {held['idle']:>6.1%} {writer:>6.1%} "
+                         f"{writer_held:>6.1%}")
+        return lines, sorted(everyone), counts
+
+
 @testcase(cycles=900_000, read_latency=200, write_latency=200, backpressure=0.1)
 async def test_throughput(env):
     rng = env.rng
@@ -786,6 +897,8 @@ async def test_throughput(env):
     async def feed(index):
         await host.run([job for job in jobs if job.queue == index], batch=8)
 
+    watch = EngineWatch(env)
+    watcher = env.start_task(watch.run())
     start = env.cycle
     feeders = [host.spawn(feed(index)) for index in range(4)]
     for feeder in feeders:
@@ -800,5 +913,11 @@ async def test_throughput(env):
     fraction = cells / (cycles * peak)
     line = f"THROUGHPUT cell_updates={cells} cycles={cycles} fraction_of_peak={fraction:.3f} target=0.80"
     print(line)
+    watcher.cancel()
+    lines, gaps, counts = watch.table(first, last)
+    print("\n".join(f"THROUGHPUT {text}" for text in lines))
+    env.check(all(counts), f"job switches seen per engine: {counts}")
+    print(f"THROUGHPUT switches={len(gaps)} gap min={gaps[0]} median={statistics.median(gaps):g} "
+          f"p90={gaps[math.ceil(0.9 * len(gaps)) - 1]} max={gaps[-1]}")
     await host.finish()
     env.check(fraction >= 0.80, f"throughput {fraction:.3f} of peak")
