@@ -354,6 +354,36 @@ rewind or flush. The reads of a rewind belong to the running job and go ahead of
 job. A bound job that has not started fetches only its start band, and a lane issues a read only when
 reorder-buffer and window space is reserved for its data.
 
+The band passes one token per step to the termination unit. The token has no ready, because the
+termination unit takes one per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``band_tok_valid``
+     - out
+     - the array has advanced one step of the running job
+   * - ``band_tok_first``, ``band_tok_last``
+     - out
+     - the step is the job's step 0, or its last step
+   * - ``band_tok_empty``
+     - out
+     - the job does not run in the array (its lane status is not ``OK``, or the build lacks what it needs)
+       and completes with that status
+   * - ``band_tok_err``
+     - out
+     - the band has used a symbol with a read-error mark
+   * - ``band_tok_far``
+     - out
+     - the step lies past the store of one tile
+   * - ``band_tok_step[15:0]``, ``band_tok_i0[15:0]``
+     - out
+     - step number and the query index of the band's cell 0
+
 A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``, which wins over every
 other status. Its cell updates still count to its last step. A symbol of the start band counts as used at
 step 0. The band uses the
