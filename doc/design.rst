@@ -372,8 +372,8 @@ termination unit takes one per cycle.
      - the step is the job's step 0, or its last step
    * - ``band_tok_empty``
      - out
-     - the job does not run in the array (its lane status is not ``OK``, or the build lacks what it needs)
-       and completes with that status
+     - pulses without ``band_tok_valid`` for a job that does not run in the array (its lane status is not
+       ``OK``, or the build lacks what it needs), which completes with that status
    * - ``band_tok_err``
      - out
      - the band has used a symbol with a read-error mark
