@@ -22,6 +22,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # map each engine and each array cell once, so that ABC never sees the whole flattened top
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(CLN_ROOT)/syn/synth/canonicalize.tcl
 # no full-adder cells, so the adds keep the flow's parallel-prefix carry
 export ADDER_MAP_FILE =
 
