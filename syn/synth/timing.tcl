@@ -28,12 +28,27 @@ foreach cell $cells {
   }
 }
 
+# reset release paths, reported on their own
+set reset_flops [get_cells -quiet u_reset_sync*]
+if { [llength $reset_flops] == 0 } {
+  error "no reset synchronizer flops"
+}
+set reset_path [find_timing_paths -path_delay max -scenes WC -path_group clk -from $reset_flops \
+  -group_path_count 1]
+
 sta::redirect_file_begin $report
 puts "instances [llength $cells]"
 puts "macros $macros"
 report_design_area
+puts "reset release worst slack WC [format %.1f [get_property [lindex $reset_path 0] slack]] ps"
+report_checks -path_delay max -scenes WC -path_group clk -from $reset_flops -group_path_count 1 \
+  -fields {fanout capacitance slew}
+
+# the synchronized reset is one unbuffered net until placement builds its tree, so it would hide every
+# other path here
+set_false_path -from $reset_flops
 set worst_path [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 1]
-puts "worst slack WC [format %.1f [get_property [lindex $worst_path 0] slack]] ps"
+puts "worst slack WC without reset release [format %.1f [get_property [lindex $worst_path 0] slack]] ps"
 report_checks -path_delay max -scenes WC -path_group clk -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout capacitance slew}
 sta::redirect_file_end
@@ -66,7 +81,7 @@ foreach path $paths {
     incr failing
   }
 }
-puts $out "worst [llength $paths] endpoints, $failing failing"
+puts $out "worst [llength $paths] endpoints without reset release, $failing failing"
 puts $out "worst slack, endpoints, start unit -> end unit"
 foreach row [lsort -real -index 0 $rows] {
   puts $out [format "%10.1f %8d  %s" [lindex $row 0] [lindex $row 1] [lindex $row 2]]
