@@ -54,7 +54,7 @@ report_checks -path_delay max -scenes WC -path_group clk -group_path_count 20 -e
 sta::redirect_file_end
 
 # the worst endpoints by start and end unit
-set paths [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 5000 \
+set paths [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 1000000 \
   -endpoint_path_count 1]
 array set count {}
 array set unit_worst {}
