@@ -63,16 +63,16 @@ foreach path $paths {
   set slack [get_property $path slack]
   if { ![info exists count($key)] } {
     set count($key) 0
-    set unit_worst($key) $slack
   }
   incr count($key)
-  if { $slack < $unit_worst($key) } {
-    set unit_worst($key) $slack
+  if { ![info exists unit_worst($key)] || $slack < [lindex $unit_worst($key) 0] } {
+    set unit_worst($key) [list $slack [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
   }
 }
 set rows {}
 foreach key [array names count] {
-  lappend rows [list $unit_worst($key) $count($key) $key]
+  lappend rows [concat $unit_worst($key) [list $count($key) $key]]
 }
 set out [open $units_report w]
 set failing 0
@@ -82,9 +82,10 @@ foreach path $paths {
   }
 }
 puts $out "worst [llength $paths] endpoints without reset release, $failing failing"
-puts $out "worst slack, endpoints, start unit -> end unit"
+puts $out "worst slack, endpoints, start unit -> end unit, start and end point of the worst path"
 foreach row [lsort -real -index 0 $rows] {
-  puts $out [format "%10.1f %8d  %s" [lindex $row 0] [lindex $row 1] [lindex $row 2]]
+  puts $out [format "%10.1f %8d  %s  %s  %s" [lindex $row 0] [lindex $row 3] [lindex $row 4] [lindex $row 1] \
+    [lindex $row 2]]
 }
 close $out
 puts "timing report $report"
