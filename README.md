@@ -74,8 +74,10 @@ Yosys with slang, slang, SymbiYosys and Verible on the PATH.
 `make pnr` and `make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7
 (`syn/pnr/`). `make synth` takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then
 times the netlist before placement at 2,080 ps in the slow corner, writing `1_3_timing.rpt` and
-`1_3_timing_units.rpt` under `build/synth/reports/`. `SYNTH_ENGINES` and `SYNTH_CELLS` select a reduced
-top. None of these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
+`1_3_timing_units.rpt` under `build/synth/reports/`. The synthesis is hierarchical, and identical module
+copies are merged before it (`syn/synth/merge_modules.py`), so ABC maps one array cell and one engine
+instead of the flattened top. A run takes about 30 minutes on one core. `SYNTH_ENGINES` and `SYNTH_CELLS`
+select a reduced top. None of these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
 `dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
 reasons are in `dv/mutants/waivers.tsv`.
 
@@ -105,6 +107,47 @@ default build (four engines of 64 cells).
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 | mutants of the rows run at the top level | killed or waived | 9 killed, 12 survived, 1 does not build (before the park hand-back was merged) | `make mutants` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
+| cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 1,968,255 instances, 233,930 of them flip-flops | `make synth` |
+| area of the full top before placement | | 325,851 µm², of which 73,675 µm² is macros | `make synth` |
+| memory macros of the full top | | 205 (16 `fakeram7_64x256`, 132 `fakeregfile_128x64` and 57 `fakeregfile_64x64`) | `make synth` |
+| worst setup slack (WC) of the full top before placement at 2,080 ps, reset release left out | 0 ps or more | -1,810.7 ps, 40,972 of 253,509 endpoints failing (known issue) | `make synth` |
+| worst setup slack (WC) of the reset release paths before placement | | -57,612.5 ps on one unbuffered net of 10,650 loads (known issue) | `make synth` |
+
+### Synthesized top
+
+`make synth` times the synthesized netlist with an ideal clock, no wire parasitics and no buffer trees
+other than those ABC builds inside each module. The paths that start at the reset synchronizer are
+reported on their own, because the synchronized reset is still one net. Outside the macros, Yosys inferred
+no memory of more than 1,056 bits except the walker's row slots (`slot_rows_q`, 4 x 1,024 bits per engine),
+which are built of flip-flops.
+
+The table lists the twenty worst pairs of start and end unit with the worst path of each, from
+`1_3_timing_units.rpt`. The endpoint count covers every endpoint of the pair, met or not. Paths inside an
+engine are the same in all four engines and are named in engine 0 (`g_engine[0].u_engine`), without the
+cell suffix.
+
+| start unit | end unit | endpoints | start point | end point | slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| u_band | u_array/u_pe | 136,720 | `u_band/arr_gap_open[0]` | `u_array/g_cell[0].u_pe/pe_h_q[0]` | -1,810.7 |
+| u_array | u_array/u_pe | 17,392 | `u_array/arr_first_q` | `u_array/g_cell[0].u_pe/pe_d_q[3]` | -1,499.6 |
+| u_array | u_array | 4 | `u_array/arr_first_q` | `u_array/arr_first_q` | -264.4 |
+| u_band | u_band | 1,936 | `u_band/arr_move_cur` | `u_band/arr_move_cur` | -96.3 |
+| u_disp/u_job_fifo | u_disp/u_tag_table | 256 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_tag_table/g_macro.g_tail.tail_array[12][0]` | +84.3 |
+| u_band | u_tb | 5,140 | `u_band/tb_row_first` | `u_tb/store_move_q[1015]` | +176.9 |
+| u_disp/u_job_fifo | u_wr | 154 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_wr/wr_flags_s1[0]` | +264.5 |
+| u_term | u_band | 156 | `u_term/t1_node_q[358]` | `u_band/cj_next_j0_q[2]` | +295.6 |
+| u_disp/u_job_fifo | u_disp/u_tag_table/u_regfile | 210 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[4]` | +313.5 |
+| u_unpack | u_band | 744 | `u_unpack/present_ptr_q` | `u_band/nj_bound_q[20]` | +364.8 |
+| u_disp/u_job_fifo | u_disp/u_bad_fifo | 22 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_bad_fifo.fifo_array[0][9]` | +409.4 |
+| u_disp/u_job_fifo | u_disp/u_job_fifo | 3 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_job_fifo.fifo_rd_ptr` | +429.0 |
+| u_disp/u_job_fifo | u_disp | 196 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/disp_chk_valid_q` | +462.2 |
+| u_wr/u_lane | u_wr | 580 | `u_wr/g_lane[1].u_lane/lane_out_tag[0]` | `u_wr/wr_pend_q[24]` | +623.7 |
+| u_disp/u_job_fifo | u_tb | 4 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_tb/eng_res_valid` | +655.8 |
+| u_disp/u_job_fifo | u_unpack | 1,524 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_unpack/ctx_mode_q[0][0]` | +672.6 |
+| u_band | u_tb/u_ram/u_regfile | 896 | `u_band/tb_row_first` | `u_tb/g_bank[0].u_ram/g_macro.g_tile[0].g_128.u_regfile/waddr_in[6]` | +677.8 |
+| u_band | u_term | 1,020 | `u_band/cj_rows_left_q[0]` | `u_term/s1_valid_q` | +712.5 |
+| u_disp/u_job_fifo | u_prof | 96 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_prof/prof_pins[83]` | +713.8 |
+| u_array/u_pe | u_term | 1,596 | `u_array/g_cell[52].u_pe/pe_h_q[0]` | `u_term/t1_node_q[361]` | +738.0 |
 
 ## Known issues
 
@@ -129,10 +172,17 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   state this limit.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
   dropped there.
-- `make synth` of the full top did not finish. The flow's ABC mapping of four engines of 64 cells ran for
-  over 90 minutes without a result, as did a top of four engines of 16 cells, so there are no full-top cell
-  count, area or path figures. The layout figure above comes from the engine RTL before the traceback
-  unit and the 24-bit residue were added, and its routing had not finished.
+- The synthesized full top misses 2,080 ps before placement in the band and the array of every engine.
+  Band to array cell fails by 1,810.7 ps, array to array cell by 1,499.6 ps, array to array by 264.4 ps and
+  band to band by 96.3 ps, and 40,972 endpoints fail in all. Each of these worst paths passes through a
+  net of 448 to 450 loads that fans out to the 64 cells with no buffer, because ABC maps the band, the
+  array and each cell as separate modules. That net alone takes 1.6 to 1.9 ns, and the band-to-cell path
+  also starts at a register of 514 loads. The flow builds buffer trees only at placement, so whether the
+  engine meets 480 MHz is open until the full top is placed.
+- The synchronized reset is one net of 10,650 loads in the synthesized top, so its release paths fail by
+  57.6 ns before placement. They are left out of the path figures.
+- The layout figure above comes from the engine RTL before the traceback unit and the 24-bit residue were
+  added, and its routing had not finished.
 - 12 of the 22 mutant rows run at the top level survive their drawn test (m01, m02, m07, m08, m12, m15,
   m16, m17, m19, m21, m23 and m25), most of them lines of the queue reset and the register slave that
   `test_random_global` does not reach. None has a new test or an equivalence proof yet. Row m31 did not
