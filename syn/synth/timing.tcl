@@ -53,7 +53,7 @@ report_checks -path_delay max -scenes WC -path_group clk -group_path_count 20 -e
   -fields {fanout capacitance slew}
 sta::redirect_file_end
 
-# the worst endpoints by start and end unit
+# every endpoint by start and end unit
 set paths [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 1000000 \
   -endpoint_path_count 1]
 array set count {}
