@@ -122,8 +122,8 @@ no memory of more than 1,056 bits except the walker's row slots (`slot_rows_q`, 
 which are built of flip-flops.
 
 The table lists the twenty worst pairs of start and end unit with the worst path of each, from
-`1_3_timing_units.rpt`. The endpoint count covers every endpoint of the pair, met or not. Paths inside an
-engine are the same in all four engines and are named in engine 0 (`g_engine[0].u_engine`), without the
+`1_3_timing_units.rpt`. The endpoint count covers every endpoint of the pair, met or not. The four engines
+share one netlist, and paths inside an engine are named in engine 0 (`g_engine[0].u_engine`), without the
 cell suffix.
 
 | start unit | end unit | endpoints | start point | end point | slack (ps) |
