@@ -28,18 +28,33 @@ foreach cell $cells {
   }
 }
 
+# reset release paths, reported on their own
+set reset_flops [get_cells -quiet u_reset_sync*]
+if { [llength $reset_flops] == 0 } {
+  error "no reset synchronizer flops"
+}
+set reset_path [find_timing_paths -path_delay max -scenes WC -path_group clk -from $reset_flops \
+  -group_path_count 1]
+
 sta::redirect_file_begin $report
 puts "instances [llength $cells]"
 puts "macros $macros"
 report_design_area
+puts "reset release worst slack WC [format %.1f [get_property [lindex $reset_path 0] slack]] ps"
+report_checks -path_delay max -scenes WC -path_group clk -from $reset_flops -group_path_count 1 \
+  -fields {fanout capacitance slew}
+
+# the synchronized reset is one unbuffered net until placement builds its tree, so it would hide every
+# other path here
+set_false_path -from $reset_flops
 set worst_path [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 1]
-puts "worst slack WC [format %.1f [get_property [lindex $worst_path 0] slack]] ps"
+puts "worst slack WC without reset release [format %.1f [get_property [lindex $worst_path 0] slack]] ps"
 report_checks -path_delay max -scenes WC -path_group clk -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout capacitance slew}
 sta::redirect_file_end
 
-# the worst endpoints by start and end unit
-set paths [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 5000 \
+# every endpoint by start and end unit
+set paths [find_timing_paths -path_delay max -scenes WC -path_group clk -group_path_count 1000000 \
   -endpoint_path_count 1]
 array set count {}
 array set unit_worst {}
@@ -48,16 +63,16 @@ foreach path $paths {
   set slack [get_property $path slack]
   if { ![info exists count($key)] } {
     set count($key) 0
-    set unit_worst($key) $slack
   }
   incr count($key)
-  if { $slack < $unit_worst($key) } {
-    set unit_worst($key) $slack
+  if { ![info exists unit_worst($key)] || $slack < [lindex $unit_worst($key) 0] } {
+    set unit_worst($key) [list $slack [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
   }
 }
 set rows {}
 foreach key [array names count] {
-  lappend rows [list $unit_worst($key) $count($key) $key]
+  lappend rows [concat $unit_worst($key) [list $count($key) $key]]
 }
 set out [open $units_report w]
 set failing 0
@@ -66,10 +81,11 @@ foreach path $paths {
     incr failing
   }
 }
-puts $out "worst [llength $paths] endpoints, $failing failing"
-puts $out "worst slack, endpoints, start unit -> end unit"
+puts $out "worst [llength $paths] endpoints without reset release, $failing failing"
+puts $out "worst slack, endpoints, start unit -> end unit, start and end point of the worst path"
 foreach row [lsort -real -index 0 $rows] {
-  puts $out [format "%10.1f %8d  %s" [lindex $row 0] [lindex $row 1] [lindex $row 2]]
+  puts $out [format "%10.1f %8d  %s  %s  %s" [lindex $row 0] [lindex $row 3] [lindex $row 4] [lindex $row 1] \
+    [lindex $row 2]]
 }
 close $out
 puts "timing report $report"
