@@ -135,12 +135,11 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   count, area or path figures. The layout figure above comes from the engine RTL before the traceback
   unit and the 24-bit residue were added, and its routing had not finished.
 - Three of the 22 mutant rows run at the top level survive (m16, m17 and m32). Rows m16 and m17 load 1 instead
-  of 0 into a dispatcher register (the descriptor response error and a queue's eligibility), and no test
-  has shown a difference. Row m32 flips a lane's
-  preference between its query and target reads, which moves the tests' timing by a few cycles only, and
-  the interface does not specify that order. The top-level rows are not in CI, because each needs a
-  rebuild of the four-engine top. Mutant m18 is waived in `dv/mutants/waivers.tsv` with its reason and was
-  not proved equivalent.
+  of 0 into a dispatcher register (the descriptor response error and a queue's eligibility), and no test has
+  shown a difference. Row m32 flips a lane's preference between its query and target reads, which moves the
+  tests' timing by a few cycles only, and the interface does not specify that order. The top-level rows are
+  not in CI, because each needs a rebuild of the four-engine top. Mutant m18 is waived in
+  `dv/mutants/waivers.tsv` with its reason and was not proved equivalent.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour. No test applies backpressure on the AXI4-Lite B and R channels or on the walker's
   CIGAR words, writes a ring base other than the low submission word while its queue is enabled, wraps a
