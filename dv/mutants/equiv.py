@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -8,6 +10,7 @@ from pathlib import Path
 from run import ROOT, TABLE, apply, load_rows
 
 WORK = ROOT / "build/mutants/equiv"
+MEMORY_LIMIT = 6 << 30
 
 
 def units(skip):
@@ -21,16 +24,52 @@ def units(skip):
     return " ".join(files)
 
 
+def limit_memory():
+    resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
+
+
+def yosys(folder, log, script):
+    subprocess.run(["yosys", "-q", "-l", str(folder / log), "-p", script], check=True, capture_output=True,
+                   preexec_fn=limit_memory)
+
+
 def netlist(module, source, name, others, folder):
     # the RAM wrappers stay black boxes, so both sides share them and their contents are not modelled
-    script = (f"read_slang --keep-hierarchy --top {module} {others} {source}; hierarchy -top {module}; "
-              f"blackbox cln_ram*; proc; flatten; memory; opt_clean; rename {module} {name}; "
-              f"write_rtlil {folder / name}.il")
-    subprocess.run(["yosys", "-q", "-l", str(folder / f"{name}.log"), "-p", script], check=True,
-                   capture_output=True)
+    yosys(folder, f"{name}.log", f"read_slang --keep-hierarchy --top {module} {others} {source}; "
+          f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; memory; opt_clean; rename {module} {name}; "
+          f"write_rtlil {folder / name}.il")
 
 
-def prove(row):
+def wrapper(miter):
+    # holds the miter in reset for the first cycle only
+    ports = re.findall(r"\n\s*wire (?:width (\d+) )?input \d+ \\(\S+)", miter.read_text())
+    declared = ",\n".join(f"    input [{int(width or 1) - 1}:0] {name}" for width, name in ports)
+    connected = ",\n".join(f"      .{name}({'started' if name == 'in_rst_n' else name})" for _, name in ports)
+    return (f"module wrapper (\n{declared}\n);\n  reg started = 1'b0;\n\n"
+            f"  always @(posedge in_clk) started <= 1'b1;\n\n  miter u_miter (\n{connected}\n  );\n"
+            "endmodule\n")
+
+
+def prove_after_reset(row, folder, module, cycle):
+    # every flop becomes a compared output, so equal state in one cycle means equal behaviour from then on
+    others = units(row["file"])
+    for name, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{name}.log", f"read_slang --top {module} {others} {source}; hierarchy -top {module}; "
+              f"proc; flatten; memory; opt_clean; rename {module} {name}; write_rtlil {folder / name}.il")
+    yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
+          "expose -dff -shared gold gate; miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter; "
+          f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
+    (folder / "wrapper.v").write_text(wrapper(folder / "miter.il"))
+    yosys(folder, "smt2.log", f"read_rtlil {folder / 'miter.il'}; read_verilog {folder / 'wrapper.v'}; "
+          "hierarchy -top wrapper; proc; flatten; async2sync; zinit -all; opt_clean; "
+          f"write_smt2 -wires {folder / 'wrapper.smt2'}")
+    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", f"{cycle}:{cycle + 1}", "wrapper.smt2"],
+                            cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+    (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
+    return f"state equal from cycle {cycle} after reset" if result.returncode == 0 else "not proved"
+
+
+def prove(row, after_reset=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -39,29 +78,33 @@ def prove(row):
     if problem:
         return problem
     module = Path(row["file"]).stem
+    if after_reset is not None:
+        return prove_after_reset(row, folder, module, after_reset)
     others = units(row["file"])
     netlist(module, ROOT / row["file"], "gold", others, folder)
     netlist(module, folder / row["file"], "gate", others, folder)
     script = (f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; equiv_make gold gate equiv; "
               "hierarchy -top equiv; async2sync; equiv_simple -seq 4; equiv_induct -seq 4; equiv_status -assert")
     result = subprocess.run(["yosys", "-q", "-l", str(folder / "equiv.log"), "-p", script],
-                            capture_output=True, text=True)
+                            capture_output=True, text=True, preexec_fn=limit_memory)
     return "equivalent" if result.returncode == 0 else "not proved"
 
 
 def main():
     parser = argparse.ArgumentParser(description="prove a mutant row equivalent to its module with yosys")
     parser.add_argument("ids", nargs="+")
+    parser.add_argument("--after-reset", type=int, metavar="CYCLE",
+                        help="instead prove the module state equal in this cycle after a reset, for any inputs")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name]) for name in args.ids}
+    outcomes = {name: prove(rows[name], args.after_reset) for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
-    return 0 if all(outcome == "equivalent" for outcome in outcomes.values()) else 1
+    return 0 if all(outcome != "not proved" and "line" not in outcome for outcome in outcomes.values()) else 1
 
 
 if __name__ == "__main__":

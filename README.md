@@ -78,7 +78,9 @@ times the netlist before placement at 2,080 ps in the slow corner, writing `1_3_
 top. None of these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
 `dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
 reasons are in `dv/mutants/waivers.tsv`. `dv/mutants/equiv.py` proves a row equivalent to its original module
-with the Yosys equivalence passes, keeping the RAM wrappers as black boxes.
+with the Yosys equivalence passes, keeping the RAM wrappers as black boxes. With `--after-reset N` it instead
+compares every flop of the two modules in cycle N after a reset with yosys-smtbmc, for any inputs and with
+the flops that have no reset starting at zero.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
@@ -104,7 +106,7 @@ default build (four engines of 64 cells).
 | queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 4,309, 3,511, 235, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
-| mutants of the rows run at the top level | killed or waived | 15 killed, 4 waived as proved equivalent, 3 survived | `dv/mutants/run.py` on each row |
+| mutants of the rows run at the top level | killed or waived | 15 killed, 5 waived with a proof, 2 survived | `dv/mutants/run.py` on each row |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 
 ## Known issues
@@ -134,12 +136,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   over 90 minutes without a result, as did a top of four engines of 16 cells, so there are no full-top cell
   count, area or path figures. The layout figure above comes from the engine RTL before the traceback
   unit and the 24-bit residue were added, and its routing had not finished.
-- Three of the 22 mutant rows run at the top level survive (m16, m17 and m32). Rows m16 and m17 load 1 instead
-  of 0 into a dispatcher register (the descriptor response error and a queue's eligibility), and no test has
-  shown a difference. Row m32 flips a lane's preference between its query and target reads, which moves the
-  tests' timing by a few cycles only, and the interface does not specify that order. The top-level rows are
-  not in CI, because each needs a rebuild of the four-engine top. Mutant m18 is waived in
-  `dv/mutants/waivers.tsv` with its reason and was not proved equivalent.
+- Two of the 22 mutant rows run at the top level survive (m16 and m32). Row m16 loads 1 instead of 0 into the
+  dispatcher's descriptor response error register, and no test has shown a difference. Row m32 flips a lane's
+  preference between its query and target reads, which moves the tests' timing by a few cycles only, and the
+  interface does not specify that order. The top-level rows are not in CI, because each needs a rebuild of the
+  four-engine top. Mutant m18 is waived in `dv/mutants/waivers.tsv` with its reason and was not proved
+  equivalent.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour. No test applies backpressure on the AXI4-Lite B and R channels or on the walker's
   CIGAR words, writes a ring base other than the low submission word while its queue is enabled, wraps a
