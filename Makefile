@@ -49,3 +49,4 @@ mutants:
 
 -include syn/pnr.mk
 -include syn/synth.mk
+-include syn/gls.mk

@@ -515,7 +515,7 @@ class Env:
         dut.rst_n.value = 0
         for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
             getattr(dut, f"s_axil_{name}").value = 0
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=getattr(config, "CLOCK_START_HIGH", True))
         logging.getLogger(f"cocotb.{dut._name}.s_axil").setLevel(logging.WARNING)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
         cocotb.start_soon(self.tick())
