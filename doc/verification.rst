@@ -108,6 +108,46 @@ a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules.
        ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
        ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_with_binding``, ``unpin_after_release``
 
+Netlist simulation
+------------------
+
+``make gls`` synthesizes ``cln_top`` for the ASAP7 RVT standard cells and simulates the netlist in Icarus
+Verilog. The top has one engine of 64 cells, which is the smallest that elaborates, because the band maximum
+tree of ``cln_term`` always takes 16 groups of four cells. Yosys reads the default build with slang and
+keeps the hierarchy. Flops are mapped with ``dfflibmap`` and logic with ABC at a delay target of 2,080 ps,
+both from the typical-corner libraries, and the netlist is written to ``build/gls/cln_top_e1c64.v``.
+
+The arrays inside the two RAM wrappers stay behavioural in the netlist, as the memory macros would, and
+every other flop and gate is a standard cell. ``CLN_ASAP7_MACROS`` is not defined, because the platform's
+fake macro models cannot stand in for the RAMs. Some are empty black boxes, and the others OR the write
+data into the old word and drive x on a cycle without enable.
+
+The netlist runs with the cell models of ``platforms/asap7/verilog/stdcell`` of the OpenROAD flow, with zero
+delays and without timing checks. Icarus starts every flop and array word at x, and each test runs in a
+simulation of its own, so both begin from that state. The bound checkers are not part of the run. The
+harness of ``dv/tests`` starts the clock low here, so that the reset has settled before the first rising
+edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - test
+     - stimulus
+     - passes when
+   * - ``test_reset_outputs`` (``dv/gls/test_reset.py``)
+     - Every input is held at 0. ``rst_n`` is low for 16 cycles and is then released.
+     - ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_bresp``,
+       ``s_axil_arready``, ``s_axil_rvalid``, ``s_axil_rresp``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+       ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready`` are 0 or 1 at every falling clock edge of the
+       256 cycles after release.
+   * - ``test_latency`` (``dv/tests/test_top.py``)
+     - A profile commit and one score-only 64 x 64 global DNA job, as in the top-level suite.
+     - The completion matches the reference model and is written within 500 cycles of the doorbell.
+
+The target fails when the netlist or a cell model is missing, when the netlist does not compile, when a
+test fails or leaves no result, or when a simulation runs for more than two hours. It is not part of CI.
+
 Coverage
 --------
 

@@ -66,6 +66,7 @@ The test command is `make ci`. It runs the first five targets below.
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
 | `make mutants` | every row of the mutant table, each applied to a copy and run against its test |
+| `make gls` | Yosys synthesis of `cln_top` at one engine of 64 cells to ASAP7 cells, then the netlist in Icarus with the platform's cell models: the reset from an all-x start and `test_latency` |
 
 `.ci/run` installs the compiler cache from Debian's packages when it is missing, creates a Python 3.11
 virtual environment in `build/venv` from `dv/requirements.txt` and calls `make ci`. It needs Verilator 5.052,
@@ -75,9 +76,10 @@ Yosys with slang, slang, SymbiYosys and Verible on the PATH.
 (`syn/pnr/`). `make synth` takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then
 times the netlist before placement at 2,080 ps in the slow corner, writing `1_3_timing.rpt` and
 `1_3_timing_units.rpt` under `build/synth/reports/`. `SYNTH_ENGINES` and `SYNTH_CELLS` select a reduced
-top. None of these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
-`dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
-reasons are in `dv/mutants/waivers.tsv`.
+top. `make gls` writes its netlist to `build/gls/` and keeps the arrays of the RAM wrappers behavioural, as
+the macros would be (see [doc/verification.rst](doc/verification.rst)). None of these targets is part of
+CI. `dv/mutants/draw.py` drew the mutant table `dv/mutants/mutants.tsv` (old text, new text and the test
+that must catch each fault). Waived rows and their reasons are in `dv/mutants/waivers.tsv`.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
@@ -104,6 +106,7 @@ default build (four engines of 64 cells).
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 | mutants of the rows run at the top level | killed or waived | 9 killed, 12 survived, 1 does not build (before the park hand-back was merged) | `make mutants` |
+| synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 
 ## Known issues
@@ -144,10 +147,15 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   CIGAR words, writes a ring base other than the low submission word while its queue is enabled, wraps a
   profile generation, stalls the profile store's read request, makes a profile refusal meet another result
   or hands the band a job whose lane status is an error.
-- The synthesized-netlist simulation is not built. The proofs of `make formal` leave the engines out, check
-  the dispatcher and the writer each on its own, and tie the park hand-back inputs of the dispatcher and the
-  CIGAR word streams of the writer to zero. The writer proof is a bounded check of 24 cycles from reset,
-  because its induction does not close with the payload lanes.
+- The engine elaborates only with `NUM_CELLS` set to 64. The band maximum tree of `cln_term` always takes
+  16 groups of four cells, so the engine of 16 cells that `make pnr` and `make synth-engine` build, and a
+  `make synth` with `SYNTH_CELLS` below 64, stop on out-of-range selects. `make gls` therefore runs one
+  engine of 64 cells. Its netlist run covers the reset and one test, without the bound checkers and without
+  delays.
+- The proofs of `make formal` leave the engines out, check the dispatcher and the writer each on its own,
+  and tie the park hand-back inputs of the dispatcher and the CIGAR word streams of the writer to zero. The
+  writer proof is a bounded check of 24 cycles from reset, because its induction does not close with the
+  payload lanes.
 - The testbench accepts a new profile generation in a completion only after it has read the commit's result,
   so a job that pins a new generation and completes first would be reported as a failure.
   `test_commit_under_traffic` can therefore fail on a timing that its seed does not produce.
