@@ -1,6 +1,7 @@
 FLOW_HOME ?= /opt/orfs/flow
-GLS_ENGINES ?= 1
-GLS_CELLS ?= 64
+# the size in dv/gls/config.py must match
+GLS_ENGINES := 1
+GLS_CELLS := 64
 GLS_DIR := $(CURDIR)/build/gls
 GLS_NETLIST := $(GLS_DIR)/cln_top_e$(GLS_ENGINES)c$(GLS_CELLS).v
 GLS_PLATFORM := $(FLOW_HOME)/platforms/asap7
@@ -23,6 +24,6 @@ $(GLS_DIR)/lib/%.lib: $(GLS_PLATFORM)/lib/NLDM/%.lib.gz
 
 $(GLS_NETLIST): $(GLS_RTL) syn/gls/synth.tcl $(GLS_LIBS)
 	mkdir -p $(GLS_DIR)
-	CLN_FILELIST=rtl/cln.f CLN_ENGINES=$(GLS_ENGINES) CLN_CELLS=$(GLS_CELLS) CLN_SEQ_LIB=$(GLS_SEQ_LIB) CLN_LIBS="$(GLS_LIBS)" \
-	  CLN_NETLIST=$@.tmp yosys -q -l $(GLS_DIR)/synth.log -c syn/gls/synth.tcl
+	CLN_FILELIST=rtl/cln.f CLN_ENGINES=$(GLS_ENGINES) CLN_CELLS=$(GLS_CELLS) CLN_SEQ_LIB=$(GLS_SEQ_LIB) \
+	  CLN_LIBS="$(GLS_LIBS)" CLN_NETLIST=$@.tmp yosys -q -l $(GLS_DIR)/synth.log -c syn/gls/synth.tcl
 	mv $@.tmp $@
