@@ -64,6 +64,7 @@ module cln_term #(
   localparam GAP_W = SCORE_W + 3;
   localparam NODE_W = 1 + IDX_W + REL_W;
   localparam LOW_NODES = NUM_CELLS / 4;
+  localparam TREE_NODES = 16;
   localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32;
   localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 17 + 6;
 
@@ -228,11 +229,19 @@ module cln_term #(
   end
 
   // band maximum, second and third levels
+  // a smaller array leaves the upper tree inputs as invalid nodes, which never win
+  wire [NODE_W*TREE_NODES-1:0] tree_node;
   wire [4*NODE_W-1:0] mid_node;
 
   generate
+    if (LOW_NODES < TREE_NODES) begin : g_pad
+      assign tree_node = {{(NODE_W * (TREE_NODES - LOW_NODES)) {1'b0}}, t1_node_q};
+    end else begin : g_full
+      assign tree_node = t1_node_q;
+    end
+
     for (group = 0; group < 4; group = group + 1) begin : g_mid
-      assign mid_node[NODE_W*group+:NODE_W] = node_max4(t1_node_q[4*NODE_W*group+:4*NODE_W]);
+      assign mid_node[NODE_W*group+:NODE_W] = node_max4(tree_node[4*NODE_W*group+:4*NODE_W]);
     end
   endgenerate
 

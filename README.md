@@ -201,10 +201,7 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   CIGAR words, writes a ring base other than the low submission word while its queue is enabled, wraps a
   profile generation, stalls the profile store's read request, makes a profile refusal meet another result
   or hands the band a job whose lane status is an error.
-- The engine elaborates only with `NUM_CELLS` set to 64. The band maximum tree of `cln_term` always takes
-  16 groups of four cells, so the engine of 16 cells that `make pnr` and `make synth-engine` build, and a
-  `make synth` with `SYNTH_CELLS` below 64, stop on out-of-range selects. `make gls` therefore runs one
-  engine of 64 cells. Its netlist run covers the reset and one test, without the bound checkers and without
+- The netlist run of `make gls` covers the reset and one test, without the bound checkers and without
   delays.
 - The proofs of `make formal` leave the engines out, check the dispatcher and the writer each on its own,
   and tie the park hand-back inputs of the dispatcher and the CIGAR word streams of the writer to zero. The
