@@ -37,6 +37,8 @@ module cln_band_checker #(
     input logic                           start_run,
     input logic                           start_empty,
     input logic                           nj_cigar_q,
+    input logic                           nj_tiled_q,
+    input logic                           bwd_run,
     input logic                           cj_rows,
     input logic                           tb_start_ok,
     input logic                           tb_row_stall,
@@ -78,7 +80,7 @@ module cln_band_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cj_active_q |-> cj_step_q <= cj_last_q);
 
   step_needs_job :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> cj_active_q && arr_pipe_adv);
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> (cj_active_q || bwd_run) && arr_pipe_adv);
 
   end_cell_live :
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv && !cj_more |-> band_tok_row);
@@ -111,7 +113,7 @@ module cln_band_checker #(
   // pointer store
   cigar_start_on_free_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_run && nj_cigar_q |-> tb_start_ok && !tb_pend_q);
+      start_run && nj_cigar_q && !nj_tiled_q |-> tb_start_ok && !tb_pend_q);
 
   no_step_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv && cj_rows |-> !tb_row_stall);

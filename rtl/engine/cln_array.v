@@ -1,12 +1,18 @@
 module cln_array #(
     parameter NUM_CELLS = 64,
-    parameter ROW_W     = 256
+    parameter ROW_W     = 256,
+    parameter CKPT_W    = 76 * 64
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    arr_adv,
     input  wire                    arr_load,
     input  wire                    arr_pipe_adv,
+    input  wire                    arr_restore,
+    input  wire                    arr_restore_first,
+    input  wire                    arr_fill,
+    input  wire [      CKPT_W-1:0] arr_ckpt_in,
+    output wire [      CKPT_W-1:0] arr_ckpt,
     input  wire                    arr_move_cur,
     input  wire                    arr_move_next,
     input  wire                    arr_local,
@@ -33,6 +39,7 @@ module cln_array #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam REL_W = CLN_CELL_REL_W;
+  localparam PE_CKPT_W = CLN_PE_CKPT_W;
 
   reg        arr_first_q;
   reg        arr_res_tok_q;
@@ -51,6 +58,8 @@ module cln_array #(
     end else begin
       if (arr_load) begin
         arr_first_q <= 1'b1;
+      end else if (arr_restore) begin
+        arr_first_q <= arr_restore_first;
       end else if (arr_adv) begin
         arr_first_q <= 1'b0;
       end
@@ -139,13 +148,16 @@ module cln_array #(
 
       cln_pe #(
           .ROW_W     (ROW_W),
-          .CELL_REL_W(REL_W)
+          .CELL_REL_W(REL_W),
+          .CKPT_W    (PE_CKPT_W)
       ) u_pe (
           .clk             (clk),
           .rst_n           (rst_n),
           .pe_adv          (arr_adv),
           .pe_load         (arr_load),
           .pe_first        (arr_first_q),
+          .pe_restore      (arr_restore),
+          .pe_fill         (arr_fill),
           .pe_move_cur     (arr_move_cur),
           .pe_move_next    (arr_move_next),
           .pe_local        (arr_local),
@@ -176,6 +188,8 @@ module cln_array #(
           .pe_shadow_sym   (arr_sym_data),
           .prev_rel        (prev_rel),
           .next_rel        (next_rel),
+          .pe_ckpt_in      (arr_ckpt_in[PE_CKPT_W*idx+:PE_CKPT_W]),
+          .pe_ckpt         (arr_ckpt[PE_CKPT_W*idx+:PE_CKPT_W]),
           .view_h          (view_h[9*idx+:9]),
           .view_hv         (view_hv[idx]),
           .view_i          (view_i[9*idx+:9]),

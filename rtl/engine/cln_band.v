@@ -1,7 +1,8 @@
 module cln_band #(
     parameter NUM_CELLS = 64,
     parameter ROW_W     = 256,
-    parameter RES_DEPTH = 4
+    parameter RES_DEPTH = 4,
+    parameter CKPT_W    = 235
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -24,10 +25,17 @@ module cln_band #(
     input  wire [          4:0] lane_tsym_data,
     input  wire                 lane_tsym_error,
     output wire                 band_flush,
+    output wire                 band_rewind_valid,
+    input  wire                 lane_rewind_ready,
+    output wire [         15:0] band_rewind_qrow,
+    output wire [         15:0] band_rewind_tsym,
     output wire                 band_busy,
     output wire                 arr_adv,
     output wire                 arr_load,
     output wire                 arr_pipe_adv,
+    output wire                 arr_restore,
+    output wire                 arr_restore_first,
+    output wire                 arr_fill,
     output reg                  arr_move_cur,
     output reg                  arr_move_next,
     output reg                  arr_local,
@@ -68,6 +76,7 @@ module cln_band #(
     output reg  [NUM_CELLS-1:0] band_tok_mat,
     input  wire                 term_kmax_valid,
     input  wire [          5:0] term_kmax,
+    input  wire                 term_kmax_has,
     input  wire                 term_stop,
     input  wire [          1:0] term_stop_seq,
     input  wire                 term_res_done,
@@ -75,7 +84,25 @@ module cln_band #(
     input  wire                 tb_row_stall,
     output reg                  tb_row_valid,
     output reg                  tb_row_first,
-    output reg                  tb_row_move
+    output reg                  tb_row_move,
+    output reg                  tb_row_last,
+    input  wire                 tb_tile_ok,
+    input  wire                 tb_bwd_valid,
+    input  wire                 tb_bwd_walk,
+    input  wire [         16:0] tb_bwd_step,
+    input  wire                 tb_bwd_stop,
+    output reg                  band_bwd_err,
+    output reg                  band_bwd_end,
+    output wire                 ckpt_save,
+    output wire [          4:0] ckpt_save_idx,
+    output wire [   CKPT_W-1:0] ckpt_band,
+    output reg                  ckpt_late,
+    output wire [          6:0] ckpt_late_data,
+    output wire                 ckpt_load,
+    output wire [          4:0] ckpt_load_idx,
+    input  wire                 ckpt_load_done,
+    input  wire                 ckpt_busy,
+    input  wire [   CKPT_W-1:0] ckpt_band_in
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -90,7 +117,21 @@ module cln_band #(
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
   localparam [CELL_W-1:0] CELLS_CNT = NUM_CELLS;
   localparam [STEP_W-1:0] ADAPT_FIRST = CLN_STEER_LAG - 2;
-  localparam [STEP_W-1:0] STORE_STEPS = CLN_PTR_ROWS;
+  localparam [STEP_W-1:0] TILE_STEPS = CLN_TILE_STEPS;
+  localparam [STEP_W-1:0] CKPT_STEPS = CLN_TILE_STEPS * CLN_CKPT_ENTRIES;
+  localparam TILE_W = STEP_W - CLN_PTR_ROW_IDX_W;
+  localparam FILL_W = $clog2(NUM_CELLS);
+  localparam [FILL_W-1:0] FILL_LAST = {FILL_W{1'b1}};
+  localparam [POS_W-1:0] CELLS_POS = NUM_CELLS - 1;
+
+  localparam [2:0] BWD_IDLE = 3'd0;
+  localparam [2:0] BWD_HOLD = 3'd1;
+  localparam [2:0] BWD_LOAD = 3'd2;
+  localparam [2:0] BWD_READ = 3'd3;
+  localparam [2:0] BWD_REWIND = 3'd4;
+  localparam [2:0] BWD_FILL = 3'd5;
+  localparam [2:0] BWD_RUN = 3'd6;
+  localparam [2:0] BWD_END = 3'd7;
 
   // next job
   reg nj_valid_q;
@@ -100,6 +141,7 @@ module cln_band #(
   reg [4:0] nj_tag_q;
   reg [1:0] nj_mode_q;
   reg nj_cigar_q;
+  reg nj_tiled_q;
   reg [7:0] nj_status_q;
   reg [15:0] nj_qlen_q;
   reg [15:0] nj_tlen_q;
@@ -129,6 +171,7 @@ module cln_band #(
   reg [CELL_W-1:0] cj_width_q;
   reg cj_adaptive_q;
   reg cj_cigar_q;
+  reg cj_tiled_q;
   reg tb_pend_q;
   reg [STEP_W-1:0] cj_step_q;
   reg [STEP_W-1:0] cj_last_q;
@@ -140,8 +183,33 @@ module cln_band #(
   reg cj_err_q;
   reg [7:0] cj_smax_q;
 
+  // backward pass
+  reg [2:0] bwd_state_q;
+  reg [TILE_W-1:0] bwd_tile_q;
+  reg [STEP_W-1:0] bwd_end_step_q;
+  reg bwd_stop_q;
+  reg [FILL_W-1:0] fill_count_q;
+  reg [POS_W-1:0] fill_i_q;
+  reg [POS_W-1:0] fill_j_q;
+  reg [1:0] replay_q;
+  reg [13:0] replay_kmax_q;
+
   reg [CREDIT_W-1:0] band_credit_q;
   reg [1:0] band_seq_q;
+
+  // checkpoint fields
+  wire [13:0] ckpt_kmax;
+  wire [NUM_CELLS-1:0] ckpt_mat;
+  wire [NUM_CELLS-1:0] ckpt_live;
+  wire ckpt_move_next;
+  wire ckpt_move_cur;
+  wire [16:0] ckpt_syms_left;
+  wire [16:0] ckpt_rows_left;
+  wire [POS_W-1:0] ckpt_next_j0;
+  wire [POS_W-1:0] ckpt_next_i0;
+  wire [POS_W-1:0] ckpt_i0;
+  assign {ckpt_kmax, ckpt_mat, ckpt_live, ckpt_move_next, ckpt_move_cur, ckpt_syms_left, ckpt_rows_left,
+          ckpt_next_j0, ckpt_next_i0, ckpt_i0} = ckpt_band_in;
 
   // job intake
   wire job_take = lane_job_valid && band_job_ready;
@@ -154,6 +222,7 @@ module cln_band #(
   wire [5:0] hdr_center = hdr_width[6:1];
   wire [7:0] hdr_smax_floor = hdr_smax[7] ? 8'd0 : hdr_smax;
   wire [16:0] hdr_span = {1'b0, lane_job_qlen} + {1'b0, lane_job_tlen} - 17'd2;
+  wire [16:0] hdr_sum = {1'b0, lane_job_qlen} + {1'b0, lane_job_tlen};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [24:0] hdr_bound = hdr_smax_floor * hdr_span[16:1];
   wire [CELL_W-1:0] hdr_rows_room = CELLS_CNT - {1'b0, hdr_center};
@@ -163,48 +232,64 @@ module cln_band #(
   wire job_unbuilt = (lane_job_cigar && (CLN_HAS_TRACEBACK == 0)) ||
       (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
 
+  // a cigar job with steps past tile 0 runs a forward and a backward pass
+  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > {1'b0, TILE_STEPS[15:0]} + 17'd1);
+
   assign band_job_ready = !nj_valid_q;
+
+  wire bwd_idle = bwd_state_q == BWD_IDLE;
+  wire bwd_run = bwd_state_q == BWD_RUN;
+  wire bwd_fill = bwd_state_q == BWD_FILL;
 
   // stream needs of the current job
   wire cj_more = cj_step_q != cj_last_q;
-  wire row_need = cj_active_q && cj_more && (arr_move_next == CLN_MOVE_DOWN) && (cj_rows_left_q != 17'd0);
-  wire sym_need = cj_active_q && cj_more && (arr_move_next == CLN_MOVE_RIGHT) &&
+  wire cj_steps = cj_active_q || (bwd_run && !bwd_stop_q);
+  wire row_need = cj_steps && cj_more && (arr_move_next == CLN_MOVE_DOWN) && (cj_rows_left_q != 17'd0);
+  wire sym_need = cj_steps && cj_more && (arr_move_next == CLN_MOVE_RIGHT) &&
       (cj_syms_left_q != 17'd0);
   wire item_ok = (!row_need || lane_qrow_valid) && (!sym_need || lane_tsym_valid);
 
   wire stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
   wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
-  // pointer rows go to the store for steps 0 to 1,023 of a cigar job
-  wire cj_rows = cj_cigar_q && (cj_step_q < STORE_STEPS);
+  // pointer rows go to the store from a single pass and from every recompute
+  wire cj_rows = bwd_run || (cj_active_q && cj_cigar_q && !cj_tiled_q);
   wire row_hold = cj_rows && tb_row_stall;
 
-  assign arr_adv = cj_active_q && !stop_now && item_ok && !row_hold;
-  wire cj_done = arr_adv && !cj_more;
+  assign arr_adv = cj_steps && !stop_now && item_ok && !row_hold;
+  wire cj_done = arr_adv && cj_active_q && !cj_more;
   // a stalled step also freezes the residue and tree stages, so kmax in the term always belongs to step t-2
-  assign arr_pipe_adv = !cj_active_q || arr_adv || stop_now;
+  assign arr_pipe_adv = bwd_run ? arr_adv : (!cj_active_q || arr_adv || stop_now);
 
   // job start
   wire credit_ok = band_credit_q != CREDIT_MAX;
-  wire loop_free = !cj_active_q || cj_done || stop_now;
+  wire loop_free = bwd_idle && !(cj_active_q && cj_tiled_q) && (!cj_active_q || cj_done || stop_now);
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
   // a cigar job waits for its end of the store, and for the first row of the cigar job before it
-  wire store_ok = !nj_cigar_q || (tb_start_ok && !tb_pend_q);
+  wire store_ok = !nj_cigar_q || nj_tiled_q || (tb_start_ok && !tb_pend_q);
   wire start_run = nj_valid_q && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
-  wire start_empty = nj_valid_q && nj_refuse_q && credit_ok && !cj_active_q;
+  wire start_empty = nj_valid_q && nj_refuse_q && credit_ok && !cj_active_q && bwd_idle;
   wire job_start = start_run || start_empty;
 
-  assign arr_load   = start_run;
-  assign band_flush = (stop_now && cj_items_left) || (start_empty && nj_items_q);
+  assign arr_load = start_run;
+  wire bwd_leave = (bwd_state_q == BWD_END) && !ckpt_busy;
+  assign band_flush = ((stop_now || bwd_leave) && cj_items_left) || (start_empty && nj_items_q);
 
-  // shadow intake
-  wire rows_free = !cj_active_q || (cj_rows_left_q == 17'd0);
-  wire syms_free = !cj_active_q || (cj_syms_left_q == 17'd0);
+  // shadow intake, which pauses while a tiled job may still rewind the streams
+  wire tiled_open = !bwd_idle || (cj_active_q && cj_tiled_q);
+  wire rows_free = !tiled_open && (!cj_active_q || (cj_rows_left_q == 17'd0));
+  wire syms_free = !tiled_open && (!cj_active_q || (cj_syms_left_q == 17'd0));
   wire shadow_row_want = nj_valid_q && !nj_refuse_q && rows_free && (nj_rows_got_q != nj_rows_need_q);
   wire shadow_sym_want = nj_valid_q && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
 
-  assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || shadow_row_want);
-  assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || shadow_sym_want);
+  // start band fill of a recompute, one row and one symbol per cycle whether in range or not
+  wire fill_row_in = !fill_i_q[POS_W-1] && (fill_i_q < {3'd0, cj_qlen_q});
+  wire fill_sym_in = !fill_j_q[POS_W-1] && (fill_j_q < {3'd0, cj_tlen_q});
+  wire fill_ok = (!fill_row_in || lane_qrow_valid) && (!fill_sym_in || lane_tsym_valid);
+  assign arr_fill = bwd_fill && fill_ok;
+
+  assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || shadow_row_want || (arr_fill && fill_row_in));
+  assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || shadow_sym_want || (arr_fill && fill_sym_in));
   wire row_take = band_qrow_ready && lane_qrow_valid;
   wire sym_take = band_tsym_ready && lane_tsym_valid;
   wire shadow_row_take = row_take && shadow_row_want;
@@ -263,9 +348,12 @@ module cln_band #(
   // move rules
   wire rule_right = $signed(cj_next_i0_q + cj_width_pos) >= $signed(cj_qlen_pos);
   wire rule_down = $signed(cj_next_j0_q + 1'b1) >= $signed(cj_tlen_pos);
+  // a restored band replays the band maxima of the two steps before its checkpoint
+  wire kmax_valid = replay_q[0] ? replay_kmax_q[6] : (bwd_run ? term_kmax_has : term_kmax_valid);
+  wire [5:0] kmax = replay_q[0] ? replay_kmax_q[5:0] : term_kmax;
   wire adapt_on = (CLN_HAS_ADAPTIVE != 0) && cj_adaptive_q && (cj_step_q >= ADAPT_FIRST) &&
-      term_kmax_valid && (term_kmax != arr_cur_center);
-  wire adapt_move = (term_kmax > arr_cur_center) ? CLN_MOVE_DOWN : CLN_MOVE_RIGHT;
+      kmax_valid && (kmax != arr_cur_center);
+  wire adapt_move = (kmax > arr_cur_center) ? CLN_MOVE_DOWN : CLN_MOVE_RIGHT;
   reg move_after;
   always @(*) begin
     if (rule_right) begin
@@ -350,6 +438,7 @@ module cln_band #(
       nj_tag_q <= lane_job_tag;
       nj_mode_q <= lane_job_mode;
       nj_cigar_q <= lane_job_cigar;
+      nj_tiled_q <= hdr_tiled;
       nj_status_q <= job_lane_ok ? CLN_ST_UNSUPPORTED : lane_job_status;
       nj_qlen_q <= lane_job_qlen;
       nj_tlen_q <= lane_job_tlen;
@@ -388,7 +477,16 @@ module cln_band #(
         arr_move_next <= nj_move_q;
         arr_live <= nj_live_q;
         band_tok_mat <= nj_mat_q;
-      end else if (stop_now || cj_done) begin
+      end else if (arr_restore) begin
+        cj_step_q <= {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}};
+        cj_rows_left_q <= ckpt_rows_left;
+        cj_syms_left_q <= ckpt_syms_left;
+        cj_err_q <= 1'b0;
+        arr_move_cur <= ckpt_move_cur;
+        arr_move_next <= ckpt_move_next;
+        arr_live <= ckpt_live;
+        band_tok_mat <= ckpt_mat;
+      end else if (stop_now || cj_done || bwd_leave) begin
         cj_active_q <= 1'b0;
         cj_rows_left_q <= 17'd0;
         cj_syms_left_q <= 17'd0;
@@ -417,6 +515,7 @@ module cln_band #(
       cj_width_q <= nj_width_q;
       cj_adaptive_q <= nj_adaptive_q;
       cj_cigar_q <= nj_cigar_q;
+      cj_tiled_q <= nj_tiled_q;
       cj_smax_q <= nj_smax_q;
       band_tok_bound <= nj_bound_q;
       cj_i0_q <= nj_start_i0;
@@ -427,6 +526,10 @@ module cln_band #(
       arr_gap_open <= nj_gap_open_q;
       arr_gap_extend <= nj_gap_extend_q;
       arr_cur_center <= nj_width_q[6:1];
+    end else if (arr_restore) begin
+      cj_i0_q <= ckpt_i0;
+      cj_next_i0_q <= ckpt_next_i0;
+      cj_next_j0_q <= ckpt_next_j0;
     end else if (arr_adv && cj_more) begin
       band_tok_bound <= band_tok_bound - ((cj_last_q[0] == cj_step_q[0]) ? {17'd0, cj_smax_q} : 25'd0);
       cj_i0_q <= cj_next_i0_q;
@@ -447,18 +550,20 @@ module cln_band #(
     end
   end
 
-  assign band_busy = nj_valid_q || cj_active_q || (band_credit_q != {CREDIT_W{1'b0}});
+  assign band_busy = nj_valid_q || cj_active_q || !bwd_idle || (band_credit_q != {CREDIT_W{1'b0}});
 
   // pointer rows, aligned with the array's pointer registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_row_valid <= 1'b0;
       tb_row_first <= 1'b0;
+      tb_row_last <= 1'b0;
       tb_pend_q <= 1'b0;
     end else begin
       tb_row_valid <= arr_adv && cj_rows;
-      tb_row_first <= arr_adv && cj_rows && (cj_step_q == {STEP_W{1'b0}});
-      if (arr_load && nj_cigar_q) begin
+      tb_row_first <= arr_adv && cj_rows && (cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}});
+      tb_row_last <= arr_adv && bwd_run && (cj_step_q == bwd_end_step_q);
+      if (arr_load && nj_cigar_q && !nj_tiled_q) begin
         tb_pend_q <= 1'b1;
       end else if (tb_row_first) begin
         tb_pend_q <= 1'b0;
@@ -486,16 +591,154 @@ module cln_band #(
 
   // step token
   wire [POS_W-1:0] kend_pos = {3'd0, cj_qlen_q} - 1'b1 - cj_i0_q;
-  assign band_tok_valid = arr_adv;
+  assign band_tok_valid = arr_adv && cj_active_q;
   assign band_tok_empty = start_empty;
   assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
   assign band_tok_last = !cj_more;
   assign band_tok_err = cj_err_q;
-  assign band_tok_far = cj_step_q >= STORE_STEPS;
+  assign band_tok_far = cj_step_q >= CKPT_STEPS;
   assign band_tok_step = cj_step_q[15:0];
   assign band_tok_i0 = cj_i0_q[15:0];
   assign band_tok_kend = kend_pos[5:0];
   assign band_tok_row = (kend_pos[POS_W-1:6] == {(POS_W - 6) {1'b0}}) && band_tok_mat[kend_pos[5:0]];
   assign band_tok_gap_extend = arr_gap_extend;
+
+  // checkpoint of the state before the first step of a tile, the late field follows one cycle on
+  assign ckpt_save = arr_adv && cj_active_q && cj_tiled_q &&
+      (cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}}) && (cj_step_q < CKPT_STEPS);
+  assign ckpt_save_idx = cj_step_q[CLN_PTR_ROW_IDX_W+:5];
+  assign ckpt_band = {
+    7'd0,
+    term_kmax_valid,
+    term_kmax,
+    band_tok_mat,
+    arr_live,
+    arr_move_next,
+    arr_move_cur,
+    cj_syms_left_q,
+    cj_rows_left_q,
+    cj_next_j0_q,
+    cj_next_i0_q,
+    cj_i0_q
+  };
+  assign ckpt_late_data = {term_kmax_valid, term_kmax};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_late <= 1'b0;
+    end else begin
+      ckpt_late <= ckpt_save;
+    end
+  end
+
+
+  // backward pass, tiles from the result down, each restored, refetched, filled and recomputed
+  wire [STEP_W-1:0] bwd_tile_step = {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}};
+  wire bwd_tile_last = arr_adv && bwd_run && (cj_step_q == bwd_end_step_q);
+  wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
+  wire fill_err = arr_fill && ((fill_row_in && lane_qrow_error) || (fill_sym_in && lane_tsym_error));
+  wire run_err = arr_adv && bwd_run && ((row_need && lane_qrow_error) || (sym_need && lane_tsym_error));
+  wire bwd_err = fill_err || run_err;
+
+  assign ckpt_load = (bwd_state_q == BWD_LOAD) && !bwd_stop_q && tb_tile_ok && !ckpt_busy;
+  assign ckpt_load_idx = bwd_tile_q[4:0];
+  assign arr_restore = (bwd_state_q == BWD_READ) && ckpt_load_done && !bwd_stop_q;
+  assign arr_restore_first = bwd_tile_q == {TILE_W{1'b0}};
+  assign band_rewind_valid = bwd_state_q == BWD_REWIND;
+  assign band_rewind_qrow = fill_i_q[POS_W-1] ? 16'd0 : fill_i_q[15:0];
+  assign band_rewind_tsym = fill_j_q[POS_W-1] ? 16'd0 : fill_j_q[15:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bwd_state_q <= BWD_IDLE;
+      bwd_stop_q <= 1'b0;
+      band_bwd_err <= 1'b0;
+      band_bwd_end <= 1'b0;
+      replay_q <= 2'b00;
+    end else begin
+      band_bwd_err <= bwd_err && !bwd_stop_q;
+      band_bwd_end <= bwd_leave;
+      if (bwd_leave) begin
+        bwd_stop_q <= 1'b0;
+      end else if (!bwd_idle && (tb_bwd_stop || bwd_err)) begin
+        bwd_stop_q <= 1'b1;
+      end
+      if (arr_load) begin
+        replay_q <= 2'b00;
+      end else if (arr_restore) begin
+        replay_q <= 2'b11;
+      end else if (arr_adv) begin
+        replay_q <= {1'b0, replay_q[1]};
+      end
+      case (bwd_state_q)
+        BWD_IDLE: begin
+          if ((stop_now || cj_done) && cj_tiled_q) begin
+            bwd_state_q <= BWD_HOLD;
+          end
+        end
+        BWD_HOLD: begin
+          if (tb_bwd_valid) begin
+            bwd_state_q <= tb_bwd_walk ? BWD_LOAD : BWD_END;
+          end
+        end
+        BWD_LOAD: begin
+          if (bwd_stop_q) begin
+            bwd_state_q <= BWD_END;
+          end else if (ckpt_load) begin
+            bwd_state_q <= BWD_READ;
+          end
+        end
+        BWD_READ: begin
+          if (ckpt_load_done) begin
+            bwd_state_q <= bwd_stop_q ? BWD_END : BWD_REWIND;
+          end
+        end
+        BWD_REWIND: begin
+          if (lane_rewind_ready) begin
+            bwd_state_q <= BWD_FILL;
+          end
+        end
+        BWD_FILL: begin
+          if (fill_last) begin
+            bwd_state_q <= (bwd_stop_q || fill_err) ? BWD_END : BWD_RUN;
+          end
+        end
+        BWD_RUN: begin
+          if (bwd_stop_q) begin
+            bwd_state_q <= BWD_END;
+          end else if (bwd_tile_last) begin
+            bwd_state_q <= (bwd_tile_q == {TILE_W{1'b0}}) ? BWD_END : BWD_LOAD;
+          end
+        end
+        default: begin
+          if (bwd_leave) begin
+            bwd_state_q <= BWD_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((bwd_state_q == BWD_HOLD) && tb_bwd_valid) begin
+      bwd_tile_q <= {1'b0, tb_bwd_step[16:CLN_PTR_ROW_IDX_W]};
+      bwd_end_step_q <= {1'b0, tb_bwd_step};
+    end else if (bwd_tile_last) begin
+      bwd_tile_q <= bwd_tile_q - 1'b1;
+      bwd_end_step_q <= bwd_tile_step - 1'b1;
+    end
+    if (arr_restore) begin
+      fill_count_q <= {FILL_W{1'b0}};
+      fill_i_q <= ckpt_i0;
+      fill_j_q <= {1'b0, bwd_tile_step} - ckpt_i0 - CELLS_POS;
+      replay_kmax_q <= ckpt_kmax;
+    end else if (arr_fill) begin
+      fill_count_q <= fill_count_q + 1'b1;
+      fill_i_q <= fill_i_q + 1'b1;
+      fill_j_q <= fill_j_q + 1'b1;
+    end else if (arr_adv) begin
+      replay_kmax_q <= {7'd0, replay_kmax_q[13:7]};
+    end
+  end
 
 endmodule

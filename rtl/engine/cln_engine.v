@@ -66,6 +66,9 @@ module cln_engine #(
 
   localparam ROW_W = CLN_ROW_W;
   localparam RES_DEPTH = 4;
+  localparam CELLS_CKPT_W = CLN_PE_CKPT_W * NUM_CELLS;
+  localparam BAND_CKPT_W = 107 + 2 * NUM_CELLS;
+  localparam CKPT_W = CELLS_CKPT_W + BAND_CKPT_W;
 
   // lane
   wire                    lane_job_valid;
@@ -88,11 +91,22 @@ module cln_engine #(
   wire                    lane_tsym_error;
   wire                    band_flush;
   wire                    lane_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the lane takes no rewind yet
+  wire                    band_rewind_valid;
+  wire [            15:0] band_rewind_qrow;
+  wire [            15:0] band_rewind_tsym;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    lane_rewind_ready;
 
   // band to array
   wire                    arr_adv;
   wire                    arr_load;
   wire                    arr_pipe_adv;
+  wire                    arr_restore;
+  wire                    arr_restore_first;
+  wire                    arr_fill;
+  wire [CELLS_CKPT_W-1:0] arr_ckpt_in;
   wire                    arr_move_cur;
   wire                    arr_move_next;
   wire                    arr_local;
@@ -116,7 +130,27 @@ module cln_engine #(
   wire [   NUM_CELLS-1:0] arr_hv;
   wire [20*NUM_CELLS-1:0] arr_rel;
   wire [ 4*NUM_CELLS-1:0] arr_ptr;
+  wire [CELLS_CKPT_W-1:0] arr_ckpt;
+  wire [ BAND_CKPT_W-1:0] ckpt_band;
+  wire                    ckpt_save;
+  wire [             4:0] ckpt_save_idx;
+  wire                    ckpt_late;
+  wire [             6:0] ckpt_late_data;
+  wire                    ckpt_load;
+  wire [             4:0] ckpt_load_idx;
+  wire                    tb_row_last;
+  wire                    term_res_tiled;
+  wire                    band_bwd_err;
+  wire                    band_bwd_end;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                    ckpt_load_done;
+  wire                    ckpt_busy;
+  wire [ BAND_CKPT_W-1:0] ckpt_band_in;
+  wire                    tb_tile_ok;
+  wire                    tb_bwd_valid;
+  wire                    tb_bwd_walk;
+  wire [            16:0] tb_bwd_step;
+  wire                    tb_bwd_stop;
 
   // band and term to traceback
   wire                    tb_start_ok;
@@ -170,6 +204,7 @@ module cln_engine #(
   wire [   NUM_CELLS-1:0] band_tok_mat;
   wire                    term_kmax_valid;
   wire [             5:0] term_kmax;
+  wire                    term_kmax_has;
   wire                    term_stop;
   wire [             1:0] term_stop_seq;
   wire                    term_res_done;
@@ -235,10 +270,14 @@ module cln_engine #(
       .lane_busy         (lane_busy)
   );
 
+  // the lane side of a rewind is not built yet, so a tiled job holds at its first rewind
+  assign lane_rewind_ready = 1'b0;
+
   cln_band #(
       .NUM_CELLS(NUM_CELLS),
       .ROW_W    (ROW_W),
-      .RES_DEPTH(RES_DEPTH)
+      .RES_DEPTH(RES_DEPTH),
+      .CKPT_W   (BAND_CKPT_W)
   ) u_band (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -261,10 +300,17 @@ module cln_engine #(
       .lane_tsym_data     (lane_tsym_data),
       .lane_tsym_error    (lane_tsym_error),
       .band_flush         (band_flush),
+      .band_rewind_valid  (band_rewind_valid),
+      .lane_rewind_ready  (lane_rewind_ready),
+      .band_rewind_qrow   (band_rewind_qrow),
+      .band_rewind_tsym   (band_rewind_tsym),
       .band_busy          (band_busy),
       .arr_adv            (arr_adv),
       .arr_load           (arr_load),
       .arr_pipe_adv       (arr_pipe_adv),
+      .arr_restore        (arr_restore),
+      .arr_restore_first  (arr_restore_first),
+      .arr_fill           (arr_fill),
       .arr_move_cur       (arr_move_cur),
       .arr_move_next      (arr_move_next),
       .arr_local          (arr_local),
@@ -305,6 +351,7 @@ module cln_engine #(
       .band_tok_mat       (band_tok_mat),
       .term_kmax_valid    (term_kmax_valid),
       .term_kmax          (term_kmax),
+      .term_kmax_has      (term_kmax_has),
       .term_stop          (term_stop),
       .term_stop_seq      (term_stop_seq),
       .term_res_done      (term_res_done),
@@ -312,18 +359,42 @@ module cln_engine #(
       .tb_row_stall       (tb_row_stall),
       .tb_row_valid       (tb_row_valid),
       .tb_row_first       (tb_row_first),
-      .tb_row_move        (tb_row_move)
+      .tb_row_move        (tb_row_move),
+      .tb_row_last        (tb_row_last),
+      .tb_tile_ok         (tb_tile_ok),
+      .tb_bwd_valid       (tb_bwd_valid),
+      .tb_bwd_walk        (tb_bwd_walk),
+      .tb_bwd_step        (tb_bwd_step),
+      .tb_bwd_stop        (tb_bwd_stop),
+      .band_bwd_err       (band_bwd_err),
+      .band_bwd_end       (band_bwd_end),
+      .ckpt_save          (ckpt_save),
+      .ckpt_save_idx      (ckpt_save_idx),
+      .ckpt_band          (ckpt_band),
+      .ckpt_late          (ckpt_late),
+      .ckpt_late_data     (ckpt_late_data),
+      .ckpt_load          (ckpt_load),
+      .ckpt_load_idx      (ckpt_load_idx),
+      .ckpt_load_done     (ckpt_load_done),
+      .ckpt_busy          (ckpt_busy),
+      .ckpt_band_in       (ckpt_band_in)
   );
 
   cln_array #(
       .NUM_CELLS(NUM_CELLS),
-      .ROW_W    (ROW_W)
+      .ROW_W    (ROW_W),
+      .CKPT_W   (CELLS_CKPT_W)
   ) u_array (
       .clk               (clk),
       .rst_n             (rst_n),
       .arr_adv           (arr_adv),
       .arr_load          (arr_load),
       .arr_pipe_adv      (arr_pipe_adv),
+      .arr_restore       (arr_restore),
+      .arr_restore_first (arr_restore_first),
+      .arr_fill          (arr_fill),
+      .arr_ckpt_in       (arr_ckpt_in),
+      .arr_ckpt          (arr_ckpt),
       .arr_move_cur      (arr_move_cur),
       .arr_move_next     (arr_move_next),
       .arr_local         (arr_local),
@@ -379,6 +450,7 @@ module cln_engine #(
       .band_tok_mat       (band_tok_mat),
       .term_kmax_valid    (term_kmax_valid),
       .term_kmax          (term_kmax),
+      .term_kmax_has      (term_kmax_has),
       .term_stop          (term_stop),
       .term_stop_seq      (term_stop_seq),
       .term_res_done      (term_res_done),
@@ -392,6 +464,7 @@ module cln_engine #(
       .term_res_qend      (term_res_qend),
       .term_res_tend      (term_res_tend),
       .term_res_rows      (term_res_rows),
+      .term_res_tiled     (term_res_tiled),
       .term_res_walk      (term_res_walk),
       .term_res_local     (term_res_local),
       .term_res_step      (term_res_step),
@@ -400,6 +473,28 @@ module cln_engine #(
 
   generate
     if (CLN_HAS_TRACEBACK != 0) begin : g_tb
+      wire [CKPT_W-1:0] ckpt_data;
+
+      cln_ckpt #(
+          .DATA_W(CKPT_W),
+          .LATE_W(7)
+      ) u_ckpt (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ckpt_save     (ckpt_save),
+          .ckpt_save_idx (ckpt_save_idx),
+          .ckpt_save_data({ckpt_band, arr_ckpt}),
+          .ckpt_late     (ckpt_late),
+          .ckpt_late_data(ckpt_late_data),
+          .ckpt_load     (ckpt_load),
+          .ckpt_load_idx (ckpt_load_idx),
+          .ckpt_load_done(ckpt_load_done),
+          .ckpt_data     (ckpt_data),
+          .ckpt_busy     (ckpt_busy)
+      );
+
+      assign {ckpt_band_in, arr_ckpt_in} = ckpt_data;
+
       cln_tb #(
           .NUM_CELLS(NUM_CELLS)
       ) u_tb (
@@ -408,9 +503,17 @@ module cln_engine #(
           .tb_row_valid   (tb_row_valid),
           .tb_row_first   (tb_row_first),
           .tb_row_move    (tb_row_move),
+          .tb_row_last    (tb_row_last),
           .tb_row_ptr     (arr_ptr),
           .tb_start_ok    (tb_start_ok),
           .tb_row_stall   (tb_row_stall),
+          .tb_tile_ok     (tb_tile_ok),
+          .tb_bwd_valid   (tb_bwd_valid),
+          .tb_bwd_walk    (tb_bwd_walk),
+          .tb_bwd_step    (tb_bwd_step),
+          .tb_bwd_stop    (tb_bwd_stop),
+          .band_bwd_err   (band_bwd_err),
+          .band_bwd_end   (band_bwd_end),
           .term_res_valid (term_res_valid),
           .tb_res_ready   (tb_res_ready),
           .term_res_tag   (term_res_tag),
@@ -420,6 +523,7 @@ module cln_engine #(
           .term_res_qend  (term_res_qend),
           .term_res_tend  (term_res_tend),
           .term_res_rows  (term_res_rows),
+          .term_res_tiled (term_res_tiled),
           .term_res_walk  (term_res_walk),
           .term_res_local (term_res_local),
           .term_res_step  (term_res_step),
@@ -444,6 +548,15 @@ module cln_engine #(
       );
     end else begin : g_no_tb
       // results pass through, and the band never starts a cigar job
+      assign ckpt_load_done = 1'b0;
+      assign ckpt_busy = 1'b0;
+      assign ckpt_band_in = {BAND_CKPT_W{1'b0}};
+      assign arr_ckpt_in = {CELLS_CKPT_W{1'b0}};
+      assign tb_tile_ok = 1'b0;
+      assign tb_bwd_valid = 1'b0;
+      assign tb_bwd_walk = 1'b0;
+      assign tb_bwd_step = 17'd0;
+      assign tb_bwd_stop = 1'b0;
       assign tb_start_ok = 1'b1;
       assign tb_row_stall = 1'b0;
       assign tb_busy = 1'b0;

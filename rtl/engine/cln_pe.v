@@ -1,12 +1,15 @@
 module cln_pe #(
     parameter ROW_W = 256,
-    parameter CELL_REL_W = 24
+    parameter CELL_REL_W = 24,
+    parameter CKPT_W = 76
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  pe_adv,
     input  wire                  pe_load,
     input  wire                  pe_first,
+    input  wire                  pe_restore,
+    input  wire                  pe_fill,
     input  wire                  pe_move_cur,
     input  wire                  pe_move_next,
     input  wire                  pe_local,
@@ -37,6 +40,8 @@ module cln_pe #(
     input  wire [           4:0] pe_shadow_sym,
     input  wire [CELL_REL_W-1:0] prev_rel,
     input  wire [CELL_REL_W-1:0] next_rel,
+    input  wire [    CKPT_W-1:0] pe_ckpt_in,
+    output wire [    CKPT_W-1:0] pe_ckpt,
     output wire [           8:0] view_h,
     output wire                  view_hv,
     output wire [           8:0] view_i,
@@ -72,7 +77,23 @@ module cln_pe #(
   reg                   pe_src_low_q;
   reg                   pe_src_near_q;
 
-  wire [           8:0] rel_step = pe_h_q - pe_src_h_q;
+  wire                  ckpt_src_near;
+  wire                  ckpt_src_low;
+  wire [CELL_REL_W-1:0] ckpt_src_rel;
+  wire [           8:0] ckpt_src_h;
+  wire                  ckpt_diag_small;
+  wire                  ckpt_diag_v;
+  wire [           8:0] ckpt_diag;
+  wire                  ckpt_dv;
+  wire [           8:0] ckpt_d;
+  wire                  ckpt_iv;
+  wire [           8:0] ckpt_i;
+  wire                  ckpt_hv;
+  wire [           8:0] ckpt_h;
+  assign {ckpt_src_near, ckpt_src_low, ckpt_src_rel, ckpt_src_h, ckpt_diag_small, ckpt_diag_v, ckpt_diag,
+          ckpt_dv, ckpt_d, ckpt_iv, ckpt_i, ckpt_hv, ckpt_h} = pe_ckpt_in;
+
+  wire [8:0] rel_step = pe_h_q - pe_src_h_q;
 
   // previous step as seen by this step
   assign view_h  = pe_first ? pe_start_h : pe_h_q;
@@ -165,6 +186,10 @@ module cln_pe #(
       pe_hv_q <= 1'b0;
       pe_iv_q <= 1'b0;
       pe_dv_q <= 1'b0;
+    end else if (pe_restore) begin
+      pe_hv_q <= ckpt_hv;
+      pe_iv_q <= ckpt_iv;
+      pe_dv_q <= ckpt_dv;
     end else if (pe_adv) begin
       pe_hv_q <= hv_new;
       pe_iv_q <= pe_live && ins_v;
@@ -173,7 +198,11 @@ module cln_pe #(
   end
 
   always @(posedge clk) begin
-    if (pe_adv) begin
+    if (pe_restore) begin
+      pe_h_q <= ckpt_h;
+      pe_i_q <= ckpt_i;
+      pe_d_q <= ckpt_d;
+    end else if (pe_adv) begin
       pe_h_q   <= h_new;
       pe_i_q   <= ins_h;
       pe_d_q   <= del_h;
@@ -181,9 +210,11 @@ module cln_pe #(
     end
   end
 
-  // next step contents
-  wire [ROW_W-1:0] row_next = pe_load ? pe_shadow_row_q : (pe_move_next ? next_row : pe_row_q);
-  wire [4:0] sym_next = pe_load ? pe_shadow_sym_q : (pe_move_next ? pe_sym_q : prev_sym);
+  // next step contents, a fill shifts rows up and symbols down without a step
+  wire row_shift = pe_fill || (pe_move_next == CLN_MOVE_DOWN);
+  wire sym_shift = pe_fill || (pe_move_next == CLN_MOVE_RIGHT);
+  wire [ROW_W-1:0] row_next = pe_load ? pe_shadow_row_q : (row_shift ? next_row : pe_row_q);
+  wire [4:0] sym_next = pe_load ? pe_shadow_sym_q : (sym_shift ? prev_sym : pe_sym_q);
 
   // substitution select
   reg [CLN_SUB_W-1:0] sub_next;
@@ -236,15 +267,22 @@ module cln_pe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pe_diag_v_q <= 1'b0;
+    end else if (pe_restore) begin
+      pe_diag_v_q <= ckpt_diag_v;
     end else if (pe_adv || pe_load) begin
       pe_diag_v_q <= dsrc_v;
     end
   end
 
   always @(posedge clk) begin
-    if (pe_adv || pe_load) begin
+    if (pe_restore) begin
+      pe_diag_q <= ckpt_diag;
+      pe_diag_small_q <= ckpt_diag_small;
+    end else if (pe_adv || pe_load) begin
       pe_diag_q <= dsrc_h + {sub_next[CLN_SUB_W-1], sub_next};
       pe_diag_small_q <= dsrc_small;
+    end
+    if (pe_adv || pe_load || pe_fill) begin
       pe_row_q <= row_next;
       pe_sym_q <= sym_next;
     end
@@ -276,12 +314,34 @@ module cln_pe #(
       (!src_rel_next[8] || !src_rel_next[7]);
 
   always @(posedge clk) begin
-    if (pe_adv) begin
+    if (pe_restore) begin
+      pe_src_h_q    <= ckpt_src_h;
+      pe_src_rel_q  <= ckpt_src_rel;
+      pe_src_low_q  <= ckpt_src_low;
+      pe_src_near_q <= ckpt_src_near;
+    end else if (pe_adv) begin
       pe_src_h_q    <= src_h_next;
       pe_src_rel_q  <= src_rel_next;
       pe_src_low_q  <= src_low;
       pe_src_near_q <= src_near;
     end
   end
+
+  // checkpoint, the state one step hands to the next two
+  assign pe_ckpt = {
+    pe_src_near_q,
+    pe_src_low_q,
+    pe_src_rel_q,
+    pe_src_h_q,
+    pe_diag_small_q,
+    pe_diag_v_q,
+    pe_diag_q,
+    pe_dv_q,
+    pe_d_q,
+    pe_iv_q,
+    pe_i_q,
+    pe_hv_q,
+    pe_h_q
+  };
 
 endmodule

@@ -6,9 +6,17 @@ module cln_tb #(
     input  wire                   tb_row_valid,
     input  wire                   tb_row_first,
     input  wire                   tb_row_move,
+    input  wire                   tb_row_last,
     input  wire [4*NUM_CELLS-1:0] tb_row_ptr,
     output reg                    tb_start_ok,
     output reg                    tb_row_stall,
+    output reg                    tb_tile_ok,
+    output reg                    tb_bwd_valid,
+    output reg                    tb_bwd_walk,
+    output reg  [           16:0] tb_bwd_step,
+    output reg                    tb_bwd_stop,
+    input  wire                   band_bwd_err,
+    input  wire                   band_bwd_end,
     input  wire                   term_res_valid,
     output wire                   tb_res_ready,
     input  wire [            4:0] term_res_tag,
@@ -18,12 +26,10 @@ module cln_tb #(
     input  wire [           15:0] term_res_qend,
     input  wire [           15:0] term_res_tend,
     input  wire                   term_res_rows,
+    input  wire                   term_res_tiled,
     input  wire                   term_res_walk,
     input  wire                   term_res_local,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // a walked result never lies above step 1,023
     input  wire [           16:0] term_res_step,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [            5:0] term_res_k,
     output wire                   tb_busy,
     output wire                   eng_cig_valid,
@@ -63,6 +69,7 @@ module cln_tb #(
   localparam CIG_DEPTH = 4;
   localparam [WORD_IDX_W-1:0] WORD_LAST = {WORD_IDX_W{1'b1}};
   localparam [T_W-1:0] T_ORIGIN = -2;
+  localparam TILE_W = 7;
 
   localparam [1:0] WALK_IDLE = 2'd0;
   localparam [1:0] WALK_RUN = 2'd1;
@@ -104,6 +111,17 @@ module cln_tb #(
   reg [LEN_W-1:0] run_len_q;
   reg [LEN_W-1:0] word_count_q;
   reg first_word_q;
+
+  // tiles of a backward pass
+  reg walk_tiled_q;
+  reg walk_err_q;
+  reg bwd_open_q;
+  reg [TILE_W-1:0] walk_tile_q;
+  reg [TILE_W-1:0] fetch_tile_q;
+  reg fetch_pend_end_q;
+  reg [TILE_W-1:0] wr_tile_q;
+  reg wr_started_q;
+  reg wr_done_q;
 
   reg [GROUP_W-1:0] fetch_group_q;
   reg fetch_more_q;
@@ -154,7 +172,11 @@ module cln_tb #(
   wire walk_run = walk_state_q == WALK_RUN;
   wire [2:0] slot_fill = {2'd0, slot_valid_q[0]} + {2'd0, slot_valid_q[1]} + {2'd0, slot_valid_q[2]} +
       {2'd0, slot_valid_q[3]} + {2'd0, fetch_pend_q};
-  wire fetch_issue = walk_run && fetch_more_q && (slot_fill < SLOTS);
+  // a tile is read only once its recompute has written it
+  wire fetch_tile_ok = !walk_tiled_q || (fetch_tile_q > wr_tile_q) || ((fetch_tile_q == wr_tile_q) && wr_done_q);
+  wire fetch_issue = walk_run && fetch_more_q && (slot_fill < SLOTS) && fetch_tile_ok;
+  wire fetch_bottom = fetch_group_q == {GROUP_W{1'b0}};
+  wire fetch_cross = fetch_issue && fetch_bottom && walk_tiled_q && (fetch_tile_q != {TILE_W{1'b0}});
   wire [BANK_ADDR_W-1:0] fetch_addr = walk_end_q ? ~fetch_group_q : fetch_group_q;
   wire [WORD_W-1:0] bank_rd_data[0:1];
 
@@ -185,17 +207,19 @@ module cln_tb #(
   integer row_pos;
   always @(*) begin
     for (row_pos = 0; row_pos < 4; row_pos = row_pos + 1) begin
-      fetch_rows[ROW_W*row_pos+:ROW_W] = walk_end_q ? fetch_rows_raw[ROW_W*(3-row_pos)+:ROW_W] :
+      fetch_rows[ROW_W*row_pos+:ROW_W] = fetch_pend_end_q ? fetch_rows_raw[ROW_W*(3-row_pos)+:ROW_W] :
           fetch_rows_raw[ROW_W*row_pos+:ROW_W];
-      fetch_moves[row_pos] = walk_end_q ? fetch_moves_raw[3-row_pos] : fetch_moves_raw[row_pos];
+      fetch_moves[row_pos] = fetch_pend_end_q ? fetch_moves_raw[3-row_pos] : fetch_moves_raw[row_pos];
     end
   end
 
   // walker window, slot 0 holds steps 4h to 4h + 3 and slot 1 the group below
   wire [T_W-3:0] walk_h = walk_t_q[T_W-1:2];
   wire [1:0] walk_u = walk_t_q[1:0];
+  // steps -1 and -2 exist below tile 0 only, a higher tile continues in the one below
+  wire walk_low = walk_tile_q == {TILE_W{1'b0}};
   wire walk_neg = walk_t_q[T_W-1];
-  wire walk_bottom = walk_h == {(T_W - 2) {1'b0}};
+  wire walk_bottom = walk_low && (walk_h == {(T_W - 2) {1'b0}});
   wire [3:0] edge_moves = 4'b1000;
   wire [3:0] hi_moves = walk_neg ? edge_moves : slot_moves_q[0];
   wire [3:0] lo_moves = walk_bottom ? edge_moves : slot_moves_q[1];
@@ -268,7 +292,7 @@ module cln_tb #(
   wire walk_i_zero = walk_i_q == {POS_W{1'b0}};
   wire [3:0] ptr_a = walk_neg ? edge_ptr(walk_i_top, walk_local_q) : cell_ptr(row_t0, walk_k_q);
   wire [1:0] op_a = move_op(walk_st_q, ptr_a[1:0]);
-  wire end_a = (walk_t_q == T_ORIGIN) || ((walk_st_q == STATE_H) && (ptr_a[1:0] == CLN_SRC_ZERO));
+  wire end_a = (walk_low && (walk_t_q == T_ORIGIN)) || ((walk_st_q == STATE_H) && (ptr_a[1:0] == CLN_SRC_ZERO));
   wire diag_a = op_a == CLN_SRC_DIAG;
   wire ins_a = op_a == CLN_SRC_INS;
   wire [1:0] st_a = move_next_state(op_a, ptr_a);
@@ -285,7 +309,7 @@ module cln_tb #(
   wire [3:0] cand_2m = cell_ptr(row_t2, walk_k_q - 6'd1);
   wire [3:0] cand_20 = cell_ptr(row_t2, walk_k_q);
   wire [3:0] cand_2p = cell_ptr(row_t2, walk_k_q + 6'd1);
-  wire t_a_neg = t_a[T_W-1];
+  wire t_a_neg = walk_low && t_a[T_W-1];
   wire i_a_top = (walk_i_top && !(diag_a || ins_a)) || (walk_i_zero && (diag_a || ins_a));
   reg [3:0] ptr_b_row;
   always @(*) begin
@@ -304,7 +328,7 @@ module cln_tb #(
   wire move_b0 = diag_a ? move_t2 : move_t1;
   wire move_b1 = diag_a ? move_t3 : move_t2;
   wire [1:0] op_b = move_op(st_a, ptr_b[1:0]);
-  wire end_b = (t_a == T_ORIGIN) || ((st_a == STATE_H) && (ptr_b[1:0] == CLN_SRC_ZERO));
+  wire end_b = (walk_low && (t_a == T_ORIGIN)) || ((st_a == STATE_H) && (ptr_b[1:0] == CLN_SRC_ZERO));
   wire diag_b = op_b == CLN_SRC_DIAG;
   wire ins_b = op_b == CLN_SRC_INS;
   wire [1:0] st_b = move_next_state(op_b, ptr_b);
@@ -317,10 +341,13 @@ module cln_tb #(
   wire push_b = take_b && (op_b != op_a);
 
   // walker step
-  wire walk_go = walk_run && win_ok && cig_ready;
+  wire walk_go = walk_run && !walk_err_q && win_ok && cig_ready;
   wire walk_move = walk_go && !end_a;
   wire walk_done = walk_go && end_a;
-  wire [T_W-1:0] t_new = take_b ? t_b : t_a;
+  wire walk_abort = walk_run && walk_err_q;
+  wire [T_W-1:0] t_step = take_b ? t_b : t_a;
+  wire walk_wrap = !walk_low && t_step[T_W-1];
+  wire [T_W-1:0] t_new = walk_wrap ? {2'b00, t_step[ROW_IDX_W-1:0]} : t_step;
   // the walk leaves its group when it descends further than its offset in the group
   wire [2:0] descent = {1'b0, diag_a, !diag_a} + (take_b ? {1'b0, diag_b, !diag_b} : 3'd0);
   wire walk_shift = walk_move && (descent > {1'b0, walk_u});
@@ -406,6 +433,7 @@ module cln_tb #(
   wire res_take = term_res_valid && tb_res_ready;
   wire res_walk = res_take && term_res_walk;
   wire res_pass = res_take && !term_res_walk;
+  wire res_tiled = res_take && term_res_tiled;
   wire res_free = res_take && term_res_rows && !term_res_walk;
   assign tb_res_ready = (walk_state_q == WALK_IDLE) && !eng_res_valid;
   wire out_load = (walk_state_q == WALK_DRAIN) && (cig_count == 0) && !eng_res_valid;
@@ -426,7 +454,7 @@ module cln_tb #(
         WALK_IDLE: begin
           if (res_walk) begin
             walk_state_q <= WALK_RUN;
-            walk_end_q <= result_end_q;
+            walk_end_q <= term_res_tiled ? next_end_q : result_end_q;
             fetch_more_q <= 1'b1;
             slot_valid_q <= {SLOTS{1'b0}};
             run_len_q <= {LEN_W{1'b0}};
@@ -435,10 +463,12 @@ module cln_tb #(
           end
         end
         WALK_RUN: begin
-          if (fetch_issue && (fetch_group_q == {GROUP_W{1'b0}})) begin
+          if (fetch_cross) begin
+            walk_end_q <= !walk_end_q;
+          end else if (fetch_issue && fetch_bottom) begin
             fetch_more_q <= 1'b0;
           end
-          if (walk_done) begin
+          if (walk_done || walk_abort) begin
             walk_state_q <= WALK_FLUSH;
             fetch_more_q <= 1'b0;
           end
@@ -471,9 +501,15 @@ module cln_tb #(
     if (fetch_issue) begin
       fetch_group_q <= fetch_group_q - 1'b1;
       fetch_pend_addr_q <= fetch_addr;
+      fetch_pend_end_q <= walk_end_q;
+    end
+    if (fetch_cross) begin
+      fetch_tile_q <= fetch_tile_q - 1'b1;
     end
     if (res_walk) begin
       fetch_group_q <= term_res_step[ROW_IDX_W-1:2];
+      fetch_tile_q <= term_res_tiled ? term_res_step[16:ROW_IDX_W] : {TILE_W{1'b0}};
+      walk_tile_q <= term_res_tiled ? term_res_step[16:ROW_IDX_W] : {TILE_W{1'b0}};
       walk_tag_q <= term_res_tag;
       walk_status_q <= term_res_status;
       walk_flags_q <= term_res_flags;
@@ -487,7 +523,10 @@ module cln_tb #(
       walk_j_q <= {1'b0, term_res_tend} - 1'b1;
       walk_st_q <= STATE_H;
     end else if (walk_move) begin
-      walk_t_q  <= t_new;
+      walk_t_q <= t_new;
+      if (walk_wrap) begin
+        walk_tile_q <= walk_tile_q - 1'b1;
+      end
       walk_k_q  <= take_b ? k_b : k_a;
       walk_i_q  <= walk_i_q - {{(POS_W - 2) {1'b0}}, query_a} - {{(POS_W - 2) {1'b0}}, query_b};
       walk_j_q  <= walk_j_q - {{(POS_W - 2) {1'b0}}, target_a} - {{(POS_W - 2) {1'b0}}, target_b};
@@ -523,6 +562,17 @@ module cln_tb #(
       eng_res_tstart <= 16'd0;
       eng_res_tend <= term_res_tend;
       eng_res_words <= 32'd0;
+    end else if (out_load && walk_err_q) begin
+      // a read error in a recompute voids the whole result
+      eng_res_tag <= walk_tag_q;
+      eng_res_status <= CLN_ST_SEQ_READ_ERR;
+      eng_res_flags <= 8'd0;
+      eng_res_score <= 32'd0;
+      eng_res_qstart <= 16'd0;
+      eng_res_qend <= 16'd0;
+      eng_res_tstart <= 16'd0;
+      eng_res_tend <= 16'd0;
+      eng_res_words <= 32'd0;
     end else if (out_load) begin
       eng_res_tag <= walk_tag_q;
       eng_res_status <= walk_status_q;
@@ -542,7 +592,7 @@ module cln_tb #(
   always @(*) begin
     end_busy_new   = end_busy_q;
     end_result_new = end_result_q;
-    if (walk_done) begin
+    if (walk_done || walk_abort || fetch_cross) begin
       end_busy_new[walk_end_q] = 1'b0;
     end
     if (res_take && term_res_rows) begin
@@ -553,7 +603,11 @@ module cln_tb #(
     end
     if (tb_row_valid && tb_row_first) begin
       end_busy_new[next_end_q]   = 1'b1;
-      end_result_new[next_end_q] = 1'b0;
+      end_result_new[next_end_q] = walk_tiled_q;
+    end
+    // a backward pass frees both ends once its walk and its recompute have both ended
+    if ((walk_tiled_q && (walk_done || walk_abort) && !bwd_open_q) || (band_bwd_end && !(walk_tiled_q && walk_run))) begin
+      end_busy_new = 2'b00;
     end
   end
 
@@ -597,6 +651,7 @@ module cln_tb #(
       end_result_q <= 2'b00;
       tb_start_ok  <= 1'b0;
       tb_row_stall <= 1'b0;
+      tb_tile_ok   <= 1'b0;
     end else begin
       next_end_q <= next_end_new;
       if (res_take && term_res_rows) begin
@@ -606,6 +661,55 @@ module cln_tb #(
       end_result_q <= end_result_new;
       tb_start_ok  <= start_ok_new;
       tb_row_stall <= stall_new;
+      tb_tile_ok   <= !end_busy_new[next_end_new];
+    end
+  end
+
+  // backward pass control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_tiled_q <= 1'b0;
+      walk_err_q <= 1'b0;
+      bwd_open_q <= 1'b0;
+      wr_started_q <= 1'b0;
+      wr_done_q <= 1'b0;
+      tb_bwd_valid <= 1'b0;
+      tb_bwd_walk <= 1'b0;
+      tb_bwd_stop <= 1'b0;
+    end else begin
+      tb_bwd_valid <= res_tiled;
+      tb_bwd_walk  <= res_walk;
+      tb_bwd_stop  <= walk_tiled_q && (walk_done || walk_abort);
+      if (res_walk) begin
+        walk_tiled_q <= term_res_tiled;
+        walk_err_q <= 1'b0;
+        wr_started_q <= 1'b0;
+        wr_done_q <= 1'b0;
+      end else if (band_bwd_err && walk_tiled_q && walk_run) begin
+        walk_err_q <= 1'b1;
+      end
+      if (res_walk && term_res_tiled) begin
+        bwd_open_q <= 1'b1;
+      end else if (band_bwd_end) begin
+        bwd_open_q <= 1'b0;
+      end
+      if (tb_row_valid && tb_row_first) begin
+        wr_started_q <= 1'b1;
+        wr_done_q <= 1'b0;
+      end else if (tb_row_valid && tb_row_last) begin
+        wr_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_take) begin
+      tb_bwd_step <= term_res_step;
+    end
+    if (res_walk) begin
+      wr_tile_q <= term_res_step[16:ROW_IDX_W];
+    end else if (tb_row_valid && tb_row_first && wr_started_q) begin
+      wr_tile_q <= wr_tile_q - 1'b1;
     end
   end
 

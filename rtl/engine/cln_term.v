@@ -32,6 +32,7 @@ module cln_term #(
     input  wire [   NUM_CELLS-1:0] band_tok_mat,
     output wire                    term_kmax_valid,
     output wire [             5:0] term_kmax,
+    output wire                    term_kmax_has,
     output reg                     term_stop,
     output reg  [             1:0] term_stop_seq,
     output wire                    term_res_done,
@@ -45,6 +46,7 @@ module cln_term #(
     output wire [            15:0] term_res_qend,
     output wire [            15:0] term_res_tend,
     output wire                    term_res_rows,
+    output wire                    term_res_tiled,
     output wire                    term_res_walk,
     output wire                    term_res_local,
     output wire [            16:0] term_res_step,
@@ -65,7 +67,7 @@ module cln_term #(
   localparam NODE_W = 1 + IDX_W + REL_W;
   localparam LOW_NODES = NUM_CELLS / 4;
   localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32;
-  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 17 + 6;
+  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6;
 
   // cells of one step differ by less than 2^15, so 16 residue bits order them
   function automatic beats;
@@ -244,6 +246,7 @@ module cln_term #(
 
   assign term_kmax_valid = t1_valid_q && max_valid;
   assign term_kmax = max_index;
+  assign term_kmax_has = max_valid;
 
   // p1 stage
   reg              p1_valid_q;
@@ -729,7 +732,7 @@ module cln_term #(
     end else if (p4_err_q) begin
       res_status = CLN_ST_SEQ_READ_ERR;
     end else if (p4_cigar_q && p4_far_q) begin
-      // the pointer store holds steps 0 to 1,023 only
+      // the checkpoint store holds tiles 0 to 31 only
       res_status = CLN_ST_UNSUPPORTED;
     end else if (p4_reject_q) begin
       res_status = CLN_ST_BELOW_MIN;
@@ -745,8 +748,10 @@ module cln_term #(
   end
 
   // the walk starts from the result cell of an alignment that has one
-  wire res_rows = p4_cigar_q && !p4_empty_q;
-  wire res_walk = res_rows && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
+  wire [16:0] job_span = {1'b0, p4_qlen_q} + {1'b0, p4_tlen_q};
+  wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > 17'd1025);
+  wire res_rows = p4_cigar_q && !p4_empty_q && !res_tiled;
+  wire res_walk = p4_cigar_q && !p4_empty_q && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
   wire [16:0] res_step = {1'b0, res_qend} + {1'b0, res_tend} - 17'd2;
 
@@ -758,6 +763,7 @@ module cln_term #(
     res_spans ? res_qend : 16'd0,
     res_spans ? res_tend : 16'd0,
     res_rows,
+    res_tiled,
     res_walk,
     p4_mode_q == CLN_MODE_LOCAL,
     res_step,
@@ -787,7 +793,7 @@ module cln_term #(
   );
 
   assign {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend,
-          term_res_rows, term_res_walk, term_res_local, term_res_step, term_res_k} = res_head;
+          term_res_rows, term_res_tiled, term_res_walk, term_res_local, term_res_step, term_res_k} = res_head;
   assign term_res_done = term_res_valid && tb_res_ready;
 
 endmodule

@@ -1,0 +1,118 @@
+module cln_ckpt #(
+    parameter DATA_W = 5099,
+    parameter LATE_W = 7
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              ckpt_save,
+    input  wire [       4:0] ckpt_save_idx,
+    input  wire [DATA_W-1:0] ckpt_save_data,
+    input  wire              ckpt_late,
+    input  wire [LATE_W-1:0] ckpt_late_data,
+    input  wire              ckpt_load,
+    input  wire [       4:0] ckpt_load_idx,
+    output reg               ckpt_load_done,
+    output wire [DATA_W-1:0] ckpt_data,
+    output wire              ckpt_busy
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BEATS = CLN_CKPT_BEATS;
+  localparam BEAT_W = CLN_CKPT_BEAT_W;
+  localparam STAGE_W = BEATS * BEAT_W;
+  localparam BEAT_IDX_W = $clog2(BEATS);
+  localparam DEPTH = CLN_CKPT_ENTRIES * BEATS;
+  localparam ADDR_W = $clog2(DEPTH);
+
+  localparam [1:0] SEQ_IDLE = 2'd0;
+  localparam [1:0] SEQ_LATE = 2'd1;
+  localparam [1:0] SEQ_WRITE = 2'd2;
+  localparam [1:0] SEQ_READ = 2'd3;
+
+  reg [1:0] seq_state_q;
+  reg [BEAT_IDX_W-1:0] seq_beat_q;
+  reg [4:0] seq_idx_q;
+  reg seq_rd_pend_q;
+  reg seq_rd_last_q;
+  reg [STAGE_W-1:0] stage_q;
+
+  wire seq_write = seq_state_q == SEQ_WRITE;
+  wire seq_read = seq_state_q == SEQ_READ;
+  wire seq_last = seq_beat_q == {BEAT_IDX_W{1'b1}};
+  wire [BEAT_W-1:0] ram_rd_data;
+
+  cln_ram_1p #(
+      .DATA_W(BEAT_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .en     (seq_write || seq_read),
+      .we     (seq_write),
+      .addr   ({seq_idx_q, seq_beat_q}),
+      .wr_data(stage_q[BEAT_W-1:0]),
+      .rd_data(ram_rd_data)
+  );
+
+  // sequencer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state_q <= SEQ_IDLE;
+      seq_beat_q <= {BEAT_IDX_W{1'b0}};
+      seq_rd_pend_q <= 1'b0;
+      seq_rd_last_q <= 1'b0;
+      ckpt_load_done <= 1'b0;
+    end else begin
+      seq_rd_pend_q  <= seq_read;
+      seq_rd_last_q  <= seq_read && seq_last;
+      ckpt_load_done <= seq_rd_last_q;
+      case (seq_state_q)
+        SEQ_IDLE: begin
+          seq_beat_q <= {BEAT_IDX_W{1'b0}};
+          if (ckpt_save) begin
+            seq_state_q <= SEQ_LATE;
+          end else if (ckpt_load) begin
+            seq_state_q <= SEQ_READ;
+          end
+        end
+        SEQ_LATE: begin
+          if (ckpt_late) begin
+            seq_state_q <= SEQ_WRITE;
+          end
+        end
+        default: begin
+          seq_beat_q <= seq_beat_q + 1'b1;
+          if (seq_last) begin
+            seq_state_q <= SEQ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_state_q == SEQ_IDLE) begin
+      seq_idx_q <= ckpt_save ? ckpt_save_idx : ckpt_load_idx;
+    end
+  end
+
+  // staging register, written whole and drained or filled one beat at a time
+  always @(posedge clk) begin
+    if ((seq_state_q == SEQ_IDLE) && ckpt_save) begin
+      stage_q <= {{(STAGE_W - DATA_W) {1'b0}}, ckpt_save_data};
+    end else if (ckpt_late && (seq_state_q == SEQ_LATE)) begin
+      stage_q[DATA_W-1-:LATE_W] <= ckpt_late_data;
+    end else if (seq_write) begin
+      stage_q <= {stage_q[BEAT_W-1:0], stage_q[STAGE_W-1:BEAT_W]};
+    end else if (seq_rd_pend_q) begin
+      stage_q <= {ram_rd_data, stage_q[STAGE_W-1:BEAT_W]};
+    end
+  end
+
+  assign ckpt_data = stage_q[DATA_W-1:0];
+  assign ckpt_busy = seq_state_q != SEQ_IDLE;
+
+endmodule
