@@ -345,8 +345,8 @@ walked first. Its words leave on the CIGAR stream last run first, one word per r
 its last word with the word count and, for a local job, the start cell. Every other result passes
 unchanged. The words of one job are never interleaved with those of another job of the same engine.
 
-The array sends the pointer row of every step of a CIGAR job, one cycle after the step's advance. Rows of a
-job's steps above 1,023 are not sent.
+The array sends the pointer row of every step of a single-pass CIGAR job, and of every recomputed step of a
+tiled job, one cycle after the step's advance. The forward pass of a tiled job sends no rows.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +397,24 @@ job's steps above 1,023 are not sent.
    * - ``tb_busy``
      - out
      - a walk is in progress or a result is held, and counts toward ``eng_busy``
+   * - ``tb_row_last``
+     - in
+     - the row is the last one of a recomputed tile
+   * - ``term_res_tiled``
+     - in
+     - the result belongs to a tiled job, which holds no end of the store
+   * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step[16:0]``
+     - out
+     - the result of a tiled job was taken, whether it is walked, and its result step
+   * - ``tb_bwd_stop``
+     - out
+     - the walk of a tiled job has ended, so the backward pass stops
+   * - ``tb_tile_ok``
+     - out
+     - the end that the next recomputed tile will take is free
+   * - ``band_bwd_err``, ``band_bwd_end``
+     - in
+     - a recompute used a symbol with a read-error mark, and the backward pass has ended
 
 The store holds 1,024 rows. Successive CIGAR jobs take its two ends in turn: step t of a job at the low end
 is row t, and at the high end row 1,023 − t. Row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256] at
@@ -436,6 +454,83 @@ the band index back through the move bits: a diagonal move from band index k in 
 k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on k − 1 + d(t) and a deletion on k + d(t) in step
 t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
 pointers of :doc:`algorithm`.
+
+Tiled jobs
+~~~~~~~~~~
+
+A CIGAR job whose last step is above 1,023 is tiled. Its forward pass runs like a score-only job and
+sends no pointer rows. At the advance into the first step of every tile (steps 0, 1,024, 2,048 and so on)
+the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
+array. The last field follows one cycle later, and the register is then written to the checkpoint store in
+8 beats of 640 bits. The store is one ``cln_ram_1p`` of 256 words per engine, 8 words for each of 32
+checkpoints, and tile k uses checkpoint k mod 32.
+
+.. list-table:: Checkpoint, 5,099 bits at 64 cells
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - field
+     - bits
+     - contents
+   * - per cell: H, I, D and their valid bits
+     - 30
+     - the step before the tile
+   * - per cell: diagonal term, valid, small flag
+     - 11
+     - the H of two steps before, with the substitution score of the first step added
+   * - per cell: residue source H, residue, two class flags
+     - 35
+     - the wide residue beside the loop
+   * - i0, i0 and j0 of the next step
+     - 57
+     - band position
+   * - rows and symbols still to come
+     - 34
+     - stream positions
+   * - moves into the first step and the next
+     - 2
+     - moves already decided
+   * - live and matrix masks
+     - 128
+     - the first step of the tile
+   * - band maximum index and valid of the two steps before
+     - 14
+     - the steering-lag pipeline, the second captured one cycle late
+
+Only tiles 0 to 31 have a checkpoint. A tiled job that reaches step 32,768 completes with ``UNSUPPORTED``,
+and a job with more tiles that stops earlier is supported.
+
+When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
+taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the
+tiles from the one holding the result cell down to tile 0. For each tile the band waits for
+``tb_tile_ok``, reads the checkpoint back through the staging register in 10 cycles, restores the cells and
+its own registers in one cycle, and rewinds the lane to the first query row and target symbol of the
+tile's start band. The start band is then filled through the cells' normal row and symbol shift, one row
+and one symbol per cycle for 64 cycles, taking a stream item only where its row or column lies inside the
+matrix. The shadow start band is not touched, because the band does not preload the next job while a tiled
+job is in either pass. The tile is recomputed with steering and without any stop condition, sends no step
+tokens to the termination unit and so counts no cell updates. For the first two steps the band maximum
+comes from the checkpoint, and after that from the maximum tree, which runs on the recomputed steps. The
+tile holding the result ends at the result step and every other tile at its step 1,023. A tile therefore
+costs about 80 cycles more than its steps.
+
+Tile 0 restores the state before step 0, including the cells' step-0 view of steps −1 and −2, so every
+tile is recomputed the same way.
+
+Successive tiles take alternate ends of the pointer store, the result tile at the end that a single-pass
+job would take next. The walker starts reading a tile once its last row has arrived, and when it has
+fetched group 0 of a tile above tile 0 it moves to the top group of the tile below at the other end and
+frees the end it leaves. Its registered window keeps the rows and moves of both sides of the boundary, so
+a diagonal move across the boundary needs nothing of the tile above once it has been read. The recompute
+of tile k − 1 runs while tile k is walked and stalls only on words of tile k that the walker has still to
+read. Runs merge across tile boundaries as within a tile. The walk ends at the origin or at a zero-floor
+cell, and ``tb_bwd_stop`` then ends the backward pass, so lower tiles are not recomputed. The result is the
+forward pass's, with the start cell and word count of the walk.
+
+A recompute that takes a symbol with a read-error mark ends the backward pass and the walk. The result
+then completes with ``SEQ_READ_ERR``, flags, score, spans and words 0. Both ends of the store are free
+once the walk and the backward pass have both ended, and the band flushes the lane when the rewound
+streams still hold items.
 
 Read DMA
 ~~~~~~~~

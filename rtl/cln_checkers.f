@@ -11,6 +11,7 @@ rtl/checkers/cln_regs_checker.sv
 rtl/checkers/cln_tag_checker.sv
 rtl/checkers/cln_tb_checker.sv
 rtl/checkers/cln_term_checker.sv
+rtl/checkers/cln_tile_checker.sv
 rtl/checkers/cln_unpack_checker.sv
 rtl/checkers/cln_unpack_fetch_checker.sv
 rtl/checkers/cln_unpack_window_checker.sv

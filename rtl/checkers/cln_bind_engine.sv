@@ -11,3 +11,5 @@ bind cln_array cln_array_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 bind cln_term cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 
 bind cln_tb cln_tb_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+
+bind cln_engine cln_tile_checker #(.NUM_CELLS(NUM_CELLS)) u_tile_checker (.*);

@@ -603,7 +603,7 @@ module cln_tb #(
     end
     if (tb_row_valid && tb_row_first) begin
       end_busy_new[next_end_q]   = 1'b1;
-      end_result_new[next_end_q] = walk_tiled_q;
+      end_result_new[next_end_q] = bwd_open_q;
     end
     // a backward pass frees both ends once its walk and its recompute have both ended
     if ((walk_tiled_q && (walk_done || walk_abort) && !bwd_open_q) || (band_bwd_end && !(walk_tiled_q && walk_run))) begin
@@ -637,10 +637,12 @@ module cln_tb #(
   // about to start can write its first four rows before its first row arrives here
   wire [ROW_IDX_W:0] guard_word = {1'b0, store_step_new[ROW_IDX_W:1]} + {{ROW_IDX_W{1'b0}}, 1'b1};
   wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
+  // inside a backward pass the next first row comes only after the tile being written is complete
+  wire start_near = !bwd_open_q || wr_done_q;
   wire stall_new = collide(
       walk_reading, walk_end_q, need_word, store_end_new, guard_word
   ) || collide(
-      walk_reading, walk_end_q, need_word, next_end_new, start_word
+      walk_reading && start_near, walk_end_q, need_word, next_end_new, start_word
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,0 +1,98 @@
+module cln_tile_checker #(
+    parameter int NUM_CELLS = 64
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   band_info_valid,
+    input logic                   band_info_cigar,
+    input logic [            7:0] band_info_status,
+    input logic [           15:0] band_info_qlen,
+    input logic [           15:0] band_info_tlen,
+    input logic                   band_tok_valid,
+    input logic [           15:0] band_tok_step,
+    input logic                   arr_move_cur,
+    input logic [4*NUM_CELLS-1:0] arr_ptr,
+    input logic                   tb_row_valid,
+    input logic                   tb_row_first,
+    input logic                   tb_row_move,
+    input logic                   tb_bwd_valid,
+    input logic                   tb_bwd_walk,
+    input logic [           16:0] tb_bwd_step
+);
+
+  localparam int TILE_STEPS = 1024;
+
+  // every pointer row of the forward pass, by step
+  localparam int STORED_STEPS = 32 * TILE_STEPS;
+
+  logic [4*NUM_CELLS:0] forward_rows[STORED_STEPS];
+  int forward_job[STORED_STEPS];
+  int job_count_q;
+  logic forward_tiled_q;
+  logic forward_row_q;
+  logic forward_move_q;
+  int forward_step_q;
+
+  // tile and step of each recomputed row
+  logic recompute_q;
+  logic recompute_started_q;
+  int recompute_tile_q;
+  int recompute_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_tiled_q <= 1'b0;
+      forward_row_q <= 1'b0;
+      job_count_q <= 0;
+      recompute_q <= 1'b0;
+      recompute_started_q <= 1'b0;
+    end else begin
+      if (band_info_valid) begin
+        forward_tiled_q <= band_info_cigar && (band_info_status == 8'h00) &&
+            (int'(band_info_qlen) + int'(band_info_tlen) > TILE_STEPS + 1);
+        recompute_q <= 1'b0;
+        job_count_q <= job_count_q + 1;
+      end
+      forward_row_q  <= band_tok_valid && forward_tiled_q;
+      forward_step_q <= int'(band_tok_step);
+      forward_move_q <= arr_move_cur;
+
+      if (tb_bwd_valid && tb_bwd_walk) begin
+        recompute_q <= 1'b1;
+        recompute_started_q <= 1'b0;
+        recompute_tile_q <= int'(tb_bwd_step) / TILE_STEPS;
+      end
+      if (tb_row_valid && recompute_q) begin
+        if (tb_row_first) begin
+          recompute_index_q   <= 1;
+          recompute_started_q <= 1'b1;
+          if (recompute_started_q) begin
+            recompute_tile_q <= recompute_tile_q - 1;
+          end
+        end else begin
+          recompute_index_q <= recompute_index_q + 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_row_q && (forward_step_q < STORED_STEPS)) begin
+      forward_rows[forward_step_q] <= {forward_move_q, arr_ptr};
+      forward_job[forward_step_q]  <= job_count_q;
+    end
+  end
+
+  // a recomputed row equals the forward pass's row of the same step
+  int recompute_tile;
+  int recompute_step;
+  assign recompute_tile = (tb_row_first && recompute_started_q) ? recompute_tile_q - 1 : recompute_tile_q;
+  assign recompute_step = recompute_tile * TILE_STEPS + (tb_row_first ? 0 : recompute_index_q);
+
+  recompute_row_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid && recompute_q |->
+      recompute_step < STORED_STEPS && forward_job[recompute_step] == job_count_q &&
+      forward_rows[recompute_step] == {tb_row_move, arr_ptr});
+
+endmodule
