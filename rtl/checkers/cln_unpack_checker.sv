@@ -28,6 +28,22 @@ module cln_unpack_checker #(
     input logic             lane_tsym_error,
     input logic             band_flush,
     input logic             flush_open,
+    input logic             band_rewind_valid,
+    input logic             lane_rewind_ready,
+    input logic [     15:0] band_rewind_qrow,
+    input logic [     15:0] band_rewind_tsym,
+    input logic             rewind,
+    input logic             run_ctx,
+    input logic [     15:0] ctx_qlen_q        [0:1],
+    input logic [     15:0] ctx_tlen_q        [0:1],
+    input logic [      1:0] ctx_presented_q,
+    input logic [      1:0] ctx_flush_q,
+    input logic             q_ptr_q,
+    input logic             t_ptr_q,
+    input logic             q_clear_q,
+    input logic             t_clear_q,
+    input logic             q_start,
+    input logic             t_start,
     input logic             q_run_q,
     input logic             t_run_q,
     input logic [     15:0] q_left_q,
@@ -70,17 +86,49 @@ module cln_unpack_checker #(
 
   qrow_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid && !band_qrow_ready && !band_flush |=>
+      lane_qrow_valid && !band_qrow_ready && !band_flush && !rewind |=>
       lane_qrow_valid && $stable(
       {lane_qrow_error, lane_qrow_data}
   ));
 
   tsym_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid && !band_tsym_ready && !band_flush |=>
+      lane_tsym_valid && !band_tsym_ready && !band_flush && !rewind |=>
       lane_tsym_valid && $stable(
       {lane_tsym_error, lane_tsym_data}
   ));
+
+  // rewind handshake
+  rewind_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_rewind_valid && !lane_rewind_ready && !band_flush |=>
+      band_rewind_valid && $stable(
+      {band_rewind_qrow, band_rewind_tsym}
+  ));
+
+  rewind_running_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_rewind_ready |-> ctx_held_q[run_ctx] && ctx_presented_q[run_ctx] && !ctx_flush_q[run_ctx]);
+
+  rewind_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind |-> band_rewind_qrow <= ctx_qlen_q[run_ctx] && band_rewind_tsym <= ctx_tlen_q[run_ctx]);
+
+  rewind_no_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind |-> !band_flush);
+
+  // after a rewind both streams clear and restart on the running job
+  rewind_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind |=> q_clear_q && t_clear_q && q_ptr_q == $past(
+      run_ctx
+  ) && t_ptr_q == $past(
+      run_ctx
+  ));
+
+  clear_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (q_clear_q |-> !lane_qrow_valid && !q_start) and (t_clear_q |-> !lane_tsym_valid && !t_start));
 
   // every flush finds a job with items outstanding
   flush_has_job :

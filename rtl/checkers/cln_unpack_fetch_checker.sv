@@ -10,6 +10,13 @@ module cln_unpack_fetch_checker #(
     input logic                         rdma_rsp_valid,
     input logic                         eng_rdma_rsp_ready,
     input logic                         issue,
+    input logic [                  1:0] issue_index,
+    input logic [                  8:0] issued_q          [0:3],
+    input logic                         run_ctx,
+    input logic                         q_ok,
+    input logic                         t_ok,
+    input logic                         q_ctx,
+    input logic                         t_ctx,
     input logic                         book_ready,
     input logic                         book_valid,
     input logic [$clog2(2*SLOTS+1)-1:0] book_count
@@ -28,6 +35,15 @@ module cln_unpack_fetch_checker #(
   request_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_rdma_req_valid |-> eng_rdma_req_len != 20'd0 && eng_rdma_req_len <= 20'd256);
+
+  // the running job reads first, and a job behind it reads its start band only
+  running_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && issue_index[1] != run_ctx |-> !(q_ok && q_ctx == run_ctx) && !(t_ok && t_ctx == run_ctx));
+
+  start_band_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && issue_index[1] != run_ctx |-> issued_q[issue_index] < 9'd2);
 
   // bookkeeping
   issue_recorded :

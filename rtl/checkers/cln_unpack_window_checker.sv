@@ -17,6 +17,10 @@ module cln_unpack_window_checker #(
     input logic              beat_fifo_ready,
     input logic              slot_release,
     input logic              job_start,
+    input logic              win_clear,
+    input logic              clearing_q,
+    input logic [  SLOT_W:0] discard_q,
+    input logic              discard_release,
     input logic              rd_active_q,
     input logic              ex_active_q,
     input logic              win_done
@@ -75,7 +79,23 @@ module cln_unpack_window_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) slot_release |-> full_q[read_ptr_q]);
 
   release_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_release |-> live_q);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_release |-> live_q || discard_release);
+
+  // clear
+  discard_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q <= slots_used);
+
+  discard_only_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q != '0 |-> clearing_q);
+
+  clear_stops_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) win_clear |=> !rd_active_q && !ex_active_q);
+
+  no_read_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q != '0 |-> !rd_fire);
+
+  no_start_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) clearing_q |-> !job_start);
 
   beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) rd_pending_q |-> beat_fifo_ready);

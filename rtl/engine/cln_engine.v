@@ -232,6 +232,12 @@ module cln_engine #(
       .lane_tsym_data    (lane_tsym_data),
       .lane_tsym_error   (lane_tsym_error),
       .band_flush        (band_flush),
+      .band_rewind_valid (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .lane_rewind_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .band_rewind_qrow  (16'd0),
+      .band_rewind_tsym  (16'd0),
       .lane_busy         (lane_busy)
   );
 

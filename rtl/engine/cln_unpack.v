@@ -59,6 +59,10 @@ module cln_unpack #(
     output wire [      4:0] lane_tsym_data,
     output wire             lane_tsym_error,
     input  wire             band_flush,
+    input  wire             band_rewind_valid,
+    output wire             lane_rewind_ready,
+    input  wire [     15:0] band_rewind_qrow,
+    input  wire [     15:0] band_rewind_tsym,
     output wire             lane_busy
 );
 
@@ -90,6 +94,9 @@ module cln_unpack #(
   localparam [1:0] WIDTH_FOUR = 2'd1;
   localparam [1:0] WIDTH_BYTE = 2'd2;
   localparam [15:0] LEFT_ONE = 16'd1;
+  localparam [16:0] TILE_SPAN = CLN_TILE_STEPS + 1;
+  localparam [2:0] SETUP_START = 3'b000;
+  localparam [2:0] SETUP_INIT = 3'b011;
 
   // job contexts
   reg [1:0] ctx_held_q;
@@ -120,6 +127,15 @@ module cln_unpack #(
   reg [FIELD_W-1:0] ctx_t_field_q[0:1];
   reg [FIELD_W-1:0] ctx_q_byte_q[0:1];
   reg [FIELD_W-1:0] ctx_t_byte_q[0:1];
+  reg [15:0] ctx_q_first_q[0:1];
+  reg [15:0] ctx_t_first_q[0:1];
+  reg [15:0] ctx_q_count_q[0:1];
+  reg [15:0] ctx_t_count_q[0:1];
+  reg [FIELD_W-1:0] ctx_q_first_field_q[0:1];
+  reg [FIELD_W-1:0] ctx_t_first_field_q[0:1];
+  reg [FIELD_W-1:0] ctx_q_first_byte_q[0:1];
+  reg [FIELD_W-1:0] ctx_t_first_byte_q[0:1];
+  reg [1:0] ctx_tiled_q;
 
   reg accept_ptr_q;
   reg head_ptr_q;
@@ -138,8 +154,11 @@ module cln_unpack #(
   wire [1:0] ctx_go;
   wire [1:0] ctx_wait;
   wire [1:0] ctx_init;
+  wire [1:0] ctx_settled;
 
   wire job_accept = disp_job_valid && eng_job_ready;
+  wire rewind = band_rewind_valid && lane_rewind_ready;
+  wire run_ctx = head_ptr_q;
   wire job_present = lane_job_valid && band_job_ready;
   wire head_retire;
   wire q_pass;
@@ -147,6 +166,14 @@ module cln_unpack #(
   wire flush_ctx;
   wire flush_open;
   wire tbl_rsp_last;
+  reg q_ptr_next;
+  reg t_ptr_next;
+  reg q_run_q;
+  reg t_run_q;
+  reg [15:0] q_left_q;
+  reg [15:0] t_left_q;
+  wire q_take;
+  wire t_take;
 
   // table copy
   reg [IDX_W-1:0] tbl_req_index_q;
@@ -188,7 +215,18 @@ module cln_unpack #(
       assign ctx_known[ctx] = ctx_held_q[ctx] && ctx_hdr_done_q[ctx] && ctx_setup_q[ctx][2];
       assign ctx_go[ctx] = ctx_known[ctx] && ctx_ok[ctx] && !ctx_flush_q[ctx];
       assign ctx_wait[ctx] = ctx_held_q[ctx] && !ctx_known[ctx];
-      assign ctx_init[ctx] = ctx_setup_q[ctx] == 3'b011;
+      assign ctx_settled[ctx] = ctx_setup_q[ctx][2];
+
+      // the fetch takes one context per cycle, so context 0 waits while context 1 starts
+      wire init_due = ctx_setup_q[ctx] == SETUP_INIT;
+      wire init_wait = !THIS_CTX && ctx_setup_q[1] == SETUP_INIT;
+      assign ctx_init[ctx] = init_due && !init_wait;
+
+      // a rewind restarts the running job and puts the job behind it back to the first item not taken
+      wire rewind_run = rewind && run_ctx == THIS_CTX;
+      wire rewind_other = rewind && run_ctx != THIS_CTX && ctx_held_q[ctx];
+      wire q_taken_save = rewind_other && q_ptr_q == THIS_CTX && q_run_q;
+      wire t_taken_save = rewind_other && t_ptr_q == THIS_CTX && t_run_q;
 
       // descriptor
       always @(posedge clk) begin
@@ -214,12 +252,41 @@ module cln_unpack #(
         end
       end
 
-      // last field and last byte of each sequence, two stages
+      // first items of the streams
+      always @(posedge clk) begin
+        if (accept_this) begin
+          ctx_q_first_q[ctx] <= 16'd0;
+          ctx_t_first_q[ctx] <= 16'd0;
+        end else begin
+          if (rewind_run) begin
+            ctx_q_first_q[ctx] <= band_rewind_qrow;
+            ctx_t_first_q[ctx] <= band_rewind_tsym;
+          end
+          if (q_taken_save) begin
+            ctx_q_first_q[ctx] <= ctx_qlen_q[ctx] - q_left_q + {15'd0, q_take};
+          end
+          if (t_taken_save) begin
+            ctx_t_first_q[ctx] <= ctx_tlen_q[ctx] - t_left_q + {15'd0, t_take};
+          end
+        end
+      end
+
+      // first and last field and byte of each stream, two stages
       always @(posedge clk) begin
         ctx_q_field_q[ctx] <= {15'd0, ctx_q_off[ctx]} + {1'b0, ctx_qlen_q[ctx]} - 1'b1;
         ctx_t_field_q[ctx] <= {15'd0, ctx_t_off[ctx]} + {1'b0, ctx_tlen_q[ctx]} - 1'b1;
-        ctx_q_byte_q[ctx]  <= ctx_q_field_q[ctx] >> q_shift;
-        ctx_t_byte_q[ctx]  <= ctx_t_field_q[ctx] >> t_shift;
+        ctx_q_first_field_q[ctx] <= ctx_q_reverse[ctx] ?
+            {15'd0, ctx_q_off[ctx]} + {1'b0, ctx_qlen_q[ctx]} - {1'b0, ctx_q_first_q[ctx]} - 1'b1 :
+            {15'd0, ctx_q_off[ctx]} + {1'b0, ctx_q_first_q[ctx]};
+        ctx_t_first_field_q[ctx] <= {15'd0, ctx_t_off[ctx]} + {1'b0, ctx_t_first_q[ctx]};
+        ctx_q_count_q[ctx] <= ctx_qlen_q[ctx] - ctx_q_first_q[ctx];
+        ctx_t_count_q[ctx] <= ctx_tlen_q[ctx] - ctx_t_first_q[ctx];
+        ctx_tiled_q[ctx] <= ctx_cigar_q[ctx] && HAS_TRACEBACK &&
+            {1'b0, ctx_qlen_q[ctx]} + {1'b0, ctx_tlen_q[ctx]} > TILE_SPAN;
+        ctx_q_byte_q[ctx] <= ctx_q_field_q[ctx] >> q_shift;
+        ctx_t_byte_q[ctx] <= ctx_t_field_q[ctx] >> t_shift;
+        ctx_q_first_byte_q[ctx] <= ctx_q_first_field_q[ctx] >> q_shift;
+        ctx_t_first_byte_q[ctx] <= ctx_t_first_field_q[ctx] >> t_shift;
       end
 
       // life cycle
@@ -241,9 +308,13 @@ module cln_unpack #(
           ctx_flush_q[ctx]     <= 1'b0;
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
-          ctx_setup_q[ctx]     <= 3'b000;
+          ctx_setup_q[ctx]     <= SETUP_START;
         end else begin
-          ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
+          if (rewind_run || rewind_other) begin
+            ctx_setup_q[ctx] <= SETUP_START;
+          end else if (!(init_due && init_wait)) begin
+            ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
+          end
           if (head_retire && head_ptr_q == THIS_CTX) begin
             ctx_held_q[ctx] <= 1'b0;
           end
@@ -264,6 +335,10 @@ module cln_unpack #(
           end
           if (t_pass && t_ptr_q == THIS_CTX) begin
             ctx_t_done_q[ctx] <= 1'b1;
+          end
+          if (rewind_run) begin
+            ctx_q_done_q[ctx] <= 1'b0;
+            ctx_t_done_q[ctx] <= 1'b0;
           end
         end
       end
@@ -361,23 +436,29 @@ module cln_unpack #(
   // stream jobs, each stream moves to the next job as soon as it has sent its own items
   wire q_drop = ctx_flush_q[q_ptr_q];
   wire t_drop = ctx_flush_q[t_ptr_q];
+  reg q_clear_q;
+  reg t_clear_q;
+  reg q_back_q;
+  reg t_back_q;
+  reg q_resume_q;
+  reg t_resume_q;
   wire q_ctx_ready = ctx_held_q[q_ptr_q] && !ctx_q_done_q[q_ptr_q] && ctx_tbl_done_q[q_ptr_q] &&
-      ctx_setup_q[q_ptr_q][2];
+      ctx_settled[q_ptr_q] && !q_clear_q;
   wire t_ctx_ready = ctx_held_q[t_ptr_q] && !ctx_t_done_q[t_ptr_q] && ctx_tbl_done_q[t_ptr_q] &&
-      ctx_setup_q[t_ptr_q][2];
-  reg q_run_q;
-  reg t_run_q;
-  wire q_start = !q_run_q && q_ctx_ready && ctx_ok[q_ptr_q];
-  wire t_start = !t_run_q && t_ctx_ready && ctx_ok[t_ptr_q];
-  wire q_skip = !q_run_q && q_ctx_ready && !ctx_ok[q_ptr_q];
-  wire t_skip = !t_run_q && t_ctx_ready && !ctx_ok[t_ptr_q];
+      ctx_settled[t_ptr_q] && !t_clear_q;
+  wire q_has_items = ctx_q_count_q[q_ptr_q] != 16'd0;
+  wire t_has_items = ctx_t_count_q[t_ptr_q] != 16'd0;
+  wire q_start = !q_run_q && q_ctx_ready && ctx_ok[q_ptr_q] && q_has_items && !rewind;
+  wire t_start = !t_run_q && t_ctx_ready && ctx_ok[t_ptr_q] && t_has_items && !rewind;
+  wire q_skip = !q_run_q && q_ctx_ready && !(ctx_ok[q_ptr_q] && q_has_items);
+  wire t_skip = !t_run_q && t_ctx_ready && !(ctx_ok[t_ptr_q] && t_has_items);
   // a flushed job waiting for the stream must not release the slots of the job before it
   wire q_stream_drop = q_drop && q_run_q;
   wire t_stream_drop = t_drop && t_run_q;
-  reg [15:0] q_left_q;
-  reg [15:0] t_left_q;
   wire q_win_done;
   wire t_win_done;
+  wire q_win_clear_done;
+  wire t_win_clear_done;
   wire [OUT_COUNT_W-1:0] q_out_count;
   wire [OUT_COUNT_W-1:0] t_out_count;
   reg q_tbl_valid_q;
@@ -388,38 +469,71 @@ module cln_unpack #(
   wire q_out_valid;
   wire t_out_valid;
 
-  wire q_take = lane_qrow_valid && band_qrow_ready;
-  wire t_take = lane_tsym_valid && band_tsym_ready;
+  assign q_take = lane_qrow_valid && band_qrow_ready;
+  assign t_take = lane_tsym_valid && band_tsym_ready;
   wire        q_drained = q_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
                           q_out_count == {OUT_COUNT_W{1'b0}};
   wire t_drained = t_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
   wire q_finish = q_run_q && ((q_take && q_left_q == LEFT_ONE) || q_drained);
   wire t_finish = t_run_q && ((t_take && t_left_q == LEFT_ONE) || t_drained);
 
-  assign q_pass = q_finish || q_skip;
-  assign t_pass = t_finish || t_skip;
+  assign q_pass = (q_finish || q_skip) && !rewind;
+  assign t_pass = (t_finish || t_skip) && !rewind;
 
-  // the band flushes the oldest job it holds that still has items to take
+  // the band flushes the oldest job it holds that still has items to take or may still rewind
   wire head_open = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_ok[head_ptr_q] &&
-      !ctx_flush_q[head_ptr_q] && !(ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q]);
+      !ctx_flush_q[head_ptr_q] &&
+      (!(ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q]) || ctx_tiled_q[head_ptr_q]);
   wire young_open = ctx_held_q[!head_ptr_q] && ctx_presented_q[!head_ptr_q] &&
       ctx_ok[!head_ptr_q] && !ctx_flush_q[!head_ptr_q];
 
   assign flush_ctx = head_open ? head_ptr_q : !head_ptr_q;
   assign flush_open = head_open || young_open;
 
+  // a job that may rewind is kept until the band flushes it
   assign head_retire = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_tbl_done_q[head_ptr_q] &&
-                       ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q];
+                       ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q] &&
+                       (ctx_flush_q[head_ptr_q] || !ctx_tiled_q[head_ptr_q] || !ctx_ok[head_ptr_q]);
+
+  // rewind of the running job, taken while no earlier rewind is still clearing
+  wire other_settled = !ctx_held_q[!run_ctx] || ctx_settled[!run_ctx];
+
+  assign lane_rewind_ready = ctx_held_q[run_ctx] && ctx_presented_q[run_ctx] && ctx_ok[run_ctx] &&
+      ctx_tiled_q[run_ctx] &&
+      ctx_tbl_done_q[run_ctx] && !ctx_flush_q[run_ctx] && ctx_settled[run_ctx] && other_settled &&
+      !q_clear_q && !t_clear_q;
+
+  // after a rewind the stream returns to where it was, or to the job behind if it was still on this one
+  wire q_rewind_resume = (q_ptr_q == run_ctx && !ctx_q_done_q[run_ctx]) ? !run_ctx : q_ptr_q;
+  wire t_rewind_resume = (t_ptr_q == run_ctx && !ctx_t_done_q[run_ctx]) ? !run_ctx : t_ptr_q;
+
+  always @(*) begin
+    q_ptr_next = q_back_q ? q_resume_q : !q_ptr_q;
+    t_ptr_next = t_back_q ? t_resume_q : !t_ptr_q;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_ptr_q  <= 1'b0;
-      q_run_q  <= 1'b0;
-      q_left_q <= 16'd0;
+      q_ptr_q    <= 1'b0;
+      q_run_q    <= 1'b0;
+      q_left_q   <= 16'd0;
+      q_clear_q  <= 1'b0;
+      q_back_q   <= 1'b0;
+      q_resume_q <= 1'b0;
+    end else if (rewind) begin
+      q_ptr_q    <= run_ctx;
+      q_run_q    <= 1'b0;
+      q_clear_q  <= 1'b1;
+      q_back_q   <= 1'b1;
+      q_resume_q <= q_back_q ? q_resume_q : q_rewind_resume;
     end else if (q_start) begin
       q_run_q  <= 1'b1;
-      q_left_q <= ctx_qlen_q[q_ptr_q];
+      q_left_q <= ctx_q_count_q[q_ptr_q];
     end else begin
+      if (q_clear_q && q_win_clear_done && !q_sym_valid && !q_tbl_valid_q &&
+          q_out_count == {OUT_COUNT_W{1'b0}}) begin
+        q_clear_q <= 1'b0;
+      end
       if (q_take) begin
         q_left_q <= q_left_q - 1'b1;
       end
@@ -427,20 +541,33 @@ module cln_unpack #(
         q_run_q <= 1'b0;
       end
       if (q_pass) begin
-        q_ptr_q <= !q_ptr_q;
+        q_ptr_q  <= q_ptr_next;
+        q_back_q <= 1'b0;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t_ptr_q  <= 1'b0;
-      t_run_q  <= 1'b0;
-      t_left_q <= 16'd0;
+      t_ptr_q    <= 1'b0;
+      t_run_q    <= 1'b0;
+      t_left_q   <= 16'd0;
+      t_clear_q  <= 1'b0;
+      t_back_q   <= 1'b0;
+      t_resume_q <= 1'b0;
+    end else if (rewind) begin
+      t_ptr_q    <= run_ctx;
+      t_run_q    <= 1'b0;
+      t_clear_q  <= 1'b1;
+      t_back_q   <= 1'b1;
+      t_resume_q <= t_back_q ? t_resume_q : t_rewind_resume;
     end else if (t_start) begin
       t_run_q  <= 1'b1;
-      t_left_q <= ctx_tlen_q[t_ptr_q];
+      t_left_q <= ctx_t_count_q[t_ptr_q];
     end else begin
+      if (t_clear_q && t_win_clear_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}}) begin
+        t_clear_q <= 1'b0;
+      end
       if (t_take) begin
         t_left_q <= t_left_q - 1'b1;
       end
@@ -448,7 +575,8 @@ module cln_unpack #(
         t_run_q <= 1'b0;
       end
       if (t_pass) begin
-        t_ptr_q <= !t_ptr_q;
+        t_ptr_q  <= t_ptr_next;
+        t_back_q <= 1'b0;
       end
     end
   end
@@ -482,11 +610,16 @@ module cln_unpack #(
       .init_ctx          (init_ctx),
       .init_qaddr        (ctx_qaddr_q[init_ctx]),
       .init_taddr        (ctx_taddr_q[init_ctx]),
+      .init_q_first_chunk(ctx_q_first_byte_q[init_ctx][FIELD_W-1:8]),
+      .init_t_first_chunk(ctx_t_first_byte_q[init_ctx][FIELD_W-1:8]),
       .init_q_last_byte  (ctx_q_byte_q[init_ctx]),
       .init_t_last_byte  (ctx_t_byte_q[init_ctx]),
+      .init_q_empty      (ctx_q_count_q[init_ctx] == 16'd0 || ctx_q_done_q[init_ctx]),
+      .init_t_empty      (ctx_t_count_q[init_ctx] == 16'd0 || ctx_t_done_q[init_ctx]),
       .init_q_reverse    (ctx_q_reverse[init_ctx]),
       .ctx_go            (ctx_go),
       .ctx_wait          (ctx_wait),
+      .run_ctx           (run_ctx),
       .q_head_ctx        (q_ptr_q),
       .t_head_ctx        (t_ptr_q),
       .head_q_issued     (head_q_issued),
@@ -517,7 +650,8 @@ module cln_unpack #(
   );
 
   // query window
-  wire [6:0] head_q_pos = ctx_q_field_q[q_ptr_q][6:0];
+  wire [11:0] head_q_first_beat = ctx_q_first_byte_q[q_ptr_q][FIELD_W-1:5];
+  wire [11:0] head_t_first_beat = ctx_t_first_byte_q[t_ptr_q][FIELD_W-1:5];
   wire [11:0] head_q_beat = ctx_q_byte_q[q_ptr_q][FIELD_W-1:5];
   wire [11:0] head_t_beat = ctx_t_byte_q[t_ptr_q][FIELD_W-1:5];
   wire               q_credit = {1'b0, q_out_count} + {3'b000, q_sym_valid} + {3'b000, q_tbl_valid_q} <
@@ -541,10 +675,12 @@ module cln_unpack #(
       .fetch_wr_data  (fetch_wr_data),
       .fetch_wr_error (fetch_wr_error),
       .fetch_wr_last  (fetch_wr_last),
+      .win_clear      (rewind),
       .job_start      (q_start),
+      .job_first_beat (head_q_first_beat),
       .job_last_beat  (head_q_beat),
-      .job_first_field(ctx_q_reverse[q_ptr_q] ? head_q_pos : {5'd0, ctx_q_off[q_ptr_q]}),
-      .job_count      (ctx_qlen_q[q_ptr_q]),
+      .job_first_field(ctx_q_first_field_q[q_ptr_q][6:0]),
+      .job_count      (ctx_q_count_q[q_ptr_q]),
       .job_width      (ctx_q_width[q_ptr_q]),
       .job_reverse    (ctx_q_reverse[q_ptr_q]),
       .job_complement (ctx_q_reverse[q_ptr_q]),
@@ -554,7 +690,8 @@ module cln_unpack #(
       .win_sym_valid  (q_sym_valid),
       .win_sym_data   (q_sym_data),
       .win_sym_error  (q_sym_error),
-      .win_done       (q_win_done)
+      .win_done       (q_win_done),
+      .win_clear_done (q_win_clear_done)
   );
 
   // target window
@@ -575,10 +712,12 @@ module cln_unpack #(
       .fetch_wr_data  (fetch_wr_data),
       .fetch_wr_error (fetch_wr_error),
       .fetch_wr_last  (fetch_wr_last),
+      .win_clear      (rewind),
       .job_start      (t_start),
+      .job_first_beat (head_t_first_beat),
       .job_last_beat  (head_t_beat),
-      .job_first_field({5'd0, ctx_t_off[t_ptr_q]}),
-      .job_count      (ctx_tlen_q[t_ptr_q]),
+      .job_first_field(ctx_t_first_field_q[t_ptr_q][6:0]),
+      .job_count      (ctx_t_count_q[t_ptr_q]),
       .job_width      (ctx_t_width[t_ptr_q]),
       .job_reverse    (1'b0),
       .job_complement (1'b0),
@@ -588,7 +727,8 @@ module cln_unpack #(
       .win_sym_valid  (t_sym_valid),
       .win_sym_data   (t_sym_data),
       .win_sym_error  (t_sym_error),
-      .win_done       (t_win_done)
+      .win_done       (t_win_done),
+      .win_clear_done (t_win_clear_done)
   );
 
   // query-profile rows
@@ -607,8 +747,8 @@ module cln_unpack #(
   end
 
   // output buffers
-  wire           q_out_ready = band_qrow_ready || q_drop;
-  wire           t_out_ready = band_tsym_ready || t_drop;
+  wire           q_out_ready = band_qrow_ready || q_drop || q_clear_q;
+  wire           t_out_ready = band_tsym_ready || t_drop || t_clear_q;
   // read by the checker only, the credit keeps both buffers from filling
   /* verilator lint_off UNUSEDSIGNAL */
   wire           q_in_ready;
@@ -647,10 +787,10 @@ module cln_unpack #(
       .count    (t_out_count)
   );
 
-  assign lane_qrow_valid = q_out_valid && !q_drop;
+  assign lane_qrow_valid = q_out_valid && !q_drop && !q_clear_q;
   assign lane_qrow_data  = q_out_entry[ROW_W-1:0];
   assign lane_qrow_error = q_out_entry[ROW_W];
-  assign lane_tsym_valid = t_out_valid && !t_drop;
+  assign lane_tsym_valid = t_out_valid && !t_drop && !t_clear_q;
   assign lane_tsym_data  = t_out_entry[4:0];
   assign lane_tsym_error = t_out_entry[5];
 

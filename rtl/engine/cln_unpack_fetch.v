@@ -9,11 +9,16 @@ module cln_unpack_fetch #(
     input  wire                  init_ctx,
     input  wire [          63:0] init_qaddr,
     input  wire [          63:0] init_taddr,
+    input  wire [           8:0] init_q_first_chunk,
+    input  wire [           8:0] init_t_first_chunk,
     input  wire [          16:0] init_q_last_byte,
     input  wire [          16:0] init_t_last_byte,
+    input  wire                  init_q_empty,
+    input  wire                  init_t_empty,
     input  wire                  init_q_reverse,
     input  wire [           1:0] ctx_go,
     input  wire [           1:0] ctx_wait,
+    input  wire                  run_ctx,
     input  wire                  q_head_ctx,
     input  wire                  t_head_ctx,
     output wire [           8:0] head_q_issued,
@@ -52,14 +57,16 @@ module cln_unpack_fetch #(
   localparam BOOK_W = SLOT_W + 1;
   localparam BOOK_DEPTH = 2 * SLOTS;
   localparam [19:0] CHUNK_BYTES = 20'd256;
+  localparam [CHUNK_W-1:0] START_CHUNKS = 2;
 
   // chunk state per context and stream, index {ctx, target}
-  reg [   HI_W-1:0] addr_hi_q   [0:STREAMS-1];
-  reg [        7:0] addr_lo_q   [0:STREAMS-1];
-  reg [CHUNK_W-1:0] issued_q    [0:STREAMS-1];
-  reg [CHUNK_W-1:0] last_chunk_q[0:STREAMS-1];
-  reg [        7:0] last_len_q  [0:STREAMS-1];
+  reg [   HI_W-1:0] addr_hi_q     [0:STREAMS-1];
+  reg [        7:0] addr_lo_q     [0:STREAMS-1];
+  reg [CHUNK_W-1:0] issued_q      [0:STREAMS-1];
+  reg [CHUNK_W-1:0] last_chunk_q  [0:STREAMS-1];
+  reg [        7:0] last_len_q    [0:STREAMS-1];
   reg [STREAMS-1:0] reverse_q;
+  reg [STREAMS-1:0] short_first_q;
   reg [STREAMS-1:0] done_q;
 
   assign head_q_issued = issued_q[{q_head_ctx, 1'b0}];
@@ -70,20 +77,27 @@ module cln_unpack_fetch #(
   wire t_old_block = ctx_wait[t_head_ctx] || (ctx_go[t_head_ctx] && !done_q[{t_head_ctx, 1'b1}]);
   wire q_ctx = q_old_block ? q_head_ctx : !q_head_ctx;
   wire t_ctx = t_old_block ? t_head_ctx : !t_head_ctx;
-  wire q_ok = ctx_go[q_ctx] && !done_q[{q_ctx, 1'b0}] && q_win_free;
-  wire t_ok = ctx_go[t_ctx] && !done_q[{t_ctx, 1'b1}] && t_win_free;
+  // a job bound behind the running one fetches its start band only
+  wire q_start_band = q_ctx == run_ctx || issued_q[{q_ctx, 1'b0}] < START_CHUNKS;
+  wire t_start_band = t_ctx == run_ctx || issued_q[{t_ctx, 1'b1}] < START_CHUNKS;
+  wire q_ok = ctx_go[q_ctx] && !done_q[{q_ctx, 1'b0}] && q_start_band && q_win_free;
+  wire t_ok = ctx_go[t_ctx] && !done_q[{t_ctx, 1'b1}] && t_start_band && t_win_free;
 
+  // reads of the running job go first, then the two streams take turns
   reg prefer_t_q;
   wire book_ready;
-  wire pick_t = t_ok && (!q_ok || prefer_t_q);
+  wire q_run = q_ctx == run_ctx;
+  wire t_run = t_ctx == run_ctx;
+  wire t_first = (q_run == t_run) ? prefer_t_q : t_run;
+  wire pick_t = t_ok && (!q_ok || t_first);
   wire pick_q = q_ok && !pick_t;
   wire req_free = !eng_rdma_req_valid || rdma_req_ready;
   wire issue = (pick_q || pick_t) && req_free && book_ready;
   wire [1:0] issue_index = pick_t ? {t_ctx, 1'b1} : {q_ctx, 1'b0};
 
   wire issue_final = issued_q[issue_index] == last_chunk_q[issue_index];
-  wire       issue_short = reverse_q[issue_index] ? issued_q[issue_index] == {CHUNK_W{1'b0}} :
-                                                    issue_final;
+  wire       issue_short = reverse_q[issue_index] ?
+      issued_q[issue_index] == {CHUNK_W{1'b0}} && short_first_q[issue_index] : issue_final;
   wire [19:0] issue_len = issue_short ? {12'd0, last_len_q[issue_index]} + 1'b1 : CHUNK_BYTES;
 
   assign q_win_alloc = issue && pick_q;
@@ -95,25 +109,29 @@ module cln_unpack_fetch #(
       localparam [1:0] THIS_STREAM = stream;
       localparam IS_TARGET = THIS_STREAM[0];
 
-      wire [63:0] init_addr = IS_TARGET ? init_taddr : init_qaddr;
-      wire [16:0] init_last = IS_TARGET ? init_t_last_byte : init_q_last_byte;
-      wire        init_reverse = !IS_TARGET && init_q_reverse;
-      wire        init_this = init_valid && init_ctx == THIS_STREAM[1];
-      wire        issue_this = issue && issue_index == THIS_STREAM;
+      wire [       63:0] init_addr = IS_TARGET ? init_taddr : init_qaddr;
+      wire [       16:0] init_last = IS_TARGET ? init_t_last_byte : init_q_last_byte;
+      wire               init_empty = IS_TARGET ? init_t_empty : init_q_empty;
+      wire               init_reverse = !IS_TARGET && init_q_reverse;
+      wire [CHUNK_W-1:0] first_chunk = IS_TARGET ? init_t_first_chunk : init_q_first_chunk;
+      wire               init_this = init_valid && init_ctx == THIS_STREAM[1];
+      wire               issue_this = issue && issue_index == THIS_STREAM;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          issued_q[stream]     <= {CHUNK_W{1'b0}};
-          done_q[stream]       <= 1'b1;
-          reverse_q[stream]    <= 1'b0;
-          last_chunk_q[stream] <= {CHUNK_W{1'b0}};
-          last_len_q[stream]   <= 8'd0;
+          issued_q[stream]      <= {CHUNK_W{1'b0}};
+          done_q[stream]        <= 1'b1;
+          reverse_q[stream]     <= 1'b0;
+          last_chunk_q[stream]  <= {CHUNK_W{1'b0}};
+          last_len_q[stream]    <= 8'd0;
+          short_first_q[stream] <= 1'b0;
         end else if (init_this) begin
-          issued_q[stream]     <= {CHUNK_W{1'b0}};
-          done_q[stream]       <= 1'b0;
-          reverse_q[stream]    <= init_reverse;
-          last_chunk_q[stream] <= init_last[16:8];
-          last_len_q[stream]   <= init_last[7:0];
+          issued_q[stream]      <= {CHUNK_W{1'b0}};
+          done_q[stream]        <= init_empty;
+          reverse_q[stream]     <= init_reverse;
+          last_chunk_q[stream]  <= init_reverse ? first_chunk : init_last[16:8] - first_chunk;
+          last_len_q[stream]    <= init_last[7:0];
+          short_first_q[stream] <= first_chunk == init_last[16:8];
         end else if (issue_this) begin
           issued_q[stream] <= issued_q[stream] + 1'b1;
           done_q[stream]   <= issue_final;
@@ -122,7 +140,7 @@ module cln_unpack_fetch #(
 
       always @(posedge clk) begin
         if (init_this) begin
-          addr_hi_q[stream] <= init_addr[63:8] + (init_reverse ? {47'd0, init_last[16:8]} : {HI_W{1'b0}});
+          addr_hi_q[stream] <= init_addr[63:8] + {47'd0, first_chunk};
           addr_lo_q[stream] <= init_addr[7:0];
         end else if (issue_this) begin
           addr_hi_q[stream] <= reverse_q[stream] ? addr_hi_q[stream] - 1'b1 : addr_hi_q[stream] + 1'b1;

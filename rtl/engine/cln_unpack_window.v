@@ -15,7 +15,9 @@ module cln_unpack_window #(
     input  wire [         255:0] fetch_wr_data,
     input  wire                  fetch_wr_error,
     input  wire                  fetch_wr_last,
+    input  wire                  win_clear,
     input  wire                  job_start,
+    input  wire [          11:0] job_first_beat,
     input  wire [          11:0] job_last_beat,
     input  wire [           6:0] job_first_field,
     input  wire [          15:0] job_count,
@@ -28,7 +30,8 @@ module cln_unpack_window #(
     output reg                   win_sym_valid,
     output reg  [           4:0] win_sym_data,
     output reg                   win_sym_error,
-    output wire                  win_done
+    output wire                  win_done,
+    output wire                  win_clear_done
 );
 
   // the shared definitions are included whole
@@ -57,6 +60,7 @@ module cln_unpack_window #(
   reg  [SLOT_W-1:0] read_ptr_q;
   reg  [  SLOT_W:0] free_count_q;
   reg  [ SLOTS-1:0] full_q;
+  reg  [  SLOT_W:0] discard_q;
   wire              slot_release;
 
   assign win_free       = free_count_q != {(SLOT_W + 1) {1'b0}};
@@ -89,17 +93,35 @@ module cln_unpack_window #(
     end
   end
 
+  // a clear discards every slot taken so far, including the chunks still in flight
+  wire [SLOT_W:0] used_next = SLOTS_ALL - free_count_q + {{SLOT_W{1'b0}}, fetch_alloc} -
+      {{SLOT_W{1'b0}}, slot_release};
+  wire discard_release = discard_q != {(SLOT_W + 1) {1'b0}} && full_q[read_ptr_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= {(SLOT_W + 1) {1'b0}};
+    end else if (win_clear) begin
+      discard_q <= used_next;
+    end else if (discard_release) begin
+      discard_q <= discard_q - 1'b1;
+    end
+  end
+
   // job parameters
-  reg [LAST_W-1:0] last_beat_q;
-  reg [       1:0] width_q;
-  reg              reverse_q;
-  reg              complement_q;
+  reg [   CHUNK_W-1:0] last_chunk_q;
+  reg [BEAT_SEL_W-1:0] last_sel_q;
+  reg [           1:0] width_q;
+  reg                  reverse_q;
+  reg                  complement_q;
 
   always @(posedge clk) begin
     if (job_start) begin
-      last_beat_q  <= job_last_beat;
-      width_q      <= job_width;
-      reverse_q    <= job_reverse;
+      last_chunk_q <= job_reverse ? job_first_beat[LAST_W-1:BEAT_SEL_W] :
+          job_last_beat[LAST_W-1:BEAT_SEL_W] - job_first_beat[LAST_W-1:BEAT_SEL_W];
+      last_sel_q <= job_last_beat[BEAT_SEL_W-1:0];
+      width_q <= job_width;
+      reverse_q <= job_reverse;
       complement_q <= job_complement;
     end
   end
@@ -115,15 +137,16 @@ module cln_unpack_window #(
   wire beat_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [CHUNK_W-1:0] last_chunk = last_beat_q[LAST_W-1:BEAT_SEL_W];
-  wire chunk_partial = reverse_q ? rd_chunk_q == {CHUNK_W{1'b0}} : rd_chunk_q == last_chunk;
-  wire [BEAT_SEL_W-1:0] chunk_top = chunk_partial ? last_beat_q[BEAT_SEL_W-1:0] : BEAT_TOP;
+  wire last_chunk = rd_chunk_q == last_chunk_q;
+  wire [BEAT_SEL_W-1:0] chunk_top = last_chunk ? last_sel_q : BEAT_TOP;
   wire chunk_end = reverse_q ? rd_beat_q == {BEAT_SEL_W{1'b0}} : rd_beat_q == chunk_top;
   wire rd_room = {1'b0, beat_count} + {2'b00, rd_pending_q} < BEAT_DEPTH_ALL;
-  wire rd_fire = rd_active_q && !job_drop && full_q[read_ptr_q] && rd_room;
-  wire drop_release = job_drop && !job_start && rd_chunk_q != job_issued && full_q[read_ptr_q];
+  wire discarding = discard_q != {(SLOT_W + 1) {1'b0}};
+  wire rd_fire = rd_active_q && !job_drop && !discarding && full_q[read_ptr_q] && rd_room;
+  wire drop_release = job_drop && !job_start && !discarding && rd_chunk_q != job_issued &&
+      full_q[read_ptr_q];
 
-  assign slot_release = (rd_fire && chunk_end) || drop_release;
+  assign slot_release = (rd_fire && chunk_end) || drop_release || discard_release;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +159,9 @@ module cln_unpack_window #(
       if (job_start) begin
         rd_active_q <= 1'b1;
         rd_chunk_q  <= {CHUNK_W{1'b0}};
-        rd_beat_q   <= job_reverse ? job_last_beat[BEAT_SEL_W-1:0] : {BEAT_SEL_W{1'b0}};
+        rd_beat_q   <= job_first_beat[BEAT_SEL_W-1:0];
+      end else if (win_clear) begin
+        rd_active_q <= 1'b0;
       end else if (job_drop) begin
         rd_active_q <= 1'b0;
         if (drop_release) begin
@@ -146,7 +171,7 @@ module cln_unpack_window #(
         if (chunk_end) begin
           rd_chunk_q <= rd_chunk_q + 1'b1;
           rd_beat_q  <= reverse_q ? BEAT_TOP : {BEAT_SEL_W{1'b0}};
-          if (rd_chunk_q == last_chunk) begin
+          if (last_chunk) begin
             rd_active_q <= 1'b0;
           end
         end else begin
@@ -195,12 +220,13 @@ module cln_unpack_window #(
 
   // symbol extraction
   reg ex_active_q;
+  reg clearing_q;
   reg [POS_W-1:0] ex_pos_q;
   reg [COUNT_W-1:0] ex_left_q;
 
   wire [BEAT_W-1:0] head_data = head_entry[BEAT_W-1:0];
   wire head_error = head_entry[BEAT_W];
-  wire ex_fire = ex_active_q && !job_drop && head_valid && sym_credit;
+  wire ex_fire = ex_active_q && !job_drop && !win_clear && head_valid && sym_credit;
   wire ex_last = ex_left_q == COUNT_ONE;
   wire                ex_edge_up = (width_q == WIDTH_TWO) ? &ex_pos_q[6:0] :
                                    (width_q == WIDTH_FOUR) ? &ex_pos_q[5:0] : &ex_pos_q[4:0];
@@ -208,7 +234,7 @@ module cln_unpack_window #(
                                      (width_q == WIDTH_FOUR) ? ~|ex_pos_q[5:0] : ~|ex_pos_q[4:0];
   wire ex_edge = reverse_q ? ex_edge_down : ex_edge_up;
 
-  assign head_pop = (ex_fire && (ex_edge || ex_last)) || (job_drop && head_valid);
+  assign head_pop = (ex_fire && (ex_edge || ex_last)) || ((job_drop || clearing_q) && head_valid);
 
   wire [4:0] byte_sel = (width_q == WIDTH_TWO) ? ex_pos_q[6:2] :
                         (width_q == WIDTH_FOUR) ? ex_pos_q[5:1] : ex_pos_q[4:0];
@@ -252,7 +278,7 @@ module cln_unpack_window #(
       ex_active_q <= 1'b1;
       ex_pos_q    <= job_first_field;
       ex_left_q   <= job_count;
-    end else if (job_drop) begin
+    end else if (win_clear || job_drop) begin
       ex_active_q <= 1'b0;
     end else if (ex_fire) begin
       ex_pos_q  <= reverse_q ? ex_pos_q - 1'b1 : ex_pos_q + 1'b1;
@@ -280,5 +306,18 @@ module cln_unpack_window #(
 
   assign win_done = !rd_active_q && !ex_active_q && !rd_pending_q && !head_valid &&
                     rd_chunk_q == job_issued;
+
+  // clear until the discards are done and the beat queue is empty
+  assign win_clear_done = !clearing_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q <= 1'b0;
+    end else if (win_clear) begin
+      clearing_q <= 1'b1;
+    end else if (!discarding && !rd_pending_q && !head_valid) begin
+      clearing_q <= 1'b0;
+    end
+  end
 
 endmodule
