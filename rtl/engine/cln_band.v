@@ -273,7 +273,9 @@ module cln_band #(
 
   assign arr_load = start_run;
   wire bwd_leave = (bwd_state_q == BWD_END) && !ckpt_busy;
-  assign band_flush = ((stop_now || bwd_leave) && cj_items_left) || (start_empty && nj_items_q);
+  // the lane keeps a tiled job until its flush, which comes once at the end of the job, so a stop in its
+  // forward pass leaves the streams alone for the rewinds
+  assign band_flush = (stop_now && cj_items_left && !cj_tiled_q) || bwd_leave || (start_empty && nj_items_q);
 
   // shadow intake, which pauses while a tiled job may still rewind the streams
   wire tiled_open = !bwd_idle || (cj_active_q && cj_tiled_q);

@@ -91,13 +91,10 @@ module cln_engine #(
   wire                    lane_tsym_error;
   wire                    band_flush;
   wire                    lane_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the lane takes no rewind yet
   wire                    band_rewind_valid;
+  wire                    lane_rewind_ready;
   wire [            15:0] band_rewind_qrow;
   wire [            15:0] band_rewind_tsym;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                    lane_rewind_ready;
 
   // band to array
   wire                    arr_adv;
@@ -267,17 +264,12 @@ module cln_engine #(
       .lane_tsym_data    (lane_tsym_data),
       .lane_tsym_error   (lane_tsym_error),
       .band_flush        (band_flush),
-      .band_rewind_valid (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .lane_rewind_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .band_rewind_qrow  (16'd0),
-      .band_rewind_tsym  (16'd0),
+      .band_rewind_valid (band_rewind_valid),
+      .lane_rewind_ready (lane_rewind_ready),
+      .band_rewind_qrow  (band_rewind_qrow),
+      .band_rewind_tsym  (band_rewind_tsym),
       .lane_busy         (lane_busy)
   );
-
-  // the lane side of a rewind is not built yet, so a tiled job holds at its first rewind
-  assign lane_rewind_ready = 1'b0;
 
   cln_band #(
       .NUM_CELLS(NUM_CELLS),
