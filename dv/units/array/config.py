@@ -10,6 +10,7 @@ SOURCES = [
     "rtl/checkers/cln_band_checker.sv",
     "rtl/checkers/cln_term_checker.sv",
     "rtl/checkers/cln_engine_checker.sv",
+    "rtl/checkers/cln_tile_checker.sv",
     "rtl/checkers/cln_bind_engine.sv",
 ]
 PARAMETERS = {"NUM_CELLS": 64, "ROW_W": 256}

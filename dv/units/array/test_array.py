@@ -185,7 +185,8 @@ class Bench:
         for name in ("arr_adv", "arr_load", "arr_pipe_adv", "arr_move_cur", "arr_move_next", "arr_local",
                      "arr_gap_open", "arr_gap_extend", "arr_cur_center", "arr_load_center", "arr_live",
                      "arr_row_data", "arr_sym_data", "arr_shadow_row_we", "arr_shadow_row_idx",
-                     "arr_shadow_sym_we", "arr_shadow_sym_idx"):
+                     "arr_shadow_sym_we", "arr_shadow_sym_idx", "arr_restore", "arr_restore_first", "arr_fill",
+                     "arr_ckpt_in"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
