@@ -23,7 +23,7 @@ module cln_tile_checker #(
   localparam int TILE_STEPS = 1024;
 
   // every pointer row of the forward pass, by step
-  localparam int STORED_STEPS = 32 * TILE_STEPS;
+  localparam int STORED_STEPS = 128 * TILE_STEPS;
 
   logic [4*NUM_CELLS:0] forward_rows[STORED_STEPS];
   int forward_job[STORED_STEPS];

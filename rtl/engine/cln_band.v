@@ -65,7 +65,6 @@ module cln_band #(
     output wire                 band_tok_first,
     output wire                 band_tok_last,
     output wire                 band_tok_err,
-    output wire                 band_tok_far,
     output wire [         15:0] band_tok_step,
     output wire [         15:0] band_tok_i0,
     output reg  [         18:0] band_tok_diag,
@@ -117,8 +116,9 @@ module cln_band #(
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
   localparam [CELL_W-1:0] CELLS_CNT = NUM_CELLS;
   localparam [STEP_W-1:0] ADAPT_FIRST = CLN_STEER_LAG - 2;
-  localparam [STEP_W-1:0] TILE_STEPS = CLN_TILE_STEPS;
-  localparam [STEP_W-1:0] CKPT_STEPS = CLN_TILE_STEPS * CLN_CKPT_ENTRIES;
+  localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
+  localparam [16:0] GROUPED_SPAN = CLN_TILE_STEPS * CLN_CKPT_ENTRIES + 1;
+  localparam GROUP_W = $clog2(CLN_CKPT_GROUP);
   localparam TILE_W = STEP_W - CLN_PTR_ROW_IDX_W;
   localparam FILL_W = $clog2(NUM_CELLS);
   localparam [FILL_W-1:0] FILL_LAST = {FILL_W{1'b1}};
@@ -142,6 +142,7 @@ module cln_band #(
   reg [1:0] nj_mode_q;
   reg nj_cigar_q;
   reg nj_tiled_q;
+  reg nj_grouped_q;
   reg [7:0] nj_status_q;
   reg [15:0] nj_qlen_q;
   reg [15:0] nj_tlen_q;
@@ -172,6 +173,7 @@ module cln_band #(
   reg cj_adaptive_q;
   reg cj_cigar_q;
   reg cj_tiled_q;
+  reg cj_grouped_q;
   reg tb_pend_q;
   reg [STEP_W-1:0] cj_step_q;
   reg [STEP_W-1:0] cj_last_q;
@@ -186,7 +188,8 @@ module cln_band #(
   // backward pass
   reg [2:0] bwd_state_q;
   reg [TILE_W-1:0] bwd_tile_q;
-  reg [STEP_W-1:0] bwd_end_step_q;
+  reg [STEP_W-1:0] bwd_res_step_q;
+  reg bwd_refill_q;
   reg bwd_stop_q;
   reg [FILL_W-1:0] fill_count_q;
   reg [POS_W-1:0] fill_i_q;
@@ -233,7 +236,9 @@ module cln_band #(
       (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
 
   // a cigar job with steps past tile 0 runs a forward and a backward pass
-  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > {1'b0, TILE_STEPS[15:0]} + 17'd1);
+  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > TILED_SPAN);
+  // past 32 tiles only every eighth tile keeps a checkpoint, and the backward pass refills each group
+  wire hdr_grouped = hdr_sum > GROUPED_SPAN;
 
   assign band_job_ready = !nj_valid_q;
 
@@ -253,11 +258,20 @@ module cln_band #(
   wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
   // pointer rows go to the store from a single pass and from every recompute
-  wire cj_rows = bwd_run || (cj_active_q && cj_cigar_q && !cj_tiled_q);
+  wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && cj_cigar_q && !cj_tiled_q);
   wire row_hold = cj_rows && tb_row_stall;
 
   assign arr_adv = cj_steps && !stop_now && item_ok && !row_hold;
   wire cj_done = arr_adv && cj_active_q && !cj_more;
+
+  // a refill runs from its group's checkpoint to the first step of the tile, saving the tiles between
+  wire [TILE_W-1:0] load_tile = bwd_refill_q ? {bwd_tile_q[TILE_W-1:GROUP_W], {GROUP_W{1'b0}}} : bwd_tile_q;
+  wire [STEP_W-1:0] load_step = {load_tile, {CLN_PTR_ROW_IDX_W{1'b0}}};
+  wire bwd_res_tile = bwd_tile_q == bwd_res_step_q[STEP_W-1:CLN_PTR_ROW_IDX_W];
+  wire [STEP_W-1:0] bwd_end_step = bwd_refill_q ? {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}} :
+      (bwd_res_tile ? bwd_res_step_q : {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b1}}});
+  wire bwd_tile_last = arr_adv && bwd_run && (cj_step_q == bwd_end_step);
+  wire tile_refill = cj_grouped_q && (bwd_tile_q[GROUP_W-1:0] == {GROUP_W{1'b0}});
   // a stalled step also freezes the residue and tree stages, so kmax in the term always belongs to step t-2
   assign arr_pipe_adv = bwd_run ? arr_adv : (!cj_active_q || arr_adv || stop_now);
 
@@ -351,7 +365,7 @@ module cln_band #(
   wire rule_right = $signed(cj_next_i0_q + cj_width_pos) >= $signed(cj_qlen_pos);
   wire rule_down = $signed(cj_next_j0_q + 1'b1) >= $signed(cj_tlen_pos);
   // a restored band replays the band maxima of the two steps before its checkpoint
-  wire kmax_valid = replay_q[0] ? replay_kmax_q[6] : (bwd_run ? term_kmax_has : term_kmax_valid);
+  wire kmax_valid = replay_q[0] ? replay_kmax_q[6] : (bwd_idle ? term_kmax_valid : term_kmax_has);
   wire [5:0] kmax = replay_q[0] ? replay_kmax_q[5:0] : term_kmax;
   wire adapt_on = (CLN_HAS_ADAPTIVE != 0) && cj_adaptive_q && (cj_step_q >= ADAPT_FIRST) &&
       kmax_valid && (kmax != arr_cur_center);
@@ -441,6 +455,7 @@ module cln_band #(
       nj_mode_q <= lane_job_mode;
       nj_cigar_q <= lane_job_cigar;
       nj_tiled_q <= hdr_tiled;
+      nj_grouped_q <= hdr_grouped;
       nj_status_q <= job_lane_ok ? CLN_ST_UNSUPPORTED : lane_job_status;
       nj_qlen_q <= lane_job_qlen;
       nj_tlen_q <= lane_job_tlen;
@@ -480,7 +495,7 @@ module cln_band #(
         arr_live <= nj_live_q;
         band_tok_mat <= nj_mat_q;
       end else if (arr_restore) begin
-        cj_step_q <= {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}};
+        cj_step_q <= load_step;
         cj_rows_left_q <= ckpt_rows_left;
         cj_syms_left_q <= ckpt_syms_left;
         cj_err_q <= 1'b0;
@@ -518,6 +533,7 @@ module cln_band #(
       cj_adaptive_q <= nj_adaptive_q;
       cj_cigar_q <= nj_cigar_q;
       cj_tiled_q <= nj_tiled_q;
+      cj_grouped_q <= nj_grouped_q;
       cj_smax_q <= nj_smax_q;
       band_tok_bound <= nj_bound_q;
       cj_i0_q <= nj_start_i0;
@@ -564,7 +580,7 @@ module cln_band #(
     end else begin
       tb_row_valid <= arr_adv && cj_rows;
       tb_row_first <= arr_adv && cj_rows && (cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}});
-      tb_row_last <= arr_adv && bwd_run && (cj_step_q == bwd_end_step_q);
+      tb_row_last <= bwd_tile_last && !bwd_refill_q;
       if (arr_load && nj_cigar_q && !nj_tiled_q) begin
         tb_pend_q <= 1'b1;
       end else if (tb_row_first) begin
@@ -598,21 +614,42 @@ module cln_band #(
   assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
   assign band_tok_last = !cj_more;
   assign band_tok_err = cj_err_q;
-  assign band_tok_far = cj_step_q >= CKPT_STEPS;
   assign band_tok_step = cj_step_q[15:0];
   assign band_tok_i0 = cj_i0_q[15:0];
   assign band_tok_kend = kend_pos[5:0];
   assign band_tok_row = (kend_pos[POS_W-1:6] == {(POS_W - 6) {1'b0}}) && band_tok_mat[kend_pos[5:0]];
   assign band_tok_gap_extend = arr_gap_extend;
 
+  // store entry of a tile, entries 16 to 23 take the refilled tiles of one group
+  function automatic [4:0] ckpt_entry;
+    input grouped;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a job has at most 128 tiles
+    input [TILE_W-1:0] tile;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      if (!grouped) begin
+        ckpt_entry = tile[4:0];
+      end else if (tile[GROUP_W-1:0] == {GROUP_W{1'b0}}) begin
+        ckpt_entry = {1'b0, tile[GROUP_W+:4]};
+      end else begin
+        ckpt_entry = {2'b10, tile[GROUP_W-1:0]};
+      end
+    end
+  endfunction
+
   // checkpoint of the state before the first step of a tile, the late field follows one cycle on
-  assign ckpt_save = arr_adv && cj_active_q && cj_tiled_q &&
-      (cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}}) && (cj_step_q < CKPT_STEPS);
-  assign ckpt_save_idx = cj_step_q[CLN_PTR_ROW_IDX_W+:5];
+  wire [TILE_W-1:0] step_tile = cj_step_q[STEP_W-1:CLN_PTR_ROW_IDX_W];
+  wire tile_start = cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}};
+  wire group_start = step_tile[GROUP_W-1:0] == {GROUP_W{1'b0}};
+  wire save_forward = cj_active_q && cj_tiled_q && tile_start && (!cj_grouped_q || group_start);
+  wire save_refill = bwd_run && bwd_refill_q && tile_start && !group_start;
+  assign ckpt_save = arr_adv && (save_forward || save_refill);
+  assign ckpt_save_idx = ckpt_entry(cj_grouped_q, step_tile);
   assign ckpt_band = {
     7'd0,
-    term_kmax_valid,
-    term_kmax,
+    kmax_valid,
+    kmax,
     band_tok_mat,
     arr_live,
     arr_move_next,
@@ -623,7 +660,7 @@ module cln_band #(
     cj_next_i0_q,
     cj_i0_q
   };
-  assign ckpt_late_data = {term_kmax_valid, term_kmax};
+  assign ckpt_late_data = {kmax_valid, kmax};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,17 +672,15 @@ module cln_band #(
 
 
   // backward pass, tiles from the result down, each restored, refetched, filled and recomputed
-  wire [STEP_W-1:0] bwd_tile_step = {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}};
-  wire bwd_tile_last = arr_adv && bwd_run && (cj_step_q == bwd_end_step_q);
   wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
   wire fill_err = arr_fill && ((fill_row_in && lane_qrow_error) || (fill_sym_in && lane_tsym_error));
   wire run_err = arr_adv && bwd_run && ((row_need && lane_qrow_error) || (sym_need && lane_tsym_error));
   wire bwd_err = fill_err || run_err;
 
   assign ckpt_load = (bwd_state_q == BWD_LOAD) && !bwd_stop_q && tb_tile_ok && !ckpt_busy;
-  assign ckpt_load_idx = bwd_tile_q[4:0];
+  assign ckpt_load_idx = ckpt_entry(cj_grouped_q, load_tile);
   assign arr_restore = (bwd_state_q == BWD_READ) && ckpt_load_done && !bwd_stop_q;
-  assign arr_restore_first = bwd_tile_q == {TILE_W{1'b0}};
+  assign arr_restore_first = load_tile == {TILE_W{1'b0}};
   assign band_rewind_valid = bwd_state_q == BWD_REWIND;
   assign band_rewind_qrow = fill_i_q[POS_W-1] ? 16'd0 : fill_i_q[15:0];
   assign band_rewind_tsym = fill_j_q[POS_W-1] ? 16'd0 : fill_j_q[15:0];
@@ -709,7 +744,7 @@ module cln_band #(
           if (bwd_stop_q) begin
             bwd_state_q <= BWD_END;
           end else if (bwd_tile_last) begin
-            bwd_state_q <= (bwd_tile_q == {TILE_W{1'b0}}) ? BWD_END : BWD_LOAD;
+            bwd_state_q <= (!bwd_refill_q && (bwd_tile_q == {TILE_W{1'b0}})) ? BWD_END : BWD_LOAD;
           end
         end
         default: begin
@@ -724,15 +759,18 @@ module cln_band #(
   always @(posedge clk) begin
     if ((bwd_state_q == BWD_HOLD) && tb_bwd_valid) begin
       bwd_tile_q <= {1'b0, tb_bwd_step[16:CLN_PTR_ROW_IDX_W]};
-      bwd_end_step_q <= {1'b0, tb_bwd_step};
+      bwd_res_step_q <= {1'b0, tb_bwd_step};
+      bwd_refill_q <= cj_grouped_q && (tb_bwd_step[CLN_PTR_ROW_IDX_W+:GROUP_W] != {GROUP_W{1'b0}});
+    end else if (bwd_tile_last && bwd_refill_q) begin
+      bwd_refill_q <= 1'b0;
     end else if (bwd_tile_last) begin
-      bwd_tile_q <= bwd_tile_q - 1'b1;
-      bwd_end_step_q <= bwd_tile_step - 1'b1;
+      bwd_tile_q   <= bwd_tile_q - 1'b1;
+      bwd_refill_q <= tile_refill;
     end
     if (arr_restore) begin
       fill_count_q <= {FILL_W{1'b0}};
       fill_i_q <= ckpt_i0;
-      fill_j_q <= {1'b0, bwd_tile_step} - ckpt_i0 - CELLS_POS;
+      fill_j_q <= {1'b0, load_step} - ckpt_i0 - CELLS_POS;
       replay_kmax_q <= ckpt_kmax;
     end else if (arr_fill) begin
       fill_count_q <= fill_count_q + 1'b1;

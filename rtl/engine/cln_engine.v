@@ -190,7 +190,6 @@ module cln_engine #(
   wire                    band_tok_first;
   wire                    band_tok_last;
   wire                    band_tok_err;
-  wire                    band_tok_far;
   wire [            15:0] band_tok_step;
   wire [            15:0] band_tok_i0;
   wire [            18:0] band_tok_diag;
@@ -338,7 +337,6 @@ module cln_engine #(
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
       .band_tok_err       (band_tok_err),
-      .band_tok_far       (band_tok_far),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
       .band_tok_diag      (band_tok_diag),
@@ -437,7 +435,6 @@ module cln_engine #(
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
       .band_tok_err       (band_tok_err),
-      .band_tok_far       (band_tok_far),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
       .band_tok_diag      (band_tok_diag),

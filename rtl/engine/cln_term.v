@@ -21,7 +21,6 @@ module cln_term #(
     input  wire                    band_tok_first,
     input  wire                    band_tok_last,
     input  wire                    band_tok_err,
-    input  wire                    band_tok_far,
     input  wire [            15:0] band_tok_step,
     input  wire [            15:0] band_tok_i0,
     input  wire [            18:0] band_tok_diag,
@@ -66,6 +65,7 @@ module cln_term #(
   localparam GAP_W = SCORE_W + 3;
   localparam NODE_W = 1 + IDX_W + REL_W;
   localparam LOW_NODES = NUM_CELLS / 4;
+  localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
   localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32;
   localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6;
 
@@ -114,7 +114,6 @@ module cln_term #(
   reg                 s1_first_q;
   reg                 s1_last_q;
   reg                 s1_err_q;
-  reg                 s1_far_q;
   reg [         15:0] s1_step_q;
   reg [         15:0] s1_i0_q;
   reg [    POS_W-1:0] s1_diag_q;
@@ -139,7 +138,6 @@ module cln_term #(
       s1_first_q <= band_tok_first;
       s1_last_q <= band_tok_last;
       s1_err_q <= band_tok_err;
-      s1_far_q <= band_tok_far;
       s1_step_q <= band_tok_step;
       s1_i0_q <= band_tok_i0;
       s1_diag_q <= band_tok_diag;
@@ -188,7 +186,6 @@ module cln_term #(
   reg t1_first_q;
   reg t1_last_q;
   reg t1_err_q;
-  reg t1_far_q;
   reg [15:0] t1_step_q;
   reg [15:0] t1_i0_q;
   reg [5:0] t1_kend_q;
@@ -215,7 +212,6 @@ module cln_term #(
       t1_first_q <= s1_first_q;
       t1_last_q <= s1_last_q;
       t1_err_q <= s1_err_q;
-      t1_far_q <= s1_far_q;
       t1_step_q <= s1_step_q;
       t1_i0_q <= s1_i0_q;
       t1_kend_q <= s1_kend_q;
@@ -254,7 +250,6 @@ module cln_term #(
   reg              p1_first_q;
   reg              p1_last_q;
   reg              p1_err_q;
-  reg              p1_far_q;
   reg [ IDX_W-1:0] p1_kend_q;
   reg [      15:0] p1_step_q;
   reg [      15:0] p1_i0_q;
@@ -283,7 +278,6 @@ module cln_term #(
     p1_first_q <= t1_first_q;
     p1_last_q <= t1_last_q;
     p1_err_q <= t1_err_q;
-    p1_far_q <= t1_far_q;
     p1_kend_q <= t1_kend_q;
     p1_step_q <= t1_step_q;
     p1_i0_q <= t1_i0_q;
@@ -327,7 +321,6 @@ module cln_term #(
   reg                p2_first_q;
   reg                p2_last_q;
   reg                p2_err_q;
-  reg                p2_far_q;
   reg  [  IDX_W-1:0] p2_kend_q;
   reg  [  IDX_W-1:0] p2_kmax_q;
   reg  [       15:0] p2_step_q;
@@ -356,7 +349,6 @@ module cln_term #(
     p2_first_q <= p1_first_q;
     p2_last_q <= p1_last_q;
     p2_err_q <= p1_err_q;
-    p2_far_q <= p1_far_q;
     p2_kend_q <= p1_kend_q;
     p2_kmax_q <= p1_kmax_q;
     p2_step_q <= p1_step_q;
@@ -495,7 +487,6 @@ module cln_term #(
   reg               p3_first_q;
   reg               p3_last_q;
   reg               p3_err_q;
-  reg               p3_far_q;
   reg [  IDX_W-1:0] p3_best_k_q;
   reg [  IDX_W-1:0] p3_row_k_q;
   reg [  IDX_W-1:0] p3_end_k_q;
@@ -533,7 +524,6 @@ module cln_term #(
     p3_first_q <= p2_first_q;
     p3_last_q <= p2_last_q;
     p3_err_q <= p2_err_q;
-    p3_far_q <= p2_far_q;
     p3_best_k_q <= best_k_new;
     p3_row_k_q <= row_k_new;
     p3_end_k_q <= p2_kend_q;
@@ -622,7 +612,6 @@ module cln_term #(
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
   reg               p4_cigar_q;
-  reg               p4_far_q;
   reg [  IDX_W-1:0] p4_best_k_q;
   reg [  IDX_W-1:0] p4_row_k_q;
   reg [  IDX_W-1:0] p4_end_k_q;
@@ -658,7 +647,6 @@ module cln_term #(
     p4_tag_q <= p3_tag;
     p4_mode_q <= p3_mode;
     p4_cigar_q <= p3_cigar;
-    p4_far_q <= p3_far_q;
     p4_best_k_q <= p3_best_k_q;
     p4_row_k_q <= p3_row_k_q;
     p4_end_k_q <= p3_end_k_q;
@@ -731,9 +719,6 @@ module cln_term #(
       res_status = p4_status_q;
     end else if (p4_err_q) begin
       res_status = CLN_ST_SEQ_READ_ERR;
-    end else if (p4_cigar_q && p4_far_q) begin
-      // the checkpoint store holds tiles 0 to 31 only
-      res_status = CLN_ST_UNSUPPORTED;
     end else if (p4_reject_q) begin
       res_status = CLN_ST_BELOW_MIN;
       res_flags[CLN_FLAG_REJECTED] = 1'b1;
@@ -749,7 +734,7 @@ module cln_term #(
 
   // the walk starts from the result cell of an alignment that has one
   wire [16:0] job_span = {1'b0, p4_qlen_q} + {1'b0, p4_tlen_q};
-  wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > 17'd1025);
+  wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > TILED_SPAN);
   wire res_rows = p4_cigar_q && !p4_empty_q && !res_tiled;
   wire res_walk = p4_cigar_q && !p4_empty_q && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
