@@ -463,7 +463,7 @@ sends no pointer rows. At the advance into the first step of every tile (steps 0
 the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
 array. The last field follows one cycle later, and the register is then written to the checkpoint store in
 8 beats of 640 bits. The store is one ``cln_ram_1p`` of 256 words per engine, 8 words for each of 32
-checkpoints, and tile k uses checkpoint k mod 32.
+checkpoints. A job of up to 32 tiles keeps tile k in entry k.
 
 .. list-table:: Checkpoint, 5,099 bits at 64 cells
    :header-rows: 1
@@ -497,8 +497,11 @@ checkpoints, and tile k uses checkpoint k mod 32.
      - 14
      - the steering-lag pipeline, the second captured one cycle late
 
-Only tiles 0 to 31 have a checkpoint. A tiled job that reaches step 32,768 completes with ``UNSUPPORTED``,
-and a job with more tiles that stops earlier is supported.
+A job of more than 32 tiles (N + M above 32,769) saves only every eighth tile, tile 8g in entry g. Before
+the backward pass recomputes the highest tile k of group g that it needs, and k is not 8g itself, it
+refills the group. It restores entry g and runs from step 1,024 · 8g to step 1,024k without rows, saving
+tiles 8g + 1 to k in entries 16 + (k mod 8) as the forward pass does. The tiles of the group are then
+recomputed from those entries as in a shorter job.
 
 When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
 taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the

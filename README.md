@@ -96,11 +96,6 @@ the one in this tree.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The lane does not yet take a rewind (``lane_rewind_ready`` is tied low in `cln_engine`), so a walked CIGAR
-  job that runs past step 1,023 holds its engine at the first tile of its backward pass. Its forward pass,
-  checkpoints and result are complete.
-- A tiled CIGAR job that reaches step 32,768 (more than 32 tiles) completes with ``UNSUPPORTED``. The group
-  refill of the checkpoint store is not built.
 - The result writer does not write CIGAR words, so it never reports ``CIGAR_OVERFLOW`` or ``WRITE_ERR``.
   CIGAR jobs of up to 1,024 steps report the score, spans, start, word count and cell updates of the model.
   Every CIGAR test of `dv/tests/test_features.py` except `test_local_zero_cigar` fails and is listed in
