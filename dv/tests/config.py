@@ -14,7 +14,6 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
-    "test_cigar",
     "test_cigar_modes",
     "test_cigar_write_error",
     "test_cigar_overflow",

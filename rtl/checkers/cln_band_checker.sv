@@ -21,6 +21,8 @@ module cln_band_checker #(
     input logic [                    4:0] lane_tsym_data,
     input logic                           lane_tsym_error,
     input logic                           band_flush,
+    input logic                           band_rewind_valid,
+    input logic                           lane_rewind_ready,
     input logic                           arr_adv,
     input logic                           arr_load,
     input logic                           arr_pipe_adv,
@@ -50,6 +52,9 @@ module cln_band_checker #(
     return (((mask | (mask - 1'b1)) + 1'b1) & mask) == '0;
   endfunction
 
+  // a rewind drops what the streams hold, as a flush does
+  wire rewind = band_rewind_valid && lane_rewind_ready;
+
   // lane handshakes hold
   job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,14 +65,14 @@ module cln_band_checker #(
 
   row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid && !band_qrow_ready && !band_flush |=>
+      lane_qrow_valid && !band_qrow_ready && !band_flush && !rewind |=>
       lane_qrow_valid && $stable(
       {lane_qrow_data, lane_qrow_error}
   ));
 
   sym_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid && !band_tsym_ready && !band_flush |=>
+      lane_tsym_valid && !band_tsym_ready && !band_flush && !rewind |=>
       lane_tsym_valid && $stable(
       {lane_tsym_data, lane_tsym_error}
   ));
