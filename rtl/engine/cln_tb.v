@@ -656,7 +656,10 @@ module cln_tb #(
       tb_tile_ok   <= 1'b0;
     end else begin
       next_end_q <= next_end_new;
-      if (res_take && term_res_rows) begin
+      // tiles move the next end without results, so the next single-pass result starts where rows go next
+      if (band_bwd_end) begin
+        result_end_q <= next_end_new;
+      end else if (res_take && term_res_rows) begin
         result_end_q <= !result_end_q;
       end
       end_busy_q   <= end_busy_new;
