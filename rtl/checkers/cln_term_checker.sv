@@ -12,6 +12,7 @@ module cln_term_checker #(
     input logic [15:0] term_res_qend,
     input logic [15:0] term_res_tend,
     input logic        term_res_walk,
+    input logic        term_res_tiled,
     input logic [16:0] term_res_step,
     input logic [ 6:0] term_cells,
     input logic        band_info_valid,
@@ -34,10 +35,10 @@ module cln_term_checker #(
       {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend}
   ));
 
-  // a walked result lies in the pointer store
+  // a walked result of a single pass lies in the pointer store
   walk_in_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-      term_res_valid && term_res_walk |-> term_res_status == 8'h00 && term_res_step < 17'd1024);
+      term_res_valid && term_res_walk |-> term_res_status == 8'h00 && (term_res_tiled || term_res_step < 17'd1024));
 
   // queues never overflow or underflow
   record_has_room :
