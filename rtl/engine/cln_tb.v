@@ -637,10 +637,12 @@ module cln_tb #(
   // about to start can write its first four rows before its first row arrives here
   wire [ROW_IDX_W:0] guard_word = {1'b0, store_step_new[ROW_IDX_W:1]} + {{ROW_IDX_W{1'b0}}, 1'b1};
   wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
-  // inside a backward pass the next first row comes only after the tile being written is complete
+  // inside a backward pass the rows in flight belong to the tile being written, and the next first row
+  // comes only after that tile is complete
+  wire guard_near = !bwd_open_q || (wr_started_q && !wr_done_q);
   wire start_near = !bwd_open_q || wr_done_q;
   wire stall_new = collide(
-      walk_reading, walk_end_q, need_word, store_end_new, guard_word
+      walk_reading && guard_near, walk_end_q, need_word, store_end_new, guard_word
   ) || collide(
       walk_reading && start_near, walk_end_q, need_word, next_end_new, start_word
   );
