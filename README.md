@@ -96,6 +96,8 @@ the one in this tree.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
+- The tiled traceback is built but not yet verified end to end. `test_tiled_cigar`, `test_local_long_cigar`,
+  `test_gap_across_tile`, `test_zdrop_tile_edge` and `test_read_error_mid_tile` are listed in `KNOWN_FAIL`.
 - The result writer does not write CIGAR words, so it never reports ``CIGAR_OVERFLOW`` or ``WRITE_ERR``.
   CIGAR jobs of up to 1,024 steps report the score, spans, start, word count and cell updates of the model.
   Every CIGAR test of `dv/tests/test_features.py` except `test_local_zero_cigar` fails and is listed in
