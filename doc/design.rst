@@ -532,8 +532,10 @@ forward pass's, with the start cell and word count of the walk.
 
 A recompute that takes a symbol with a read-error mark ends the backward pass and the walk. The result
 then completes with ``SEQ_READ_ERR``, flags, score, spans and words 0. Both ends of the store are free
-once the walk and the backward pass have both ended, and the band flushes the lane when the rewound
-streams still hold items.
+once the walk and the backward pass have both ended.
+
+The lane keeps a tiled job until the band flushes it, so a stop in the forward pass does not flush, and
+the band flushes the job once, when it leaves the backward pass or releases a result that is not walked.
 
 Read DMA
 ~~~~~~~~
