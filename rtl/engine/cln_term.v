@@ -21,7 +21,6 @@ module cln_term #(
     input  wire                    band_tok_first,
     input  wire                    band_tok_last,
     input  wire                    band_tok_err,
-    input  wire                    band_tok_far,
     input  wire [            15:0] band_tok_step,
     input  wire [            15:0] band_tok_i0,
     input  wire [            18:0] band_tok_diag,
@@ -32,6 +31,7 @@ module cln_term #(
     input  wire [   NUM_CELLS-1:0] band_tok_mat,
     output wire                    term_kmax_valid,
     output wire [             5:0] term_kmax,
+    output wire                    term_kmax_has,
     output reg                     term_stop,
     output reg  [             1:0] term_stop_seq,
     output wire                    term_res_done,
@@ -45,6 +45,7 @@ module cln_term #(
     output wire [            15:0] term_res_qend,
     output wire [            15:0] term_res_tend,
     output wire                    term_res_rows,
+    output wire                    term_res_tiled,
     output wire                    term_res_walk,
     output wire                    term_res_local,
     output wire [            16:0] term_res_step,
@@ -64,8 +65,9 @@ module cln_term #(
   localparam GAP_W = SCORE_W + 3;
   localparam NODE_W = 1 + IDX_W + REL_W;
   localparam LOW_NODES = NUM_CELLS / 4;
+  localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
   localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32;
-  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 17 + 6;
+  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6;
 
   // cells of one step differ by less than 2^15, so 16 residue bits order them
   function automatic beats;
@@ -112,7 +114,6 @@ module cln_term #(
   reg                 s1_first_q;
   reg                 s1_last_q;
   reg                 s1_err_q;
-  reg                 s1_far_q;
   reg [         15:0] s1_step_q;
   reg [         15:0] s1_i0_q;
   reg [    POS_W-1:0] s1_diag_q;
@@ -137,7 +138,6 @@ module cln_term #(
       s1_first_q <= band_tok_first;
       s1_last_q <= band_tok_last;
       s1_err_q <= band_tok_err;
-      s1_far_q <= band_tok_far;
       s1_step_q <= band_tok_step;
       s1_i0_q <= band_tok_i0;
       s1_diag_q <= band_tok_diag;
@@ -186,7 +186,6 @@ module cln_term #(
   reg t1_first_q;
   reg t1_last_q;
   reg t1_err_q;
-  reg t1_far_q;
   reg [15:0] t1_step_q;
   reg [15:0] t1_i0_q;
   reg [5:0] t1_kend_q;
@@ -213,7 +212,6 @@ module cln_term #(
       t1_first_q <= s1_first_q;
       t1_last_q <= s1_last_q;
       t1_err_q <= s1_err_q;
-      t1_far_q <= s1_far_q;
       t1_step_q <= s1_step_q;
       t1_i0_q <= s1_i0_q;
       t1_kend_q <= s1_kend_q;
@@ -244,6 +242,7 @@ module cln_term #(
 
   assign term_kmax_valid = t1_valid_q && max_valid;
   assign term_kmax = max_index;
+  assign term_kmax_has = max_valid;
 
   // p1 stage
   reg              p1_valid_q;
@@ -251,7 +250,6 @@ module cln_term #(
   reg              p1_first_q;
   reg              p1_last_q;
   reg              p1_err_q;
-  reg              p1_far_q;
   reg [ IDX_W-1:0] p1_kend_q;
   reg [      15:0] p1_step_q;
   reg [      15:0] p1_i0_q;
@@ -280,7 +278,6 @@ module cln_term #(
     p1_first_q <= t1_first_q;
     p1_last_q <= t1_last_q;
     p1_err_q <= t1_err_q;
-    p1_far_q <= t1_far_q;
     p1_kend_q <= t1_kend_q;
     p1_step_q <= t1_step_q;
     p1_i0_q <= t1_i0_q;
@@ -324,7 +321,6 @@ module cln_term #(
   reg                p2_first_q;
   reg                p2_last_q;
   reg                p2_err_q;
-  reg                p2_far_q;
   reg  [  IDX_W-1:0] p2_kend_q;
   reg  [  IDX_W-1:0] p2_kmax_q;
   reg  [       15:0] p2_step_q;
@@ -353,7 +349,6 @@ module cln_term #(
     p2_first_q <= p1_first_q;
     p2_last_q <= p1_last_q;
     p2_err_q <= p1_err_q;
-    p2_far_q <= p1_far_q;
     p2_kend_q <= p1_kend_q;
     p2_kmax_q <= p1_kmax_q;
     p2_step_q <= p1_step_q;
@@ -492,7 +487,6 @@ module cln_term #(
   reg               p3_first_q;
   reg               p3_last_q;
   reg               p3_err_q;
-  reg               p3_far_q;
   reg [  IDX_W-1:0] p3_best_k_q;
   reg [  IDX_W-1:0] p3_row_k_q;
   reg [  IDX_W-1:0] p3_end_k_q;
@@ -530,7 +524,6 @@ module cln_term #(
     p3_first_q <= p2_first_q;
     p3_last_q <= p2_last_q;
     p3_err_q <= p2_err_q;
-    p3_far_q <= p2_far_q;
     p3_best_k_q <= best_k_new;
     p3_row_k_q <= row_k_new;
     p3_end_k_q <= p2_kend_q;
@@ -619,7 +612,6 @@ module cln_term #(
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
   reg               p4_cigar_q;
-  reg               p4_far_q;
   reg [  IDX_W-1:0] p4_best_k_q;
   reg [  IDX_W-1:0] p4_row_k_q;
   reg [  IDX_W-1:0] p4_end_k_q;
@@ -655,7 +647,6 @@ module cln_term #(
     p4_tag_q <= p3_tag;
     p4_mode_q <= p3_mode;
     p4_cigar_q <= p3_cigar;
-    p4_far_q <= p3_far_q;
     p4_best_k_q <= p3_best_k_q;
     p4_row_k_q <= p3_row_k_q;
     p4_end_k_q <= p3_end_k_q;
@@ -728,9 +719,6 @@ module cln_term #(
       res_status = p4_status_q;
     end else if (p4_err_q) begin
       res_status = CLN_ST_SEQ_READ_ERR;
-    end else if (p4_cigar_q && p4_far_q) begin
-      // the pointer store holds steps 0 to 1,023 only
-      res_status = CLN_ST_UNSUPPORTED;
     end else if (p4_reject_q) begin
       res_status = CLN_ST_BELOW_MIN;
       res_flags[CLN_FLAG_REJECTED] = 1'b1;
@@ -745,8 +733,10 @@ module cln_term #(
   end
 
   // the walk starts from the result cell of an alignment that has one
-  wire res_rows = p4_cigar_q && !p4_empty_q;
-  wire res_walk = res_rows && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
+  wire [16:0] job_span = {1'b0, p4_qlen_q} + {1'b0, p4_tlen_q};
+  wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > TILED_SPAN);
+  wire res_rows = p4_cigar_q && !p4_empty_q && !res_tiled;
+  wire res_walk = p4_cigar_q && !p4_empty_q && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
   wire [16:0] res_step = {1'b0, res_qend} + {1'b0, res_tend} - 17'd2;
 
@@ -758,6 +748,7 @@ module cln_term #(
     res_spans ? res_qend : 16'd0,
     res_spans ? res_tend : 16'd0,
     res_rows,
+    res_tiled,
     res_walk,
     p4_mode_q == CLN_MODE_LOCAL,
     res_step,
@@ -787,7 +778,7 @@ module cln_term #(
   );
 
   assign {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend,
-          term_res_rows, term_res_walk, term_res_local, term_res_step, term_res_k} = res_head;
+          term_res_rows, term_res_tiled, term_res_walk, term_res_local, term_res_step, term_res_k} = res_head;
   assign term_res_done = term_res_valid && tb_res_ready;
 
 endmodule

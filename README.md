@@ -110,14 +110,10 @@ default build (four engines of 64 cells).
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The tiled traceback of long CIGAR jobs (checkpoints, the backward pass and the lane rewind) is not built.
-  A CIGAR job that runs past step 1,023 completes with ``UNSUPPORTED``, score, spans and words 0.
-  `test_tiled_cigar`, `test_local_long_cigar`, `test_gap_across_tile`, `test_zdrop_tile_edge`,
-  `test_backward_pass_end` and `test_refetch_with_prefetch` fail and are listed in `KNOWN_FAIL`, so the
-  review cases S2, S4, R7, R8, R10 and T1 to T5 have no passing cover.
-- The read ordering of review case T4 is not built. A bound job prefetches more than its start band, and the
-  read DMA lets four stalled clients hold all 32 reorder-buffer slots, which stalls the other two until one
-  resumes.
+- The tiled traceback of long CIGAR jobs (checkpoints, the backward pass and the lane rewind) is built but
+  not yet verified end to end. `test_tiled_cigar`, `test_local_long_cigar`, `test_gap_across_tile`,
+  `test_zdrop_tile_edge`, `test_backward_pass_end` and `test_refetch_with_prefetch` fail and are listed in
+  `KNOWN_FAIL`, so the review cases S2, S4, R7, R8, R10 and T1 to T5 have no passing cover.
 - `test_reconfiguration` fails. Its 200 commits include 9 refusals on a pinned shadow copy where the test
   asks for at least 10. Its other checks were not reached in the committed run.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
