@@ -56,7 +56,7 @@ Units
      - ``rtl/engine/cln_engine.v``
      - one lane, band, array, termination and traceback
    * - ``cln_unpack``
-     - ``rtl/engine/cln_unpack.v``
+     - ``rtl/engine/cln_unpack.v``, ``rtl/engine/cln_unpack_fetch.v``, ``rtl/engine/cln_unpack_window.v``
      - job intake, table copy, sequence fetch, translation, query-profile rows, symbol streams
    * - ``cln_band``
      - ``rtl/engine/cln_band.v``
@@ -335,6 +335,47 @@ other status. Its cell updates still count to its last step. A symbol of the sta
 step 0. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
+
+Lane
+~~~~
+
+``cln_unpack`` holds two job contexts, the running job and the job bound behind it. A context takes the
+descriptor at binding, copies the header and the table rows of the pinned copy into its half of a local
+table, and then starts its sequence reads. A context is freed when the band holds the job and both of its
+streams have ended. A CIGAR job with N + M − 1 above 1,024 can still be rewound after that, so its context
+is kept until the band flushes it. The band must therefore flush every such job once when it ends, whether
+or not items remain, and it can rewind no other job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_unpack``
+     - contexts, table copy, stream control, rewind, output queues of 4 items per stream
+   * - ``cln_unpack_fetch``
+     - chunk state per context and stream, read order, request bookkeeping (8 chunks)
+   * - ``cln_unpack_window``
+     - one per stream: 4 chunk slots, beat reader, symbol extraction, complement
+
+A sequence is read in chunks of 256 bytes counted from its start address, and the last chunk ends at the
+byte that holds the last symbol. A reversed query is read from its top chunk down, and its window reads
+every chunk from the top beat down and complements the symbols. A read is issued only when a slot of its
+window is free, and the slot stays reserved until its last beat has been read out. The lane takes a
+response beat in every cycle, so it never stalls the read DMA and never leaves data waiting in the
+reorder buffer.
+
+The running job's reads go first, and otherwise the query and the target take turns. A job bound behind
+the running job reads at most the first two chunks of each stream, which hold its start band in every
+encoding, and reads the rest once it is the running job.
+
+A rewind is taken while no earlier rewind is still clearing. Both windows and output queues are then
+cleared, and every chunk already asked for is discarded when it arrives. The running job is read again from
+the chunk that holds row ``band_rewind_qrow`` or symbol ``band_rewind_tsym``. When a stream had already moved
+to the next job, that job later continues from its first item that the band has not taken, read again
+after the running job. A rewind to N or M delivers nothing on that stream. Read-error marks of the symbols
+read again come from the new reads.
 
 Traceback unit
 ~~~~~~~~~~~~~~

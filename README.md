@@ -56,7 +56,7 @@ The test command is `make ci`. It runs the first four targets below:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the reference model's self-tests, the read DMA, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
+| `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make formal` | SymbiYosys proofs of pin-count conservation in the profile store and of tag and pin life in the dispatcher and the writer, at two engines |
 
@@ -97,7 +97,9 @@ the one in this tree.
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
 - The tiled traceback (checkpoints and the backward pass) is not built. A CIGAR job that runs past step 1,023
-  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked.
+  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked. The band neither rewinds the
+  lane nor flushes a CIGAR job with N + M − 1 above 1,024 at its end, so the lane keeps that job's context and
+  its engine takes no further job.
 - The result writer does not write CIGAR words, so it never reports ``CIGAR_OVERFLOW`` or ``WRITE_ERR``.
   CIGAR jobs of up to 1,024 steps report the score, spans, start, word count and cell updates of the model.
   Every CIGAR test of `dv/tests/test_features.py` except `test_local_zero_cigar` fails and is listed in
