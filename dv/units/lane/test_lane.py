@@ -20,6 +20,7 @@ STALL_LIMIT = 50000
 SEED_OFFSET = int(os.environ.get("CLN_SEED_OFFSET", "0"))
 
 TWO_BIT, FOUR_BIT, PROTEIN = "two-bit", "four-bit", "protein"
+QUERY_KINDS = [(TWO_BIT, False), (TWO_BIT, True), (FOUR_BIT, False), (FOUR_BIT, True), (PROTEIN, False)]
 
 
 class Sequence:
@@ -59,13 +60,12 @@ class Sequence:
 
 
 class Job:
-    def __init__(self, rng, memory, tag, place, tiled):
-        kind = rng.choice([TWO_BIT, FOUR_BIT, PROTEIN])
+    def __init__(self, rng, memory, tag, place, tiled, kind, reverse):
         self.tag = tag
         self.protein = kind == PROTEIN
         self.qenc = kind == FOUR_BIT
         self.tenc = self.qenc if self.protein else rng.random() < 0.5
-        self.qrc = not self.protein and rng.random() < 0.5
+        self.qrc = reverse
         self.slot = rng.randrange(8)
         self.copy = rng.randrange(2)
         self.mode = rng.randrange(3)
@@ -354,7 +354,8 @@ async def run_jobs(dut, seed, count, tiled_rate, error_rate):
         next_addr[0] = addr + length + 4096
         return addr
 
-    jobs = [Job(rng, memory, index % 32, place, rng.random() < tiled_rate) for index in range(count)]
+    jobs = [Job(rng, memory, index % 32, place, rng.random() < tiled_rate, *QUERY_KINDS[index % len(QUERY_KINDS)])
+            for index in range(count)]
     failed = set()
     for job in jobs:
         for sequence in (job.query, job.target):
@@ -407,11 +408,10 @@ def summary(dut, jobs, band):
 @cocotb.test()
 async def test_rewind(dut):
     """Long jobs of every encoding, rewound at many rows and symbols, with short jobs between them."""
-    jobs, band, _ = await run_jobs(dut, 11, 24, tiled_rate=0.8, error_rate=0.0)
+    jobs, band, _ = await run_jobs(dut, 11, 30, tiled_rate=0.8, error_rate=0.0)
     kinds = summary(dut, jobs, band)
-    for kind in (TWO_BIT, FOUR_BIT, PROTEIN):
-        assert kinds.get((kind, False), 0) >= 3, f"too few rewinds of {kind} queries"
-    assert kinds.get((TWO_BIT, True), 0) + kinds.get((FOUR_BIT, True), 0) >= 3, "too few reverse rewinds"
+    for kind in QUERY_KINDS:
+        assert kinds.get(kind, 0) >= 3, f"too few rewinds of {kind[0]} queries, reverse {kind[1]}"
     assert band.moved_on >= 3, "too few rewinds found a stream on the next job"
 
 
