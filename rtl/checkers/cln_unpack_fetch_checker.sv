@@ -45,6 +45,10 @@ module cln_unpack_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && issue_index[1] != run_ctx |-> issued_q[issue_index] < 9'd2);
 
+  // every beat is taken at once, so a lane never holds a reorder-buffer slot
+  response_always_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> eng_rdma_rsp_ready);
+
   // bookkeeping
   issue_recorded :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> book_ready);
