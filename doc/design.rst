@@ -367,16 +367,16 @@ response beat in every cycle, so it never stalls the read DMA and never leaves d
 reorder buffer.
 
 The running job's reads go first, and otherwise the query and the target take turns. A job bound behind
-the running job reads at most the first two chunks of each stream, which hold its start band in every
-encoding, and reads the rest once it is the running job.
+the running job reads at most the first two chunks that it needs of each stream, which hold its start band
+in every encoding, and reads the rest once it is the running job.
 
-A rewind is taken while no earlier rewind is still clearing, and the band never raises
-``band_flush`` in the cycle of a rewind. Both windows and output queues are then
-cleared, and every chunk already asked for is discarded when it arrives. The running job is read again from
-the chunk that holds row ``band_rewind_qrow`` or symbol ``band_rewind_tsym``. When a stream had already moved
-to the next job, that job later continues from its first item that the band has not taken, read again
-after the running job. A rewind to N or M delivers nothing on that stream. Read-error marks of the symbols
-read again come from the new reads.
+A rewind is taken while no earlier rewind is still clearing, and the band never raises ``band_flush`` in
+the cycle of a rewind. Both windows and output queues are then cleared, and every chunk already asked for
+is discarded when it arrives. The running job is read again from the chunk that holds row
+``band_rewind_qrow`` or symbol ``band_rewind_tsym``. When a stream had already moved to the next job, that
+job later continues from its first item that the band has not taken, read again after the running job. A
+rewind to N or M delivers nothing on that stream. Read-error marks of the symbols read again come from
+the new reads.
 
 Traceback unit
 ~~~~~~~~~~~~~~
