@@ -2,7 +2,7 @@ Verification
 ============
 
 The block is verified by the top-level cocotb tests against the reference model, by unit testbenches for the
-read DMA and the array, by bound checkers that run in every simulation, and by SymbiYosys proofs of the
+read DMA, the lane and the array, by bound checkers that run in every simulation, and by SymbiYosys proofs of the
 job-tag and pin bookkeeping. The proofs cover what random traffic reaches least often: a tag or a pin lost
 or counted twice, and a profile copy changed while a job holds it.
 
