@@ -175,7 +175,8 @@ module cln_engine #(
   wire                    term_res_done;
 
   cln_unpack #(
-      .ROW_W(ROW_W)
+      .ROW_W (ROW_W),
+      .REWIND(0)
   ) u_unpack (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -1,5 +1,6 @@
 module cln_unpack #(
-    parameter ROW_W = 256
+    parameter ROW_W  = 256,
+    parameter REWIND = 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -86,6 +87,7 @@ module cln_unpack #(
   localparam HAS_PROTEIN = CLN_HAS_PROTEIN != 0;
   localparam HAS_TRACEBACK = CLN_HAS_TRACEBACK != 0;
   localparam HAS_ADAPTIVE = CLN_HAS_ADAPTIVE != 0;
+  localparam HAS_REWIND = REWIND != 0;
   localparam [IDX_W-1:0] HDR_ROW = CLN_PROF_HDR_ROW;
   localparam [IDX_W-1:0] TBL_READS_PROT = CLN_PROT_SYMS + 1;
   localparam [IDX_W-1:0] TBL_READS_DNA = CLN_DNA_SYMS + 1;
@@ -281,7 +283,7 @@ module cln_unpack #(
         ctx_t_first_field_q[ctx] <= {15'd0, ctx_t_off[ctx]} + {1'b0, ctx_t_first_q[ctx]};
         ctx_q_count_q[ctx] <= ctx_qlen_q[ctx] - ctx_q_first_q[ctx];
         ctx_t_count_q[ctx] <= ctx_tlen_q[ctx] - ctx_t_first_q[ctx];
-        ctx_tiled_q[ctx] <= ctx_cigar_q[ctx] && HAS_TRACEBACK &&
+        ctx_tiled_q[ctx] <= ctx_cigar_q[ctx] && HAS_TRACEBACK && HAS_REWIND &&
             {1'b0, ctx_qlen_q[ctx]} + {1'b0, ctx_tlen_q[ctx]} > TILE_SPAN;
         ctx_q_byte_q[ctx] <= ctx_q_field_q[ctx] >> q_shift;
         ctx_t_byte_q[ctx] <= ctx_t_field_q[ctx] >> t_shift;

@@ -97,9 +97,8 @@ the one in this tree.
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
 - The tiled traceback (checkpoints and the backward pass) is not built. A CIGAR job that runs past step 1,023
-  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked. The band neither rewinds the
-  lane nor flushes a CIGAR job with N + M − 1 above 1,024 at its end, so the lane keeps that job's context and
-  its engine takes no further job.
+  completes with ``UNSUPPORTED``, score, spans and words 0, and is not walked. The band does not rewind the
+  lane and does not flush such a job at its end, so `cln_engine` builds the lane with `REWIND` at 0.
 - The result writer does not write CIGAR words, so it never reports ``CIGAR_OVERFLOW`` or ``WRITE_ERR``.
   CIGAR jobs of up to 1,024 steps report the score, spans, start, word count and cell updates of the model.
   Every CIGAR test of `dv/tests/test_features.py` except `test_local_zero_cigar` fails and is listed in
