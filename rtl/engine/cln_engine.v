@@ -211,7 +211,8 @@ module cln_engine #(
   wire                    term_res_done;
 
   cln_unpack #(
-      .ROW_W(ROW_W)
+      .ROW_W (ROW_W),
+      .REWIND(1)
   ) u_unpack (
       .clk               (clk),
       .rst_n             (rst_n),

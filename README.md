@@ -62,7 +62,7 @@ The test command is `make ci`. It runs the first five targets below.
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of pin-count conservation in the profile store and of tag and pin life in the dispatcher and the writer, at two engines |
-| `make test` | the reference model's self-tests, the read DMA, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
+| `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
 | `make mutants` | every row of the mutant table, each applied to a copy and run against its test |
