@@ -89,10 +89,24 @@ module cln_tile_checker #(
   assign recompute_tile = (tb_row_first && recompute_started_q) ? recompute_tile_q - 1 : recompute_tile_q;
   assign recompute_step = recompute_tile * TILE_STEPS + (tb_row_first ? 0 : recompute_index_q);
 
+  // rows compared, read by the testbench so the check cannot pass without rows
+  int rows_compared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_compared_q <= 0;
+    end else if (tb_row_valid && recompute_q) begin
+      rows_compared_q <= rows_compared_q + 1;
+    end
+  end
+
+  // the row is compared outside the property, because a property that indexes the arrays makes the
+  // simulator sample both of them whole in every cycle
+  logic recompute_match;
+  assign recompute_match = recompute_step < STORED_STEPS && forward_job[recompute_step] == job_count_q &&
+      forward_rows[recompute_step] == {tb_row_move, arr_ptr};
+
   recompute_row_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tb_row_valid && recompute_q |->
-      recompute_step < STORED_STEPS && forward_job[recompute_step] == job_count_q &&
-      forward_rows[recompute_step] == {tb_row_move, arr_ptr});
+  assert property (@(posedge clk) disable iff (!rst_n) tb_row_valid && recompute_q |-> recompute_match);
 
 endmodule
