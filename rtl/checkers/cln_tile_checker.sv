@@ -100,13 +100,18 @@ module cln_tile_checker #(
     end
   end
 
-  // the row is compared outside the property, because a property that indexes the arrays makes the
-  // simulator sample both of them whole in every cycle
-  logic recompute_match;
-  assign recompute_match = recompute_step < STORED_STEPS && forward_job[recompute_step] == job_count_q &&
-      forward_rows[recompute_step] == {tb_row_move, arr_ptr};
+  // the row is compared in a register a cycle later, because a property that reads the arrays, even
+  // through a net, makes the simulator sample both of them whole in every cycle
+  logic recompute_check_q;
+  logic recompute_match_q;
+
+  always_ff @(posedge clk) begin
+    recompute_check_q <= tb_row_valid && recompute_q;
+    recompute_match_q <= recompute_step < STORED_STEPS && forward_job[recompute_step] == job_count_q &&
+        forward_rows[recompute_step] == {tb_row_move, arr_ptr};
+  end
 
   recompute_row_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_row_valid && recompute_q |-> recompute_match);
+  assert property (@(posedge clk) disable iff (!rst_n) recompute_check_q |-> recompute_match_q);
 
 endmodule
