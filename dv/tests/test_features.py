@@ -1,4 +1,5 @@
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from driver import (GLOBAL, LOCAL, SEMI, Host, dna_profile, model_align, model_checks, model_profile, model_seq,
                     mutate, qreg, random_dna)
@@ -363,7 +364,64 @@ async def test_tiled_cigar(env):
         result = model_result(profiles[job.slot], job)
         env.check(result.tiles == job.tiles, f"a {len(job.query)}x{len(job.target)} job of mode {job.mode} "
                   f"spans {result.tiles} tiles, {job.tiles} intended")
+    passes = {engine: [] for engine in range(env.num_engines)}
+    for engine in passes:
+        env.start_task(watch_backward(env, engine, passes[engine]))
     await run_twins(host, jobs, batch=4)
+    await host.check_cells()
+
+    # cycles from the last forward step to the end of the backward pass, the longest pass being the 33 tiles
+    spans = sorted(span for seen in passes.values() for span in seen)
+    tiled = sorted(job.tiles for job in jobs if job.tiles > 1)
+    env.check(len(spans) == len(tiled), f"{len(spans)} backward passes for {len(tiled)} tiled jobs")
+    env.log.info("backward pass: %d cycles for %d tiles, %.0f cycles per tile, %d cycles for the %d tiles of the "
+                 "longest job (%.0f per tile)", sum(spans), sum(tiled), sum(spans) / sum(tiled), spans[-1],
+                 tiled[-1], spans[-1] / tiled[-1])
+
+
+async def watch_backward(env, engine, spans):
+    band = env.dut.g_engine[engine].u_engine.u_band
+    edge = RisingEdge(env.dut.clk)
+    last = None
+    while True:
+        await edge
+        if int(band.band_tok_valid.value) and int(band.band_tok_last.value):
+            last = env.cycle
+        if int(band.band_bwd_end.value) and last is not None:
+            spans.append(env.cycle - last)
+            last = None
+
+
+def compared_rows(env):
+    return sum(int(env.dut.g_engine[engine].u_engine.u_tile_checker.rows_compared_q.value)
+               for engine in range(env.num_engines))
+
+
+@testcase(cycles=400_000)
+async def test_recompute_rows(env):
+    # adaptive steering restored from every checkpoint, and every recomputed row checked against its forward row
+    rng = env.rng
+    profiles = {1: dna_profile(adaptive=True), 2: dna_profile(2, -3, 4, 1, band_width=24, adaptive=True)}
+    host = await setup(env, profiles, sq_log2=4, cq_log2=4)
+    jobs = []
+    for tiles in (2, 3, 4):
+        for mode in (GLOBAL, SEMI):
+            for slot in (1, 2):
+                last = rng.randint(1024 * (tiles - 1) + 20, 1024 * tiles - 20)
+                qlen = rng.randint(last // 2 - 60, last // 2 + 60)
+                target = random_dna(rng, last + 2 - qlen)
+                query = fit(rng, mutate(rng, target, rng.choice((0.03, 0.08))), qlen)
+                jobs.append(host.job(0, query, target, mode=mode, slot=slot, cigar=True))
+    rows = 0
+    for job in jobs:
+        result = model_result(profiles[job.slot], job)
+        env.check(result.status == DEFS.ST_OK and result.tiles > 1,
+                  f"a {len(job.query)}x{len(job.target)} job completes {result.status_name} in {result.tiles} tiles")
+        rows += result.qend + result.tend - 1
+    before = compared_rows(env)
+    await run_jobs(host, jobs, batch=4)
+    compared = compared_rows(env) - before
+    env.check(compared == rows, f"{compared} recomputed pointer rows compared with the forward pass, {rows} expected")
     await host.check_cells()
 
 
