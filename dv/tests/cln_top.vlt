@@ -5,4 +5,5 @@ public_flat_rd -module "cln_band" -var "band_tok_first"
 public_flat_rd -module "cln_band" -var "band_tok_last"
 public_flat_rd -module "cln_band" -var "term_stop"
 public_flat_rd -module "cln_band" -var "band_bwd_end"
+public_flat_rd -module "cln_band" -var "tb_row_last"
 public_flat_rd -module "cln_tile_checker" -var "rows_compared_q"

@@ -1,3 +1,5 @@
+import statistics
+
 import numpy as np
 from cocotb.triggers import RisingEdge
 
@@ -365,8 +367,9 @@ async def test_tiled_cigar(env):
         env.check(result.tiles == job.tiles, f"a {len(job.query)}x{len(job.target)} job of mode {job.mode} "
                   f"spans {result.tiles} tiles, {job.tiles} intended")
     passes = {engine: [] for engine in range(env.num_engines)}
+    tile_ends = []
     for engine in passes:
-        env.start_task(watch_backward(env, engine, passes[engine]))
+        env.start_task(watch_backward(env, engine, passes[engine], tile_ends))
     await run_twins(host, jobs, batch=4)
     await host.check_cells()
 
@@ -377,19 +380,28 @@ async def test_tiled_cigar(env):
     env.log.info("backward pass: %d cycles for %d tiles, %.0f cycles per tile, %d cycles for the %d tiles of the "
                  "longest job (%.0f per tile)", sum(spans), sum(tiled), sum(spans) / sum(tiled), spans[-1],
                  tiled[-1], spans[-1] / tiled[-1])
+    # from the last row of one whole tile to the last row of the tile below, a group refill included
+    env.log.info("tile to tile: %d intervals, median %d, min %d, max %d cycles", len(tile_ends),
+                 statistics.median(tile_ends), min(tile_ends), max(tile_ends))
 
 
-async def watch_backward(env, engine, spans):
+async def watch_backward(env, engine, spans, tile_ends):
     band = env.dut.g_engine[engine].u_engine.u_band
     edge = RisingEdge(env.dut.clk)
     last = None
+    tile_end = None
     while True:
         await edge
         if int(band.band_tok_valid.value) and int(band.band_tok_last.value):
             last = env.cycle
+        if int(band.tb_row_last.value):
+            if tile_end is not None:
+                tile_ends.append(env.cycle - tile_end)
+            tile_end = env.cycle
         if int(band.band_bwd_end.value) and last is not None:
             spans.append(env.cycle - last)
             last = None
+            tile_end = None
 
 
 def compared_rows(env):

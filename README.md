@@ -38,10 +38,12 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   while the current job runs.
 - Global, semi-global extension and local modes with Z-drop, the minimum score and early rejection over two
   consecutive steps.
-- CIGAR output for jobs of up to 1,024 steps: a two-ended pointer store of two 1R1W banks per engine, a
-  walker that retires up to two moves per cycle while the array computes the next job, the start cell of
-  local jobs, and CIGAR words written to the end of the result buffer with the overflow and write-error
-  statuses of the specification.
+- CIGAR output at any length: a two-ended pointer store of two 1R1W banks per engine, a walker that
+  retires up to two moves per cycle while the array computes the next job, the start cell of local jobs,
+  and CIGAR words written to the end of the result buffer with the overflow and write-error statuses of
+  the specification. A job of more than 1,024 steps runs a forward pass that saves a checkpoint at every
+  tile of 1,024 steps and a backward pass that restores, refetches and recomputes each tile while the
+  walker reads the tile above it.
 - Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
   another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
