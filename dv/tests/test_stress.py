@@ -1,3 +1,5 @@
+from cocotb.triggers import RisingEdge
+
 from driver import GLOBAL, SEMI, Host, dna_profile, model_align, model_seq, mutate, qreg, race_logic_profile, random_dna
 from env import BEAT_BYTES, DEFS, ENTRY_BYTES, testcase
 from test_review import check_invariants
@@ -296,6 +298,16 @@ async def test_backward_pass_end(env):
     env.log.info("%d followers exact, band held the optimal path in %d", len(checked), stats.get("held", 0))
 
 
+async def first_step(env, engine, limit=20_000):
+    band = env.dut.g_engine[engine].u_engine.u_band
+    edge = RisingEdge(env.dut.clk)
+    for _ in range(limit):
+        await edge
+        if int(band.band_tok_valid.value) and int(band.band_tok_first.value):
+            return
+    env.fail(f"engine {engine} did not start a job within {limit} cycles")
+
+
 @testcase(cycles=200_000, read_latency=200, backpressure=0.1)
 async def test_refetch_with_prefetch(env):
     rng = env.rng
@@ -303,27 +315,26 @@ async def test_refetch_with_prefetch(env):
     host, traffic, lite = await start(env, profiles, {0: (4, 4), 1: (5, 5)})
     all_engines = everyone(env)
 
-    # a long CIGAR job on every engine, each placed before the next is sent
+    # a long CIGAR job on every engine, each started before the next is sent, because a park hands back a
+    # job that has not started
     long_jobs = []
     for engine in range(env.num_engines):
         await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
         slot = engine % 2
         job = host.job(0, *related(rng, LONG, 0.04), slot=slot, cigar=True)
+        started = env.start_task(first_step(env, engine))
         long_jobs.append(await host.submit(job))
-        await poll(env, host, DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1,
-                   f"engine {engine} taking a long job")
+        await started
+    await host.write(DEFS.REG_ENG_PARK, 0)
 
-    # a short job bound behind each, seen by its pin
+    # a short job bound behind each, seen by its pin, as every engine has one context left
     bound = []
     for engine in range(env.num_engines):
-        await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
         query, target = related(rng, rng.randint(60, 200), 0.1)
-        job = await host.submit(host.job(0, query, target, slot=3, cigar=rng.random() < 0.5))
-        bound.append(job)
-        await poll(env, host, DEFS.REG_PROF_PINS + 4 * 3,
-                   lambda value, count=len(bound): (value & 0x3F) + (value >> 8 & 0x3F) >= count,
-                   f"a short job bound behind the long job of engine {engine}")
-    await host.write(DEFS.REG_ENG_PARK, 0)
+        bound.append(await host.submit(host.job(0, query, target, slot=3, cigar=rng.random() < 0.5)))
+    await poll(env, host, DEFS.REG_PROF_PINS + 4 * 3,
+               lambda value: (value & 0x3F) + (value >> 8 & 0x3F) >= len(bound),
+               "a short job bound behind every long job")
     running = sum(1 for job in long_jobs if job.entry is None)
     env.check(running == env.num_engines, f"only {running} long jobs still ran when the bound jobs were placed")
 
