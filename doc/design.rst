@@ -598,8 +598,13 @@ cell, and ``tb_bwd_stop`` then ends the backward pass, so lower tiles are not re
 forward pass's, with the start cell and word count of the walk.
 
 A recompute that takes a symbol with a read-error mark ends the backward pass and the walk. The result
-then completes with ``SEQ_READ_ERR``, flags, score, spans and words 0. Both ends of the store are free
+then completes with ``SEQ_READ_ERR``, flags, score, spans and words 0. The ends that hold tiles are free
 once the walk and the backward pass have both ended.
+
+The next CIGAR job can start once the backward pass has ended, while the walker still reads tile 0, and
+writes its rows at the other end. The walker counts a tile as written only from the rows of the backward
+pass, and the end of the walk frees only the ends that hold tiles, so the next job's rows and end are
+left alone.
 
 The lane keeps a tiled job until the band flushes it, so a stop in the forward pass does not flush, and
 the band flushes the job once, when it leaves the backward pass or releases a result that is not walked.

@@ -84,6 +84,7 @@ module cln_tb #(
   reg next_end_q;
   reg [1:0] end_busy_q;
   reg [1:0] end_result_q;
+  reg [1:0] end_tiled_q;
   reg result_end_q;
 
   // store writes
@@ -589,9 +590,11 @@ module cln_tb #(
   // ends of the store
   reg [1:0] end_busy_new;
   reg [1:0] end_result_new;
+  reg [1:0] end_tiled_new;
   always @(*) begin
     end_busy_new   = end_busy_q;
     end_result_new = end_result_q;
+    end_tiled_new  = end_tiled_q;
     if (walk_done || walk_abort || fetch_cross) begin
       end_busy_new[walk_end_q] = 1'b0;
     end
@@ -604,10 +607,12 @@ module cln_tb #(
     if (tb_row_valid && tb_row_first) begin
       end_busy_new[next_end_q]   = 1'b1;
       end_result_new[next_end_q] = bwd_open_q;
+      end_tiled_new[next_end_q]  = bwd_open_q;
     end
-    // a backward pass frees both ends once its walk and its recompute have both ended
+    // a backward pass frees the ends of its tiles once its walk and its recompute have both ended, and
+    // leaves alone an end that the next job has already started to write
     if ((walk_tiled_q && (walk_done || walk_abort) && !bwd_open_q) || (band_bwd_end && !(walk_tiled_q && walk_run))) begin
-      end_busy_new = 2'b00;
+      end_busy_new = end_busy_new & ~end_tiled_new;
     end
   end
 
@@ -653,6 +658,7 @@ module cln_tb #(
       result_end_q <= 1'b0;
       end_busy_q   <= 2'b00;
       end_result_q <= 2'b00;
+      end_tiled_q  <= 2'b00;
       tb_start_ok  <= 1'b0;
       tb_row_stall <= 1'b0;
       tb_tile_ok   <= 1'b0;
@@ -666,6 +672,7 @@ module cln_tb #(
       end
       end_busy_q   <= end_busy_new;
       end_result_q <= end_result_new;
+      end_tiled_q  <= end_tiled_new;
       tb_start_ok  <= start_ok_new;
       tb_row_stall <= stall_new;
       tb_tile_ok   <= !end_busy_new[next_end_new];
@@ -700,7 +707,8 @@ module cln_tb #(
       end else if (band_bwd_end) begin
         bwd_open_q <= 1'b0;
       end
-      if (tb_row_valid && tb_row_first) begin
+      // rows of the job after a backward pass do not belong to its tiles
+      if (tb_row_valid && tb_row_first && bwd_open_q) begin
         wr_started_q <= 1'b1;
         wr_done_q <= 1'b0;
       end else if (tb_row_valid && tb_row_last) begin
@@ -715,7 +723,7 @@ module cln_tb #(
     end
     if (res_walk) begin
       wr_tile_q <= term_res_step[16:ROW_IDX_W];
-    end else if (tb_row_valid && tb_row_first && wr_started_q) begin
+    end else if (tb_row_valid && tb_row_first && wr_started_q && bwd_open_q) begin
       wr_tile_q <= wr_tile_q - 1'b1;
     end
   end
