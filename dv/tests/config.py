@@ -14,8 +14,6 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
-    "test_backward_pass_end",
-    "test_refetch_with_prefetch",
     # parks meet their bound, but the commit mix has 9 of the 10 refusals on a pinned shadow copy it needs
     "test_reconfiguration",
     "test_job_switch_after_stop",

@@ -99,6 +99,7 @@ default build (four engines of 64 cells).
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 88.0% (15,001,600 cell updates in 66,628 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
+| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,348 cycles over 53 tiles (1,213 to 8,866, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
 | queue abort with a 20,000 x 20,000 score-only job running, request to the last ``ABORTED`` completion | not specified | 40,010 cycles | `make test` (`test_abort_running`) |
@@ -112,10 +113,9 @@ default build (four engines of 64 cells).
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The tiled traceback of long CIGAR jobs (checkpoints, the backward pass and the lane rewind) is built but
-  not yet verified end to end. `test_tiled_cigar`, `test_local_long_cigar`, `test_gap_across_tile`,
-  `test_zdrop_tile_edge`, `test_backward_pass_end` and `test_refetch_with_prefetch` fail and are listed in
-  `KNOWN_FAIL`, so the review cases S2, S4, R7, R8, R10 and T1 to T5 have no passing cover.
+- The backward pass takes a median of 1,348 cycles per tile of 1,024 steps at a read latency of 100
+  cycles, where the design description gives about 80 cycles above the steps before the refetch. Where
+  the rest goes was not measured.
 - `test_reconfiguration` fails. Its 200 commits include 9 refusals on a pinned shadow copy where the test
   asks for at least 10. Its other checks were not reached in the committed run.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
