@@ -71,14 +71,14 @@ known-issues list in the README carries every such row.
      - high
      - Moot under the exact scheme of S2, which has no restart cells. The walk ends at the first zero-floor
        cell of the single-pass walk, whichever tile holds it.
-     - planned: ``test_local_long_cigar``, ``test_tiled_cigar`` (local jobs)
+     - ``test_local_long_cigar``, ``test_tiled_cigar`` (local jobs)
    * - R8
      - On a diagonal path both restart lines are in the band with different cells, and one line can hold up
        to 385 cells.
      - medium
      - Moot under the exact scheme of S2, which keeps no boundary lines. Tile boundaries are carried by the
        checkpoints of whole band states.
-     - planned: ``test_gap_across_tile``
+     - ``test_gap_across_tile``
    * - R9
      - A 250 by 400 job that leaves the matrix through its exit ramp and refills the band per job reaches
        only 78.9% of peak.
@@ -92,7 +92,7 @@ known-issues list in the README carries every such row.
      - medium
      - Moot under the exact scheme of S2. A CIGAR job has the band of the same job without CIGAR, so the
        invariant holds for every job whose band holds the optimal path.
-     - planned: ``test_tiled_cigar`` (every CIGAR job compared with the same job without CIGAR)
+     - ``test_tiled_cigar`` (every CIGAR job compared with the same job without CIGAR)
    * - S1
      - Identical 100-symbol sequences with a minimum just below the score. Step 1 holds only gap cells, so a
        rejection test of one step at a time rejects a job the diagonal path would pass.
@@ -106,7 +106,7 @@ known-issues list in the README carries every such row.
      - The overlap restart is replaced by an exact scheme. A long CIGAR job runs a score-only forward pass
        that saves a checkpoint at every tile start, then recomputes the tiles backward from the checkpoints
        while the walker traces from the result cell. The 128-column overlap is dropped.
-     - planned: ``test_local_long_cigar``, ``test_tiled_cigar``
+     - ``test_local_long_cigar``, ``test_tiled_cigar``
    * - S3
      - Z-drop near the end of a read, after the band's bottom cell has touched the last row, reported a
        last-row cell with a false insertion instead of the clipped best cell.
@@ -119,7 +119,7 @@ known-issues list in the README carries every such row.
        so the CIGAR rescores higher than the reported score.
      - medium
      - Moot under the exact scheme of S2, which carries the whole band state across a tile boundary.
-     - planned: ``test_gap_across_tile``
+     - ``test_gap_across_tile``
    * - S5
      - A descriptor whose read fails gets a completion without its cookie, and completions are unordered,
        so the host cannot tell which job failed.
@@ -135,31 +135,31 @@ known-issues list in the README carries every such row.
      - Successive tiles are written from alternate ends. The walker keeps its position and the boundary
        moves before it leaves a tile, and the recompute and symbol fetch of the previous tile run during
        the walk of the current one.
-     - planned: ``test_gap_across_tile``, ``test_tiled_cigar`` (cycles per tile reported)
+     - ``test_gap_across_tile``, ``test_tiled_cigar`` (cycles per tile reported)
    * - T2
      - A checkpoint of one H, I and D vector does not restore the band, because step 1,024 needs H of step
        1,022 and the moves already decided, and 5 kbit cannot be written to a one-port store in one cycle.
      - medium
      - The checkpoint is the whole state before a tile's first step, captured in a staging register once
        the maximum tree has drained, written over several cycles and restored through the same register.
-     - planned: ``test_recompute_rows``
+     - ``test_recompute_rows``
    * - T3
      - A long CIGAR job gets a write error while its last tile is walked. The writer completes it and frees
        the tag, while runs of further tiles land in a later job's CIGAR.
      - high
      - Every way a job ends stops its backward pass and walk and frees both stores. The tag and pin are
        released only after the engine reports the job gone.
-     - planned: ``test_backward_pass_end``
+     - ``test_backward_pass_end``
    * - T4
      - A long CIGAR job's tile refetch queues behind the prefetch of the job bound after it, which waits for
        the long job, and the reorder buffer fills.
      - high
      - A bound job prefetches only its starting band, a read is issued only with reorder-buffer and window
        space reserved, and a running job's refetch goes ahead of any prefetch.
-     - planned: ``test_refetch_with_prefetch``
+     - ``test_refetch_with_prefetch``
    * - T5
      - A long CIGAR job evaluates every cell in the forward pass, the refill and the recompute, so the
        cell counters read up to three times the model's count.
      - medium
      - Cell updates are counted in the forward or single pass only.
-     - planned: ``test_tiled_cigar`` (cell counters against the model)
+     - ``test_tiled_cigar`` (cell counters against the model)
