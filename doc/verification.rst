@@ -92,7 +92,11 @@ Every property of the proofs is also a concurrent assertion that runs in the top
 ``cln_tag_checker`` is bound to ``cln_top`` and follows the life and pin of all 32 tags across the
 dispatcher, the engines and the writer. It also checks that a tag is held by one engine at a time, that
 only that engine hands it back or reports its result, and that a handed-back tag is bound again without
-a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules.
+a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules. ``cln_tile_checker`` is bound
+to every engine, keeps the pointer row and move of every forward step of a tiled job and compares each
+recomputed row with it (``recompute_row_exact``). It counts the rows it has compared in
+``rows_compared_q``, which ``test_recompute_rows`` reads to show that the comparison ran on every row up
+to each result cell.
 
 .. list-table::
    :header-rows: 1
