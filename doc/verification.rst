@@ -2,7 +2,7 @@ Verification
 ============
 
 The block is verified by the top-level cocotb tests against the reference model, by unit testbenches for the
-read DMA and the array, by bound checkers that run in every simulation, and by SymbiYosys proofs of the
+read DMA, the lane and the array, by bound checkers that run in every simulation, and by SymbiYosys proofs of the
 job-tag and pin bookkeeping. The proofs cover what random traffic reaches least often: a tag or a pin lost
 or counted twice, and a profile copy changed while a job holds it.
 
@@ -92,7 +92,11 @@ Every property of the proofs is also a concurrent assertion that runs in the top
 ``cln_tag_checker`` is bound to ``cln_top`` and follows the life and pin of all 32 tags across the
 dispatcher, the engines and the writer. It also checks that a tag is held by one engine at a time, that
 only that engine hands it back or reports its result, and that a handed-back tag is bound again without
-a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules.
+a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules. ``cln_tile_checker`` is bound
+to every engine, keeps the pointer row and move of every forward step of a tiled job and compares each
+recomputed row with it (``recompute_row_exact``). It counts the rows it has compared in
+``rows_compared_q``, which ``test_recompute_rows`` reads to show that the comparison ran on every row up
+to each result cell.
 
 .. list-table::
    :header-rows: 1

@@ -10,3 +10,6 @@ public_flat_rd -module "cln_band" -var "lane_tsym_valid"
 public_flat_rd -module "cln_band" -var "band_tsym_ready"
 public_flat_rd -module "cln_band" -var "tb_start_ok"
 public_flat_rd -module "cln_band" -var "tb_row_stall"
+public_flat_rd -module "cln_band" -var "band_bwd_end"
+public_flat_rd -module "cln_band" -var "tb_row_last"
+public_flat_rd -module "cln_tile_checker" -var "rows_compared_q"

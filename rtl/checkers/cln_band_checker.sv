@@ -21,6 +21,8 @@ module cln_band_checker #(
     input logic [                    4:0] lane_tsym_data,
     input logic                           lane_tsym_error,
     input logic                           band_flush,
+    input logic                           band_rewind_valid,
+    input logic                           lane_rewind_ready,
     input logic                           arr_adv,
     input logic                           arr_load,
     input logic                           arr_pipe_adv,
@@ -37,6 +39,8 @@ module cln_band_checker #(
     input logic                           start_run,
     input logic                           start_empty,
     input logic                           nj_cigar_q,
+    input logic                           nj_tiled_q,
+    input logic                           bwd_run,
     input logic                           cj_rows,
     input logic                           tb_start_ok,
     input logic                           tb_row_stall,
@@ -56,6 +60,9 @@ module cln_band_checker #(
     return (((mask | (mask - 1'b1)) + 1'b1) & mask) == '0;
   endfunction
 
+  // a rewind drops what the streams hold, as a flush does
+  wire rewind = band_rewind_valid && lane_rewind_ready;
+
   // lane handshakes hold
   // only a park withdraws an offered job
   job_held :
@@ -68,14 +75,14 @@ module cln_band_checker #(
   // a park may withdraw the items of a job it hands back
   row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid && !band_qrow_ready && !band_flush && !disp_park |=>
+      lane_qrow_valid && !band_qrow_ready && !band_flush && !disp_park && !rewind |=>
       lane_qrow_valid && $stable(
       {lane_qrow_data, lane_qrow_error}
   ));
 
   sym_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid && !band_tsym_ready && !band_flush && !disp_park |=>
+      lane_tsym_valid && !band_tsym_ready && !band_flush && !disp_park && !rewind |=>
       lane_tsym_valid && $stable(
       {lane_tsym_data, lane_tsym_error}
   ));
@@ -88,7 +95,7 @@ module cln_band_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cj_active_q |-> cj_step_q <= cj_last_q);
 
   step_needs_job :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> cj_active_q && arr_pipe_adv);
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> (cj_active_q || bwd_run) && arr_pipe_adv);
 
   end_cell_live :
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv && !cj_more |-> band_tok_row);
@@ -132,7 +139,7 @@ module cln_band_checker #(
   // pointer store
   cigar_start_on_free_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_run && nj_cigar_q |-> tb_start_ok && !tb_pend_q);
+      start_run && nj_cigar_q && !nj_tiled_q |-> tb_start_ok && !tb_pend_q);
 
   no_step_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv && cj_rows |-> !tb_row_stall);

@@ -38,10 +38,12 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   while the current job runs.
 - Global, semi-global extension and local modes with Z-drop, the minimum score and early rejection over two
   consecutive steps.
-- CIGAR output for jobs of up to 1,024 steps: a two-ended pointer store of two 1R1W banks per engine, a
-  walker that retires up to two moves per cycle while the array computes the next job, the start cell of
-  local jobs, and CIGAR words written to the end of the result buffer with the overflow and write-error
-  statuses of the specification.
+- CIGAR output at any length: a two-ended pointer store of two 1R1W banks per engine, a walker that
+  retires up to two moves per cycle while the array computes the next job, the start cell of local jobs,
+  and CIGAR words written to the end of the result buffer with the overflow and write-error statuses of
+  the specification. A job of more than 1,024 steps runs a forward pass that saves a checkpoint at every
+  tile of 1,024 steps and a backward pass that restores, refetches and recomputes each tile while the
+  walker reads the tile above it.
 - Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
   another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
@@ -62,7 +64,7 @@ The test command is `make ci`. It runs the first five targets below.
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of pin-count conservation in the profile store and of tag and pin life in the dispatcher and the writer, at two engines |
-| `make test` | the reference model's self-tests, the read DMA, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
+| `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
 | `make mutants` | every row of the mutant table, each applied to a copy and run against its test |
@@ -105,6 +107,7 @@ default build (four engines of 64 cells).
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 88.0% (15,001,600 cell updates in 66,628 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
+| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,348 cycles over 53 tiles (1,213 to 8,866, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
 | queue abort with a 20,000 x 20,000 score-only job running, request to the last ``ABORTED`` completion | not specified | 40,010 cycles | `make test` (`test_abort_running`) |
@@ -160,14 +163,9 @@ cell suffix.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The tiled traceback of long CIGAR jobs (checkpoints, the backward pass and the lane rewind) is not built.
-  A CIGAR job that runs past step 1,023 completes with ``UNSUPPORTED``, score, spans and words 0.
-  `test_tiled_cigar`, `test_local_long_cigar`, `test_gap_across_tile`, `test_zdrop_tile_edge`,
-  `test_backward_pass_end` and `test_refetch_with_prefetch` fail and are listed in `KNOWN_FAIL`, so the
-  review cases S2, S4, R7, R8, R10 and T1 to T5 have no passing cover.
-- The read ordering of review case T4 is not built. A bound job prefetches more than its start band, and the
-  read DMA lets four stalled clients hold all 32 reorder-buffer slots, which stalls the other two until one
-  resumes.
+- The backward pass takes a median of 1,348 cycles per tile of 1,024 steps at a read latency of 100
+  cycles, where the design description gives about 80 cycles above the steps before the refetch. Where
+  the rest goes was not measured.
 - `test_reconfiguration` fails. Its 200 commits include 9 refusals on a pinned shadow copy where the test
   asks for at least 10. Its other checks were not reached in the committed run.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
