@@ -166,6 +166,9 @@ Dispatcher and engines
    * - ``eng_cells[7n +: 7]``
      - in
      - cell updates counted this cycle
+   * - ``disp_tag_kill[31:0]``
+     - out
+     - per tag, the job's queue was aborted or reset, so an engine stops the job wherever it holds it
 
 ``eng_job_ready`` is high while the lane has room for a job. The dispatcher binds to the lowest-numbered
 ready engine that is not parked.
@@ -184,6 +187,24 @@ lane context flushed, so both streams drop the job's reads as they return, in re
 move on to the next job. The sequence number of a handed-back next job goes to the job after it. Flushed
 contexts, of handed-back and of stopped jobs, do not count toward ``eng_busy``, so a park completes while
 they drain, and a read of a handed-back job never reaches the band.
+
+A job is stopped on its engine when the kill bit of its tag is set. ``disp_tag_kill`` is the OR of the
+abort and squash marks of busy tags, registered in the dispatcher and again at each engine. The band
+samples the bit of its running job one cycle later and, while the job is running, ends it as on a Z-drop
+stop: no further step is taken, the lane drops the rest of the job's streams, and one final step token
+marked as a kill (``band_tok_kill``) is sent to the termination unit without advancing the array. The
+termination unit ends the job on that token unless an earlier step has already ended it, and reports
+``ABORTED`` with zero score and spans. The pointer store end counts as taken only when the job sent its
+step 0 row. The kill of a freshly loaded job is ignored for its first cycle, because the sampled bit
+still belongs to the job before it. A job that the band holds in its next-job slot is stopped at its
+step 0. A walk whose tag is killed stops within two cycles, pushes no further word, frees its end of the
+store and offers its result as ``ABORTED`` once the words already queued have been taken. A result that
+reaches the traceback unit with its tag killed passes without a walk.
+
+From the CTRL write handshake the abort or reset mark takes 2 cycles, the two registers of the kill
+vector 2 more and the band or walker 1 more. The final token reaches the result queue of the
+termination unit 8 cycles later, so a running job leaves the array 13 cycles and its result reaches the
+traceback unit about 15 cycles after the request, well inside the 64 cycles of the specification.
 
 Profile store
 ~~~~~~~~~~~~~

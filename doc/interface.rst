@@ -574,17 +574,28 @@ Queue controls
        when none remain
    * - abort
      - nothing more is fetched until the abort is done. Jobs that are fetched but not started, and jobs
-       that are running, end with ``ABORTED``, each with exactly one completion. A running job finishes
-       on its engine and its result is replaced. ``STATUS[2]`` clears when none of the queue's jobs
-       remain
+       that are running, end with ``ABORTED``, each with exactly one completion. A running job is stopped
+       on its engine as described below. ``STATUS[2]`` clears when none of the queue's jobs remain
    * - reset
      - enable and drain clear, nothing more is fetched, and every job of the queue is squashed at whatever
        stage it is in, without a completion, releasing its pin, tag and credit. Reads for squashed jobs are
        discarded when they return. ``STATUS[3]`` clears once no squashed job, read or write remains. From
        then on no write is made for those jobs, and ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD``, ``CQ_TAIL``
-       and the phase are back at their reset values. The weight is kept
+       and the phase are back at their reset values. The weight is kept. A running job is stopped on its
+       engine as described below
    * - weight
      - fetches per visit of the round-robin pointer
+
+An abort or a queue reset stops every running job of the queue on its engine, whether it is in its
+forward pass or in its traceback walk. Within 64 cycles of the AXI4-Lite write that requests it, the job
+takes no further step, its lane stops fetching for it and its end of the pointer store is free. Reads
+already issued for the job still return and are discarded. CIGAR words that the engine has not handed to
+the writer are dropped, and the up to 4 words queued at the engine's output are discarded by the writer.
+The job then leaves its engine with its result marked ``ABORTED``, behind at most the result of one job
+ahead of it on the same engine. An aborted job gets its one ``ABORTED`` completion, and a job of a reset
+queue is released without a write. A job that is bound to an engine but not yet started is stopped the
+same way at its step 0, once its start band has arrived. Jobs of other queues on the engine are not
+affected.
 
 A completion entry whose write returns an error sets the queue's fatal bit and ``IRQ_STATUS[10]``. The
 tail still moves past that entry, and ``COUNT`` and coalescing do not count it. A fatal
@@ -635,6 +646,9 @@ Concurrent requests
    * - abort and a completion
      - a job whose result has reached the result writer completes with its own status. Every other job
        of the queue completes with ``ABORTED``
+   * - abort or queue reset and a running job
+     - the job stops within 64 cycles of the request, in its forward pass or its traceback walk. Its
+       reads already issued return and are discarded
    * - queue reset and writes in flight
      - the reset waits for the responses of every write it cannot cancel, and only then clears
        ``STATUS[3]``
