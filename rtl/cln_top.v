@@ -211,6 +211,7 @@ module cln_top #(
   wire [              31:0] disp_tag_rsize;
   wire [              31:0] disp_tag_abort;
   wire [              31:0] disp_tag_squash;
+  wire [              31:0] disp_tag_kill;
   wire                      wr_release_valid;
   wire [               4:0] wr_release_tag;
 
@@ -351,6 +352,7 @@ module cln_top #(
       .disp_tag_rsize     (disp_tag_rsize),
       .disp_tag_abort     (disp_tag_abort),
       .disp_tag_squash    (disp_tag_squash),
+      .disp_tag_kill      (disp_tag_kill),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag)
   );
@@ -521,6 +523,7 @@ module cln_top #(
           .disp_job_slot     (disp_job_slot),
           .disp_job_copy     (disp_job_copy),
           .disp_park         (disp_park[engine]),
+          .disp_tag_kill     (disp_tag_kill),
           .eng_handback_valid(eng_handback_valid[engine]),
           .eng_handback_tag  (eng_handback_tag[5*engine+:5]),
           .eng_busy          (eng_busy[engine]),

@@ -78,6 +78,7 @@ module cln_disp_formal (
   logic [ 31:0] disp_tag_rsize;
   logic [ 31:0] disp_tag_abort;
   logic [ 31:0] disp_tag_squash;
+  logic [ 31:0] disp_tag_kill;
 
   cln_disp #(
       .NUM_ENGINES(ENGINES)
@@ -154,6 +155,7 @@ module cln_disp_formal (
       .disp_tag_rsize     (disp_tag_rsize),
       .disp_tag_abort     (disp_tag_abort),
       .disp_tag_squash    (disp_tag_squash),
+      .disp_tag_kill      (disp_tag_kill),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag)
   );

@@ -49,7 +49,13 @@ module cln_band_checker #(
     input logic                           band_back,
     input logic                           job_start,
     input logic                           shadow_row_want,
-    input logic                           shadow_sym_want
+    input logic                           shadow_sym_want,
+    input logic [                   31:0] eng_tag_kill,
+    input logic [                    4:0] cj_tag_q,
+    input logic                           kill_now,
+    input logic                           stop_now,
+    input logic                           band_tok_valid,
+    input logic                           band_tok_kill
 );
 
   function automatic logic contiguous(input logic [NUM_CELLS-1:0] mask);
@@ -136,6 +142,20 @@ module cln_band_checker #(
 
   no_step_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) arr_adv && cj_rows |-> !tb_row_stall);
+
+  // a killed job stops on the cycle after the band samples its mark
+  kill_stops_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cj_active_q && eng_tag_kill[cj_tag_q] && !arr_load |=> !cj_active_q || kill_now || stop_now);
+
+  kill_token_without_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_now |-> !arr_adv && band_tok_valid && band_tok_kill && arr_pipe_adv);
+
+  kill_ends_job :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_now |=> !cj_active_q || $past(
+      arr_load
+  ));
 
   // test plan covers
   start_held_by_store :

@@ -38,8 +38,17 @@ module cln_tb_checker #(
     input logic [ 4:0] walk_tag_q,
     input logic [ 3:0] slot_valid_q,
     input logic        fetch_pend_q,
-    input logic [ 3:0] fill_at
+    input logic [ 3:0] fill_at,
+    input logic [31:0] eng_tag_kill,
+    input logic [ 1:0] walk_state_q,
+    input logic        walk_kill_q,
+    input logic        cig_push
 );
+
+  localparam logic [1:0] WALK_IDLE = 2'd0;
+  localparam logic [1:0] WALK_RUN = 2'd1;
+  localparam logic [1:0] WALK_FLUSH = 2'd2;
+  localparam logic [1:0] WALK_DRAIN = 2'd3;
 
   logic walk_open_q;
 
@@ -100,6 +109,15 @@ module cln_tb_checker #(
 
   word_has_length :
   assert property (@(posedge clk) disable iff (!rst_n) eng_cig_valid |-> eng_cig_word[31:4] != '0 && eng_cig_word[3:0] <= 4'd2);
+
+  // a killed walk ends within two cycles and pushes no word after its mark is sampled
+  kill_ends_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state_q == WALK_RUN || walk_state_q == WALK_FLUSH) && eng_tag_kill[walk_tag_q] |->
+      ##[1:2] (walk_state_q == WALK_DRAIN || walk_state_q == WALK_IDLE));
+
+  no_word_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_kill_q && walk_state_q != WALK_IDLE |-> !cig_push);
 
   // fetch slots
   slot_on_arrival :

@@ -28,7 +28,10 @@ module cln_term_checker #(
     input logic        step_live,
     input logic        p3_last_q,
     input logic        zdrop,
-    input logic        reject
+    input logic        reject,
+    input logic        p3_kill_q,
+    input logic        p4_kill_q,
+    input logic        term_stop
 );
 
   result_held :
@@ -62,6 +65,11 @@ module cln_term_checker #(
 
   finish_on_live_step :
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> step_live);
+
+  // a live kill token ends its job on the next cycle, without a stop to the band
+  kill_finishes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_live && p3_kill_q |=> p4_valid_q && p4_kill_q && !term_stop);
 
   cells_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(term_cells) <= NUM_CELLS);

@@ -21,6 +21,7 @@ module cln_engine #(
     input  wire [  2:0] disp_job_slot,
     input  wire         disp_job_copy,
     input  wire         disp_park,
+    input  wire [ 31:0] disp_tag_kill,
     output wire         eng_handback_valid,
     output wire [  4:0] eng_handback_tag,
     output wire         eng_busy,
@@ -69,6 +70,17 @@ module cln_engine #(
 
   localparam ROW_W = CLN_ROW_W;
   localparam RES_DEPTH = 4;
+
+  // kill marks, registered again at the engine for the route across the block
+  reg [31:0] eng_tag_kill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_tag_kill_q <= 32'd0;
+    end else begin
+      eng_tag_kill_q <= disp_tag_kill;
+    end
+  end
 
   // lane
   wire                    lane_job_valid;
@@ -163,6 +175,7 @@ module cln_engine #(
   wire                    band_tok_empty;
   wire                    band_tok_first;
   wire                    band_tok_last;
+  wire                    band_tok_kill;
   wire                    band_tok_err;
   wire                    band_tok_far;
   wire [            15:0] band_tok_step;
@@ -273,6 +286,7 @@ module cln_engine #(
       .band_flush         (band_flush),
       .band_busy          (band_busy),
       .disp_park          (disp_park),
+      .eng_tag_kill       (eng_tag_kill_q),
       .band_back          (band_back),
       .band_back_tag      (band_back_tag),
       .arr_adv            (arr_adv),
@@ -306,6 +320,7 @@ module cln_engine #(
       .band_tok_empty     (band_tok_empty),
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
+      .band_tok_kill      (band_tok_kill),
       .band_tok_err       (band_tok_err),
       .band_tok_far       (band_tok_far),
       .band_tok_step      (band_tok_step),
@@ -380,6 +395,7 @@ module cln_engine #(
       .band_tok_empty     (band_tok_empty),
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
+      .band_tok_kill      (band_tok_kill),
       .band_tok_err       (band_tok_err),
       .band_tok_far       (band_tok_far),
       .band_tok_step      (band_tok_step),
@@ -422,6 +438,7 @@ module cln_engine #(
           .tb_row_first   (tb_row_first),
           .tb_row_move    (tb_row_move),
           .tb_row_ptr     (arr_ptr),
+          .eng_tag_kill   (eng_tag_kill_q),
           .tb_start_ok    (tb_start_ok),
           .tb_row_stall   (tb_row_stall),
           .term_res_valid (term_res_valid),

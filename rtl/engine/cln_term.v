@@ -20,6 +20,7 @@ module cln_term #(
     input  wire                    band_tok_empty,
     input  wire                    band_tok_first,
     input  wire                    band_tok_last,
+    input  wire                    band_tok_kill,
     input  wire                    band_tok_err,
     input  wire                    band_tok_far,
     input  wire [            15:0] band_tok_step,
@@ -109,6 +110,7 @@ module cln_term #(
   // s1 token, aligned with the array's loop registers
   reg                 s1_valid_q;
   reg                 s1_empty_q;
+  reg                 s1_kill_q;
   reg                 s1_first_q;
   reg                 s1_last_q;
   reg                 s1_err_q;
@@ -126,9 +128,11 @@ module cln_term #(
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_empty_q <= 1'b0;
+      s1_kill_q  <= 1'b0;
     end else if (arr_pipe_adv) begin
       s1_valid_q <= band_tok_valid;
       s1_empty_q <= band_tok_empty;
+      s1_kill_q  <= band_tok_kill;
     end
   end
 
@@ -183,6 +187,7 @@ module cln_term #(
   // t1 stage
   reg t1_valid_q;
   reg t1_empty_q;
+  reg t1_kill_q;
   reg t1_first_q;
   reg t1_last_q;
   reg t1_err_q;
@@ -202,9 +207,11 @@ module cln_term #(
     if (!rst_n) begin
       t1_valid_q <= 1'b0;
       t1_empty_q <= 1'b0;
+      t1_kill_q  <= 1'b0;
     end else if (arr_pipe_adv) begin
       t1_valid_q <= s1_valid_q;
       t1_empty_q <= s1_empty_q;
+      t1_kill_q  <= s1_kill_q;
     end
   end
 
@@ -248,6 +255,7 @@ module cln_term #(
   // p1 stage
   reg              p1_valid_q;
   reg              p1_empty_q;
+  reg              p1_kill_q;
   reg              p1_first_q;
   reg              p1_last_q;
   reg              p1_err_q;
@@ -270,9 +278,11 @@ module cln_term #(
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
       p1_empty_q <= 1'b0;
+      p1_kill_q  <= 1'b0;
     end else begin
       p1_valid_q <= arr_pipe_adv && t1_valid_q;
       p1_empty_q <= arr_pipe_adv && t1_empty_q;
+      p1_kill_q  <= arr_pipe_adv && t1_kill_q;
     end
   end
 
@@ -321,6 +331,7 @@ module cln_term #(
   // p2 stage
   reg                p2_valid_q;
   reg                p2_empty_q;
+  reg                p2_kill_q;
   reg                p2_first_q;
   reg                p2_last_q;
   reg                p2_err_q;
@@ -343,9 +354,11 @@ module cln_term #(
     if (!rst_n) begin
       p2_valid_q <= 1'b0;
       p2_empty_q <= 1'b0;
+      p2_kill_q  <= 1'b0;
     end else begin
       p2_valid_q <= p1_valid_q;
       p2_empty_q <= p1_empty_q;
+      p2_kill_q  <= p1_kill_q;
     end
   end
 
@@ -489,6 +502,7 @@ module cln_term #(
   // p3 stage
   reg               p3_valid_q;
   reg               p3_empty_q;
+  reg               p3_kill_q;
   reg               p3_first_q;
   reg               p3_last_q;
   reg               p3_err_q;
@@ -520,9 +534,11 @@ module cln_term #(
     if (!rst_n) begin
       p3_valid_q <= 1'b0;
       p3_empty_q <= 1'b0;
+      p3_kill_q  <= 1'b0;
     end else begin
       p3_valid_q <= p2_valid_q;
       p3_empty_q <= p2_empty_q;
+      p3_kill_q  <= p2_kill_q;
     end
   end
 
@@ -591,7 +607,8 @@ module cln_term #(
 
   wire job_err = (!p3_first_q && job_err_q) || p3_err_q;
   wire stop = reject || zdrop;
-  wire finish = step_live && (p3_last_q || stop);
+  // a kill token computed nothing, so it ends the job without a stop to the band
+  wire finish = step_live && (p3_last_q || stop || p3_kill_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,9 +619,9 @@ module cln_term #(
       term_stop_seq <= 2'd0;
       term_cells <= 7'd0;
     end else begin
-      term_stop <= step_live && stop && !p3_last_q;
+      term_stop <= step_live && stop && !p3_last_q && !p3_kill_q;
       term_stop_seq <= p3_seq;
-      term_cells <= step_live ? p3_cells_q : 7'd0;
+      term_cells <= (step_live && !p3_kill_q) ? p3_cells_q : 7'd0;
       if (step_live) begin
         job_drop_q  <= finish;
         job_err_q   <= job_err;
@@ -616,6 +633,8 @@ module cln_term #(
   // p4 stage, the result
   reg               p4_valid_q;
   reg               p4_empty_q;
+  reg               p4_kill_q;
+  reg               p4_no_rows_q;
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
   reg               p4_cigar_q;
@@ -645,9 +664,14 @@ module cln_term #(
     if (!rst_n) begin
       p4_valid_q <= 1'b0;
       p4_empty_q <= 1'b0;
+      p4_kill_q <= 1'b0;
+      p4_no_rows_q <= 1'b0;
     end else begin
       p4_valid_q <= finish;
       p4_empty_q <= p3_empty_q;
+      p4_kill_q <= p3_kill_q;
+      // killed before step 0, so the job sent no pointer row
+      p4_no_rows_q <= p3_kill_q && p3_first_q;
     end
   end
 
@@ -726,6 +750,8 @@ module cln_term #(
     res_spans = 1'b0;
     if (p4_empty_q) begin
       res_status = p4_status_q;
+    end else if (p4_kill_q) begin
+      res_status = CLN_ST_ABORTED;
     end else if (p4_err_q) begin
       res_status = CLN_ST_SEQ_READ_ERR;
     end else if (p4_cigar_q && p4_far_q) begin
@@ -745,7 +771,7 @@ module cln_term #(
   end
 
   // the walk starts from the result cell of an alignment that has one
-  wire res_rows = p4_cigar_q && !p4_empty_q;
+  wire res_rows = p4_cigar_q && !p4_empty_q && !p4_no_rows_q;
   wire res_walk = res_rows && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
   wire [16:0] res_step = {1'b0, res_qend} + {1'b0, res_tend} - 17'd2;

@@ -85,6 +85,7 @@ module cln_disp #(
     output wire [31:0] disp_tag_rsize,
     output wire [31:0] disp_tag_abort,
     output wire [31:0] disp_tag_squash,
+    output wire [31:0] disp_tag_kill,
     input  wire        wr_release_valid,
     input  wire [ 4:0] wr_release_tag
 );
@@ -818,8 +819,21 @@ module cln_disp #(
     end
   end
 
+  // engines stop the jobs of aborted and reset queues wherever they hold them
+  reg [NUM_TAGS-1:0] disp_tag_kill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_tag_kill_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      disp_tag_kill_q <= disp_tag_busy_q & (disp_tag_abort_q | disp_tag_squash_q);
+    end
+  end
+
+  assign disp_tag_kill = disp_tag_kill_q;
+
   assign disp_unpin_valid = disp_unpin_valid_q;
-  assign disp_unpin_slot  = disp_unpin_slot_q;
-  assign disp_unpin_copy  = disp_unpin_copy_q;
+  assign disp_unpin_slot = disp_unpin_slot_q;
+  assign disp_unpin_copy = disp_unpin_copy_q;
 
 endmodule
