@@ -4,3 +4,4 @@ public_flat_rd -module "cln_band" -var "band_tok_valid"
 public_flat_rd -module "cln_band" -var "band_tok_first"
 public_flat_rd -module "cln_band" -var "band_tok_last"
 public_flat_rd -module "cln_band" -var "term_stop"
+public_flat_rd -module "cln_tb" -var "walk_state_q"

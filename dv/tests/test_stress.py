@@ -1,9 +1,16 @@
+from cocotb.triggers import RisingEdge
+
 from driver import GLOBAL, SEMI, Host, dna_profile, model_align, model_seq, mutate, qreg, race_logic_profile, random_dna
 from env import BEAT_BYTES, DEFS, ENTRY_BYTES, testcase
 from test_review import check_invariants
 
 # cycles after the CTRL write in which a completion already on its way may still be issued
 RESET_SLACK = 16
+# cycles after the CTRL write within which an engine reports a running job of an aborted queue
+ABORT_BOUND = 64
+# cycles from a job's first read to its step 0, with room for the start band
+START_WAIT = 300
+WALK_RUN = 1
 HOLD_LATENCY = 3000
 LONG = 1100
 
@@ -548,72 +555,164 @@ async def test_queue_reset_every_stage(env):
     print("QUEUE_RESET " + " ".join(f"{stage.replace(' ', '_')}={cycles}" for stage, cycles in durations.items()))
 
 
-async def abort_round(env, host, traffic, lite, running, queue=2):
-    # one running job per engine, a bound one behind each and one more waiting
+class EnginePorts:
+    # bindings and first result offers on every engine port, by cycle
+    def __init__(self, env):
+        self.env = env
+        self.binds = []
+        self.offers = []
+        self.task = env.start_task(self.watch())
+
+    async def watch(self):
+        env = self.env
+        dut = env.dut
+        edge = RisingEdge(dut.clk)
+        offered = [None] * env.num_engines
+        while True:
+            await edge
+            valid = int(dut.disp_job_valid.value)
+            if valid:
+                self.binds.append((env.cycle, valid.bit_length() - 1, int(dut.disp_job_tag.value)))
+            results = int(dut.eng_res_valid.value)
+            tags = int(dut.eng_res_tag.value)
+            for engine in range(env.num_engines):
+                tag = tags >> 5 * engine & 0x1F if results >> engine & 1 else None
+                if tag is not None and tag != offered[engine]:
+                    self.offers.append((env.cycle, engine, tag))
+                offered[engine] = tag
+
+    def bound(self, engine, since):
+        return [tag for cycle, where, tag in self.binds if where == engine and cycle >= since]
+
+    def offer(self, engine, tag, since):
+        return min((cycle for cycle, where, seen in self.offers if where == engine and seen == tag and cycle >= since),
+                   default=None)
+
+    def stop(self):
+        self.task.cancel()
+
+
+def walking(env, engine):
+    return int(env.dut.g_engine[engine].u_engine.g_tb.u_tb.walk_state_q.value) == WALK_RUN
+
+
+async def abort_round(env, host, traffic, lite, running, others, extra=True, hold=False, queue=2):
+    # one running job per engine, then jobs of another queue and of the aborted queue bound behind them
     all_engines = everyone(env)
+    ports = EnginePorts(env)
+    mark = env.cycle
+    traffic.aw_held = hold
     for engine, job in enumerate(running):
         await host.write(DEFS.REG_ENG_PARK, all_engines & ~(1 << engine))
         await host.submit(job)
-        await poll(env, host, DEFS.REG_ENG_STATUS, lambda value, engine=engine: value >> 8 + engine & 1,
-                   f"engine {engine} taking a job")
-    rng = env.rng
-    extra = []
-    for _ in range(len(running) + 1):
-        query, target = related(rng, rng.randint(50, 200), 0.1)
-        extra.append(await host.submit(host.job(queue, query, target)))
+        await wait_for(env, lambda engine=engine: ports.bound(engine, mark), f"engine {engine} taking a job")
+        # parking the engine before the job's step 0 would hand it back
+        await wait_for(env, lambda job=job: traffic.first_read(job) is not None, "the running job's first read")
+        await env.cycles(START_WAIT)
+    tags = [ports.bound(engine, mark)[0] for engine in range(len(running))]
     await host.write(DEFS.REG_ENG_PARK, 0)
+    for job in others:
+        await host.submit(job)
+    rng = env.rng
+    extras = []
+    if extra:
+        for _ in range(len(running) + 1):
+            query, target = related(rng, rng.randint(50, 200), 0.1)
+            extras.append(await host.submit(host.job(queue, query, target)))
     await wait_for(env, lambda: all(traffic.first_read(job) is not None for job in running), "the first reads")
-    await env.cycles(400)
-    jobs = running + extra
-    for job in jobs:
+    if hold:
+        await wait_for(env, lambda: all(walking(env, engine) for engine in range(len(running))), "every walk")
+        await env.cycles(200)
+        env.check(all(walking(env, engine) for engine in range(len(running))),
+                  "a walk held by the write address channel ended before the abort")
+    else:
+        await env.cycles(400)
+    shared = sum(len(ports.bound(engine, mark)) > 1 for engine in range(len(running)))
+    for job in running + extras:
         job.accept = (DEFS.ST_ABORTED,)
     mark = env.cycle
-    await host.abort_queue(queue)
     control = qreg(queue, DEFS.QREG_CTRL)
+    releases = []
+
+    async def released():
+        # the write address channel stays held until every engine has given up its running job
+        await wait_for(env, lambda: any(cycle >= mark and addr == control for cycle, addr, _ in lite.writes),
+                       "the abort request")
+        request = min(cycle for cycle, addr, _ in lite.writes if cycle >= mark and addr == control)
+        for engine, tag in enumerate(tags):
+            await wait_for(env, lambda engine=engine, tag=tag: ports.offer(engine, tag, request) is not None,
+                           f"engine {engine} reporting its running job", limit=20_000)
+            releases.append(ports.offer(engine, tag, request) - request)
+        traffic.aw_held = False
+
+    watcher = env.start_task(released())
+    await host.abort_queue(queue)
     request = min(cycle for cycle, addr, value in lite.writes
                   if cycle >= mark and addr == control and value >> DEFS.QCTRL_ABORT & 1)
     idle = env.cycle
-    await host.wait_jobs(jobs)
+    await wait_for(env, lambda: len(releases) == len(tags), "every engine reporting its running job")
+    watcher.cancel()
+    jobs = running + extras
+    await host.wait_jobs(jobs + others)
+    ports.stop()
+    for job in running:
+        env.check(job.entry["status"] == DEFS.ST_ABORTED, f"a running {len(job.query)}x{len(job.target)} "
+                  f"job completed {job.entry['status']:#x} after the abort")
+    for job in others:
+        env.check(job.entry["status"] == DEFS.ST_OK, f"a job of queue {job.queue} behind an aborted job "
+                  f"completed {job.entry['status']:#x}")
+    env.check(shared > 0, "no job was bound behind a running job before the abort")
+    for engine, cycles in enumerate(releases):
+        env.check(cycles <= ABORT_BOUND, f"engine {engine} reported its aborted job {cycles} cycles after the "
+                  f"request, more than {ABORT_BOUND}")
     aborted = [job for job in jobs if job.entry["status"] == DEFS.ST_ABORTED]
-    latest = max((job.entry_cycle for job in aborted), default=request)
-    return jobs, aborted, latest - request, idle - request
+    latest = max(job.entry_cycle for job in running) - request
+    env.log.info("%d of %d engines held further jobs at the abort", shared, len(running))
+    return jobs, aborted, max(releases), latest, idle - request
 
 
 @testcase(cycles=200_000)
 async def test_abort_running(env):
     rng = env.rng
     profiles = {0: dna_profile()}
-    host, traffic, lite = await start(env, profiles, {2: (4, 4)})
+    host, traffic, lite = await start(env, profiles, {2: (4, 4), 3: (4, 4)})
     figures = []
 
-    # score-only 20,000 x 20,000 jobs
+    def others(cigar=False):
+        return [host.job(3, *related(rng, rng.randint(100, 300), 0.1), cigar=cigar)
+                for _ in range(env.num_engines)]
+
+    # score-only 20,000 x 20,000 jobs in their forward pass
     running = []
     for engine in range(env.num_engines):
         mode = (GLOBAL, SEMI)[engine % 2]
         running.append(host.job(2, *related(rng, 20_000 if engine < 2 else 4000, 0.03), mode=mode,
                                 isolate=True))
-    jobs, aborted, latency, busy = await abort_round(env, host, traffic, lite, running)
-    for job in running:
-        env.check(job.entry["status"] == DEFS.ST_ABORTED, f"a running {len(job.query)}x{len(job.target)} "
-                  f"score-only job completed {job.entry['status']:#x} after the abort")
-    figures.append(f"score_only={latency} status_clear={busy}")
-    print(f"ABORT score-only last ABORTED completion {latency} cycles after the request, STATUS[2] clear "
-          f"within {busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
+    jobs, aborted, release, latency, busy = await abort_round(env, host, traffic, lite, running, others())
+    figures.append(f"score_only_release={release} score_only_completion={latency} status_clear={busy}")
+    print(f"ABORT score-only engine release {release} cycles, last ABORTED completion {latency} cycles after "
+          f"the request, STATUS[2] clear within {busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
 
-    # CIGAR jobs, one spanning three tiles and one in a single tile
+    # CIGAR jobs in their forward pass, one longer than the pointer store and one of 1,020 steps
     await host.set_ctrl(2, enable=True)
     running = []
     for engine in range(env.num_engines):
         length = LONG if engine % 2 == 0 else 510
         running.append(host.job(2, *related(rng, length, 0.1), cigar=True, isolate=True))
-    jobs, aborted, latency, busy = await abort_round(env, host, traffic, lite, running)
-    for job in running:
-        if len(job.query) == LONG:
-            env.check(job.entry["status"] == DEFS.ST_ABORTED, f"a running 3-tile CIGAR job completed "
-                      f"{job.entry['status']:#x} after the abort")
-    figures.append(f"cigar={latency} status_clear={busy}")
-    print(f"ABORT CIGAR last ABORTED completion {latency} cycles after the request, STATUS[2] clear within "
-          f"{busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
+    jobs, aborted, release, latency, busy = await abort_round(env, host, traffic, lite, running, others(True))
+    figures.append(f"cigar_release={release} cigar_completion={latency} status_clear={busy}")
+    print(f"ABORT CIGAR engine release {release} cycles, last ABORTED completion {latency} cycles after the "
+          f"request, STATUS[2] clear within {busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
+
+    # CIGAR jobs of 1,020 steps in their traceback walk, held by the write address channel
+    await host.set_ctrl(2, enable=True)
+    running = [host.job(2, *related(rng, 510, 0.1), cigar=True, isolate=True) for _ in range(env.num_engines)]
+    jobs, aborted, release, latency, busy = await abort_round(env, host, traffic, lite, running, others(True),
+                                                              extra=False, hold=True)
+    figures.append(f"walk_release={release} walk_completion={latency} status_clear={busy}")
+    print(f"ABORT walk engine release {release} cycles, last ABORTED completion {latency} cycles after the "
+          f"request with the write address channel held until every engine released, STATUS[2] clear within "
+          f"{busy} cycles")
 
     # the queue runs again
     await host.set_ctrl(2, enable=True)
