@@ -12,8 +12,10 @@ RIGHT, DOWN = 0, 1
 SRC_DIAG, SRC_INS, SRC_DEL, SRC_ZERO = 0, 1, 2, 3
 DEL_OPEN, INS_OPEN = 4, 8
 OP_M, OP_I, OP_D = 0, 1, 2
-ST_OK, ST_BELOW_MIN = 0x00, 0x01
+ST_OK, ST_BELOW_MIN, ST_ABORTED = 0x00, 0x01, 0x02
 WATCHDOG_CYCLES = 200000
+# cycles from the kill mark to the result taken, with the writer taking words and results at random
+KILL_CYCLES = 32
 SEED_OFFSET = int(os.environ.get("CLN_SEED_OFFSET", "0"))
 
 
@@ -190,6 +192,9 @@ class Bench:
         self.term_lat = term_lat
         self.walk_cycles = {}
         self.stall_cycles = 0
+        # tag and cycles after its walk starts at which the job is killed, and the cycles to its result
+        self.kill = None
+        self.kill_cycles = None
 
     def fail(self, text):
         raise AssertionError(f"{text} (seed {self.seed})")
@@ -200,7 +205,7 @@ class Bench:
         for name in ("tb_row_valid", "tb_row_first", "tb_row_move", "tb_row_ptr", "term_res_valid",
                      "term_res_tag", "term_res_status", "term_res_flags", "term_res_score", "term_res_qend",
                      "term_res_tend", "term_res_rows", "term_res_walk", "term_res_local", "term_res_step",
-                     "term_res_k", "wr_cig_ready", "wr_res_ready"):
+                     "term_res_k", "wr_cig_ready", "wr_res_ready", "eng_tag_kill"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
@@ -228,6 +233,17 @@ class Bench:
         dut.term_res_rows.value = int(job.has_rows)
         dut.term_res_walk.value = int(job.walk)
         dut.term_res_local.value = int(job.local)
+
+    def check_killed(self, job, fields, words):
+        want_words = job.expected_words()
+        got = [word for word, _, _ in words]
+        if got != want_words[:len(got)] or len(got) == len(want_words):
+            self.fail(f"killed job {job.tag}: {len(got)} words, not a strict prefix of its {len(want_words)}")
+        want = {"tag": job.tag, "status": ST_ABORTED, "flags": 0, "score": 0, "qstart": 0, "qend": 0,
+                "tstart": 0, "tend": 0, "words": 0}
+        for name, value in want.items():
+            if fields[name] != value:
+                self.fail(f"killed job {job.tag}: result {name} {fields[name]}, expected {value}")
 
     def check_result(self, job, fields, words):
         want_words = job.expected_words()
@@ -265,6 +281,7 @@ class Bench:
         words = []
         done = 0
         cycle = 0
+        kill_cycle = None
         while done < len(jobs):
             await FallingEdge(dut.clk)
             cycle += 1
@@ -298,11 +315,23 @@ class Bench:
                 job_words = [word for word in words if word[1] == job.tag]
                 if len(job_words) != len(words):
                     self.fail(f"job {job.tag}: words of another job in its stream")
-                self.check_result(job, fields, words)
+                if self.kill is not None and job.tag == self.kill[0]:
+                    self.check_killed(job, fields, words)
+                    self.kill_cycles = cycle - kill_cycle
+                    dut.eng_tag_kill.value = 0
+                    self.kill = None
+                else:
+                    self.check_result(job, fields, words)
                 if job.tag in walk_start:
                     self.walk_cycles[job.tag] = cycle - walk_start[job.tag]
                 words = []
                 done += 1
+
+            # kill during the walk
+            if self.kill is not None and kill_cycle is None and self.kill[0] in walk_start and \
+                    cycle == walk_start[self.kill[0]] + self.kill[1]:
+                dut.eng_tag_kill.value = 1 << self.kill[0]
+                kill_cycle = cycle
 
             # term side, results in job order after their latency
             if term_head is None and result_queue and result_queue[0][0] <= cycle:
@@ -456,6 +485,20 @@ async def test_long_short_long(dut):
     await bench.run(jobs)
     assert bench.stall_cycles > 0, "the store never filled"
     dut._log.info(f"{bench.stall_cycles} stalled steps")
+
+
+@cocotb.test()
+async def test_walk_kill(dut):
+    """A walk killed midway ends as ABORTED within the bound and frees its end for the jobs after it."""
+    bench = await start_bench(dut, 26, row_idle=0.0, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [Job(rng, 1, runs_for(rng, "choppy", 1020), extra=3, wander=0.2)]
+    jobs += [random_job(rng, tag, 1000, score_only_rate=0.0, below_rate=0.0) for tag in range(2, 8)]
+    bench.kill = (1, 120)
+    await bench.run(jobs)
+    dut._log.info(f"killed walk reported {bench.kill_cycles} cycles after its kill")
+    assert bench.kill_cycles is not None, "the killed job was not reported"
+    assert bench.kill_cycles <= KILL_CYCLES, f"killed walk reported after {bench.kill_cycles} cycles"
 
 
 @cocotb.test()
