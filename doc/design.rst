@@ -201,10 +201,10 @@ step 0. A walk whose tag is killed stops within two cycles, pushes no further wo
 store and offers its result as ``ABORTED`` once the words already queued have been taken. A result that
 reaches the traceback unit with its tag killed passes without a walk.
 
-From the CTRL write handshake the abort or reset mark takes 2 cycles, the two registers of the kill
-vector 2 more and the band or walker 1 more. The final token reaches the result queue of the
-termination unit 8 cycles later, so a running job leaves the array 13 cycles and its result reaches the
-traceback unit about 15 cycles after the request, well inside the 64 cycles of the specification.
+The abort or reset mark is set 2 cycles after the CTRL write handshake, and the kill vector adds two
+registers and the band or walker one more. A killed forward pass reaches the result queue of the
+termination unit 8 cycles after its last token, so an engine that holds nothing ahead of the job offers
+its result about 15 cycles after the request, well inside the 64 cycles of the specification.
 
 Profile store
 ~~~~~~~~~~~~~

@@ -593,9 +593,9 @@ already issued for the job still return and are discarded. CIGAR words that the 
 the writer are dropped, and the up to 4 words queued at the engine's output are discarded by the writer.
 The job then leaves its engine with its result marked ``ABORTED``, behind at most the result of one job
 ahead of it on the same engine. An aborted job gets its one ``ABORTED`` completion, and a job of a reset
-queue is released without a write. A job that is bound to an engine but not yet started is stopped the
-same way at its step 0, once its start band has arrived. Jobs of other queues on the engine are not
-affected.
+queue is released without a write. A job of the queue that is bound to an engine but has not started is
+stopped at its step 0, so it waits for the job ahead of it on that engine. Jobs of other queues on the
+engine are not affected.
 
 A completion entry whose write returns an error sets the queue's fatal bit and ``IRQ_STATUS[10]``. The
 tail still moves past that entry, and ``COUNT`` and coalescing do not count it. A fatal
