@@ -10,6 +10,7 @@ RESET_SLACK = 16
 ABORT_BOUND = 64
 # cycles from a job's first read to its step 0, with room for the start band
 START_WAIT = 300
+CIGAR_RUNNING = 3000
 WALK_RUN = 1
 HOLD_LATENCY = 3000
 LONG = 1100
@@ -693,12 +694,10 @@ async def test_abort_running(env):
     print(f"ABORT score-only engine release {release} cycles, last ABORTED completion {latency} cycles after "
           f"the request, STATUS[2] clear within {busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
 
-    # CIGAR jobs in their forward pass, one longer than the pointer store and one of 1,020 steps
+    # CIGAR jobs in their forward pass, long enough to outlast the setup of every engine
     await host.set_ctrl(2, enable=True)
-    running = []
-    for engine in range(env.num_engines):
-        length = LONG if engine % 2 == 0 else 510
-        running.append(host.job(2, *related(rng, length, 0.1), cigar=True, isolate=True))
+    running = [host.job(2, *related(rng, CIGAR_RUNNING, 0.1), cigar=True, isolate=True)
+               for _ in range(env.num_engines)]
     jobs, aborted, release, latency, busy = await abort_round(env, host, traffic, lite, running, others(True))
     figures.append(f"cigar_release={release} cigar_completion={latency} status_clear={busy}")
     print(f"ABORT CIGAR engine release {release} cycles, last ABORTED completion {latency} cycles after the "
