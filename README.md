@@ -42,8 +42,9 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   walker that retires up to two moves per cycle while the array computes the next job, the start cell of
   local jobs, and CIGAR words written to the end of the result buffer with the overflow and write-error
   statuses of the specification.
-- Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
-  another engine with their pins.
+- Queue drain, abort and reset, which stop the queue's running jobs on their engines within 64 cycles, in
+  the forward pass or the traceback walk, and engine park, which hands the jobs an engine has not started
+  to another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
   SymbiYosys proofs of pin-count conservation and tag life.
 
@@ -99,8 +100,9 @@ default build (four engines of 64 cells).
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
-| queue abort with a 20,000 x 20,000 score-only job running, request to the last ``ABORTED`` completion | not specified | 40,010 cycles | `make test` (`test_abort_running`) |
-| queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 4,309, 3,511, 235, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
+| queue abort, request to the engine's result for its running job, in the forward pass of 20,000 x 20,000 score-only and 3,000 x 3,000 CIGAR jobs and in a held walk of 1,018 steps | 64 cycles | 14, 14 and 9 cycles (asserted) | `make test` (`test_abort_running`) |
+| queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 119 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
+| queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 4,036, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 | mutants of the rows run at the top level | killed or waived | 9 killed, 12 survived, 1 does not build (before the park hand-back was merged) | `make mutants` |
@@ -123,8 +125,9 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
   stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
   at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
-- An abort or a queue reset lets the queue's running job run to its end, so a 20,000 x 20,000 job delays
-  the abort by about 40,000 cycles. The specification gives no bound.
+- A job of an aborted or reset queue that is bound to an engine behind a job of another queue is stopped
+  only at its own step 0, so the abort or reset waits for the job ahead of it (4,036 cycles in the bound
+  stage of `test_queue_reset_every_stage`, behind a 2,000 x 2,000 job).
 - With every engine parked, one queue holds at most 19 jobs in flight, not 32. The specification does not
   state this limit.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
