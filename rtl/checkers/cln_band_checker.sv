@@ -150,7 +150,7 @@ module cln_band_checker #(
 
   kill_token_without_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kill_now |-> !arr_adv && band_tok_valid && band_tok_kill && arr_pipe_adv);
+      kill_now |-> !arr_adv && !band_tok_valid && band_tok_kill && arr_pipe_adv);
 
   kill_ends_job :
   assert property (@(posedge clk) disable iff (!rst_n) kill_now |=> !cj_active_q || $past(

@@ -110,14 +110,16 @@ module cln_tb_checker #(
   word_has_length :
   assert property (@(posedge clk) disable iff (!rst_n) eng_cig_valid |-> eng_cig_word[31:4] != '0 && eng_cig_word[3:0] <= 4'd2);
 
-  // a killed walk ends within two cycles and pushes no word after its mark is sampled
+  // a killed walk ends within two cycles and pushes no word after the cycle its mark is sampled in
   kill_ends_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       (walk_state_q == WALK_RUN || walk_state_q == WALK_FLUSH) && eng_tag_kill[walk_tag_q] |->
       ##[1:2] (walk_state_q == WALK_DRAIN || walk_state_q == WALK_IDLE));
 
   no_word_after_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_kill_q && walk_state_q != WALK_IDLE |-> !cig_push);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_kill_q && $past(
+      walk_kill_q
+  ) |-> !cig_push);
 
   // fetch slots
   slot_on_arrival :

@@ -185,24 +185,27 @@ module cln_band #(
       (cj_syms_left_q != 17'd0);
   wire item_ok = (!row_need || lane_qrow_valid) && (!sym_need || lane_tsym_valid);
 
-  wire stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
+  wire term_stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
 
-  // kill of the running job, ends it like a stop and sends one last token without a step
-  wire kill_now = cj_active_q && cj_kill_q && !stop_now;
+  // kill of the running job, a stop with one last token to the term unit that takes no step
+  wire kill_now = cj_active_q && cj_kill_q && !term_stop_now;
+  wire stop_now = term_stop_now || kill_now;
+  assign band_tok_kill = kill_now;
+
   wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
   // pointer rows go to the store for steps 0 to 1,023 of a cigar job
   wire cj_rows = cj_cigar_q && (cj_step_q < STORE_STEPS);
   wire row_hold = cj_rows && tb_row_stall;
 
-  assign arr_adv = cj_active_q && !stop_now && !kill_now && item_ok && !row_hold;
+  assign arr_adv = cj_active_q && !stop_now && item_ok && !row_hold;
   wire cj_done = arr_adv && !cj_more;
   // a stalled step also freezes the residue and tree stages, so kmax in the term always belongs to step t-2
-  assign arr_pipe_adv = !cj_active_q || arr_adv || stop_now || kill_now;
+  assign arr_pipe_adv = !cj_active_q || arr_adv || stop_now;
 
   // job start
   wire credit_ok = band_credit_q != CREDIT_MAX;
-  wire loop_free = !cj_active_q || cj_done || stop_now || kill_now;
+  wire loop_free = !cj_active_q || cj_done || stop_now;
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
   // a cigar job waits for its end of the store, and for the first row of the cigar job before it
   wire store_ok = !nj_cigar_q || (tb_start_ok && !tb_pend_q);
@@ -211,7 +214,7 @@ module cln_band #(
   wire job_start = start_run || start_empty;
 
   assign arr_load   = start_run;
-  assign band_flush = ((stop_now || kill_now) && cj_items_left) || (start_empty && nj_items_q);
+  assign band_flush = (stop_now && cj_items_left) || (start_empty && nj_items_q);
 
   // shadow intake
   wire rows_free = !cj_active_q || (cj_rows_left_q == 17'd0);
@@ -412,7 +415,7 @@ module cln_band #(
         arr_move_next <= nj_move_q;
         arr_live <= nj_live_q;
         band_tok_mat <= nj_mat_q;
-      end else if (stop_now || kill_now || cj_done) begin
+      end else if (stop_now || cj_done) begin
         cj_active_q <= 1'b0;
         cj_rows_left_q <= 17'd0;
         cj_syms_left_q <= 17'd0;
@@ -511,8 +514,7 @@ module cln_band #(
 
   // step token
   wire [POS_W-1:0] kend_pos = {3'd0, cj_qlen_q} - 1'b1 - cj_i0_q;
-  assign band_tok_valid = arr_adv || kill_now;
-  assign band_tok_kill = kill_now;
+  assign band_tok_valid = arr_adv;
   assign band_tok_empty = start_empty;
   assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
   assign band_tok_last = !cj_more;

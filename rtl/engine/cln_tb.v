@@ -318,11 +318,11 @@ module cln_tb #(
   wire take_b = !end_b && ((op_b == op_a) || !push_a);
   wire push_b = take_b && (op_b != op_a);
 
-  // a killed walk takes no further move and pushes no further word
-  wire walk_cut = walk_run && walk_kill_q;
+  // a killed walk is cut after at most one more move and its result is reported as aborted
+  wire walk_cut = walk_kill_q && ((walk_state_q == WALK_RUN) || (walk_state_q == WALK_FLUSH));
 
   // walker step
-  wire walk_go = walk_run && win_ok && cig_ready && !walk_kill_q;
+  wire walk_go = walk_run && win_ok && cig_ready;
   wire walk_move = walk_go && !end_a;
   wire walk_done = walk_go && end_a;
   wire [T_W-1:0] t_new = take_b ? t_b : t_a;
@@ -367,7 +367,7 @@ module cln_tb #(
 
   // run merge
   wire [LEN_W-1:0] len_a = push_a ? {{(LEN_W - 1) {1'b0}}, 1'b1} : run_len_q + 1'b1;
-  wire flush_push = (walk_state_q == WALK_FLUSH) && (run_len_q != {LEN_W{1'b0}}) && !walk_kill_q;
+  wire flush_push = (walk_state_q == WALK_FLUSH) && (run_len_q != {LEN_W{1'b0}});
   reg cig_push;
   reg [1:0] cig_op;
   reg [LEN_W-1:0] cig_len;
@@ -407,12 +407,11 @@ module cln_tb #(
   assign eng_cig_valid = cig_out_valid;
   assign {eng_cig_first, eng_cig_tag, eng_cig_word} = cig_out_data;
 
-  // result intake, a killed result passes without a walk
-  wire res_killed = eng_tag_kill[term_res_tag];
+  // result intake
   wire res_take = term_res_valid && tb_res_ready;
-  wire res_walk = res_take && term_res_walk && !res_killed;
-  wire res_pass = res_take && !(term_res_walk && !res_killed);
-  wire res_free = res_take && term_res_rows && !(term_res_walk && !res_killed);
+  wire res_walk = res_take && term_res_walk;
+  wire res_pass = res_take && !term_res_walk;
+  wire res_free = res_take && term_res_rows && !term_res_walk;
   assign tb_res_ready = (walk_state_q == WALK_IDLE) && !eng_res_valid;
   wire out_load = (walk_state_q == WALK_DRAIN) && (cig_count == 0) && !eng_res_valid;
 
@@ -429,8 +428,6 @@ module cln_tb #(
       first_word_q <= 1'b0;
     end else begin
       fetch_pend_q <= fetch_issue;
-      // the sampled bit belongs to the walk before for one cycle after a new walk is taken
-      walk_kill_q  <= !res_walk && eng_tag_kill[walk_tag_q];
       case (walk_state_q)
         WALK_IDLE: begin
           if (res_walk) begin
@@ -451,18 +448,13 @@ module cln_tb #(
             walk_state_q <= WALK_FLUSH;
             fetch_more_q <= 1'b0;
           end
-          if (walk_cut) begin
-            walk_state_q <= WALK_DRAIN;
-            fetch_more_q <= 1'b0;
-            run_len_q <= {LEN_W{1'b0}};
-          end
           if (walk_move) begin
             run_len_q <= take_b ? (push_b ? {{(LEN_W - 1) {1'b0}}, 1'b1} : len_a + 1'b1) : len_a;
           end
           slot_valid_q <= slot_valid_new;
         end
         WALK_FLUSH: begin
-          if (cig_ready || walk_kill_q) begin
+          if (cig_ready) begin
             walk_state_q <= WALK_DRAIN;
             run_len_q <= {LEN_W{1'b0}};
           end
@@ -476,6 +468,15 @@ module cln_tb #(
       if (cig_push && cig_ready) begin
         word_count_q <= word_count_q + 1'b1;
         first_word_q <= 1'b0;
+      end
+
+      // kill
+      walk_kill_q <= !res_walk && eng_tag_kill[walk_tag_q];
+      if (walk_cut) begin
+        walk_state_q <= WALK_DRAIN;
+        fetch_more_q <= 1'b0;
+        run_len_q <= {LEN_W{1'b0}};
+        word_count_q <= {LEN_W{1'b0}};
       end
     end
   end
@@ -510,6 +511,14 @@ module cln_tb #(
     if (walk_move) begin
       run_op_q <= take_b ? op_b : op_a;
     end
+    if (walk_cut) begin
+      walk_status_q <= CLN_ST_ABORTED;
+      walk_flags_q  <= 8'd0;
+      walk_score_q  <= 32'd0;
+      walk_qend_q   <= 16'd0;
+      walk_tend_q   <= 16'd0;
+      walk_local_q  <= 1'b0;
+    end
   end
 
   // result out
@@ -527,17 +536,7 @@ module cln_tb #(
   end
 
   always @(posedge clk) begin
-    if (res_pass && res_killed) begin
-      eng_res_tag <= term_res_tag;
-      eng_res_status <= CLN_ST_ABORTED;
-      eng_res_flags <= 8'd0;
-      eng_res_score <= 32'd0;
-      eng_res_qstart <= 16'd0;
-      eng_res_qend <= 16'd0;
-      eng_res_tstart <= 16'd0;
-      eng_res_tend <= 16'd0;
-      eng_res_words <= 32'd0;
-    end else if (res_pass) begin
+    if (res_pass) begin
       eng_res_tag <= term_res_tag;
       eng_res_status <= term_res_status;
       eng_res_flags <= term_res_flags;
@@ -546,16 +545,6 @@ module cln_tb #(
       eng_res_qend <= term_res_qend;
       eng_res_tstart <= 16'd0;
       eng_res_tend <= term_res_tend;
-      eng_res_words <= 32'd0;
-    end else if (out_load && walk_kill_q) begin
-      eng_res_tag <= walk_tag_q;
-      eng_res_status <= CLN_ST_ABORTED;
-      eng_res_flags <= 8'd0;
-      eng_res_score <= 32'd0;
-      eng_res_qstart <= 16'd0;
-      eng_res_qend <= 16'd0;
-      eng_res_tstart <= 16'd0;
-      eng_res_tend <= 16'd0;
       eng_res_words <= 32'd0;
     end else if (out_load) begin
       eng_res_tag <= walk_tag_q;
@@ -576,7 +565,7 @@ module cln_tb #(
   always @(*) begin
     end_busy_new   = end_busy_q;
     end_result_new = end_result_q;
-    if (walk_done || walk_cut) begin
+    if (walk_done) begin
       end_busy_new[walk_end_q] = 1'b0;
     end
     if (res_take && term_res_rows) begin
@@ -584,6 +573,9 @@ module cln_tb #(
     end
     if (res_free) begin
       end_busy_new[result_end_q] = 1'b0;
+    end
+    if (walk_cut && walk_run) begin
+      end_busy_new[walk_end_q] = 1'b0;
     end
     if (tb_row_valid && tb_row_first) begin
       end_busy_new[next_end_q]   = 1'b1;

@@ -130,7 +130,7 @@ module cln_term #(
       s1_empty_q <= 1'b0;
       s1_kill_q  <= 1'b0;
     end else if (arr_pipe_adv) begin
-      s1_valid_q <= band_tok_valid;
+      s1_valid_q <= band_tok_valid || band_tok_kill;
       s1_empty_q <= band_tok_empty;
       s1_kill_q  <= band_tok_kill;
     end
@@ -634,7 +634,6 @@ module cln_term #(
   reg               p4_valid_q;
   reg               p4_empty_q;
   reg               p4_kill_q;
-  reg               p4_no_rows_q;
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
   reg               p4_cigar_q;
@@ -664,14 +663,11 @@ module cln_term #(
     if (!rst_n) begin
       p4_valid_q <= 1'b0;
       p4_empty_q <= 1'b0;
-      p4_kill_q <= 1'b0;
-      p4_no_rows_q <= 1'b0;
+      p4_kill_q  <= 1'b0;
     end else begin
       p4_valid_q <= finish;
       p4_empty_q <= p3_empty_q;
-      p4_kill_q <= p3_kill_q;
-      // killed before step 0, so the job sent no pointer row
-      p4_no_rows_q <= p3_kill_q && p3_first_q;
+      p4_kill_q  <= p3_kill_q;
     end
   end
 
@@ -700,6 +696,10 @@ module cln_term #(
     p4_row_v_q <= p3_row_v_q;
     p4_row_h_q <= p3_row_h_q;
     p4_row_j_q <= p3_row_j_q;
+    // a job killed before its step 0 sent no pointer row
+    if (p3_kill_q && p3_first_q) begin
+      p4_cigar_q <= 1'b0;
+    end
   end
 
   // result cell of the mode
@@ -771,7 +771,7 @@ module cln_term #(
   end
 
   // the walk starts from the result cell of an alignment that has one
-  wire res_rows = p4_cigar_q && !p4_empty_q && !p4_no_rows_q;
+  wire res_rows = p4_cigar_q && !p4_empty_q;
   wire res_walk = res_rows && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
   wire [16:0] res_step = {1'b0, res_qend} + {1'b0, res_tend} - 17'd2;
