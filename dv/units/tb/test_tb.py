@@ -202,12 +202,12 @@ class Bench:
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        dut.eng_tag_kill.value = 0
         for name in ("tb_row_valid", "tb_row_first", "tb_row_move", "tb_row_ptr", "term_res_valid",
                      "term_res_tag", "term_res_status", "term_res_flags", "term_res_score", "term_res_qend",
                      "term_res_tend", "term_res_rows", "term_res_walk", "term_res_local", "term_res_step",
                      "term_res_k", "wr_cig_ready", "wr_res_ready"):
             getattr(dut, name).value = 0
+        dut.eng_tag_kill.value = 0
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
         await FallingEdge(dut.clk)
