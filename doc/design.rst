@@ -190,16 +190,19 @@ they drain, and a read of a handed-back job never reaches the band.
 
 A job is stopped on its engine when the kill bit of its tag is set. ``disp_tag_kill`` is the OR of the
 abort and squash marks of busy tags, registered in the dispatcher and again at each engine. The band
-samples the bit of its running job one cycle later and, while the job is running, ends it as on a Z-drop
-stop: no further step is taken, the lane drops the rest of the job's streams, and one final step token
-marked as a kill (``band_tok_kill``) is sent to the termination unit without advancing the array. The
+samples the bit of its running job one cycle later and, while the job is running, treats it as a stop
+(``kill_now`` joins ``stop_now``). No further step is taken, the lane drops the rest of the job's streams,
+and ``band_tok_kill`` carries one last token to the termination unit without advancing the array. The
 termination unit ends the job on that token unless an earlier step has already ended it, and reports
-``ABORTED`` with zero score and spans. The pointer store end counts as taken only when the job sent its
-step 0 row. The kill of a freshly loaded job is ignored for its first cycle, because the sampled bit
-still belongs to the job before it. A job that the band holds in its next-job slot is stopped at its
-step 0. A walk whose tag is killed stops within two cycles, pushes no further word, frees its end of the
-store and offers its result as ``ABORTED`` once the words already queued have been taken. A result that
-reaches the traceback unit with its tag killed passes without a walk.
+``ABORTED`` with zero score and spans. The job counts as holding an end of the pointer store only when it
+sent its step 0 row. The kill of a freshly loaded job is ignored for its first cycle, because the sampled
+bit still belongs to the job before it. A job that the band holds in its next-job slot is stopped at its
+step 0.
+
+The walker samples the kill bit of its walk in the same way. A killed walk is cut in the next cycle, after
+at most one more move, pushes no further word, frees its end of the store and offers its result as
+``ABORTED`` with zero fields once the words already queued have been taken. A result that is taken for a
+walk while its tag is killed is cut two cycles later.
 
 The abort or reset mark is set 2 cycles after the CTRL write handshake, and the kill vector adds two
 registers and the band or walker one more. A killed forward pass reaches the result queue of the
