@@ -112,8 +112,8 @@ The stop of a killed job is checked where it happens. ``cln_band_checker`` asser
 whose kill bit is set stops on the next cycle with a token that advances no step (``kill_stops_job``,
 ``kill_token_without_step``, ``kill_ends_job``), ``cln_term_checker`` that such a token ends its job with
 no stop sent back to the band (``kill_finishes``), and ``cln_tb_checker`` that a killed walk ends within
-two cycles and pushes no further word (``kill_ends_walk``, ``no_word_after_kill``). The one end of every
-killed tag follows from ``result_bound``, ``write_once`` and ``release_ended``.
+two cycles and pushes no word after the cycle it is cut in (``kill_ends_walk``, ``no_word_after_kill``).
+The one end of every killed tag follows from ``result_bound``, ``write_once`` and ``release_ended``.
 
 Coverage
 --------
