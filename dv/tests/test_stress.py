@@ -703,7 +703,7 @@ async def test_abort_running(env):
     print(f"ABORT CIGAR engine release {release} cycles, last ABORTED completion {latency} cycles after the "
           f"request, STATUS[2] clear within {busy} cycles, {len(aborted)} of {len(jobs)} jobs aborted")
 
-    # CIGAR jobs of 1,020 steps in their traceback walk, held by the write address channel
+    # CIGAR jobs of 1,018 steps in their traceback walk, held by the write address channel
     await host.set_ctrl(2, enable=True)
     running = [host.job(2, *related(rng, 510, 0.1), cigar=True, isolate=True) for _ in range(env.num_engines)]
     jobs, aborted, release, latency, busy = await abort_round(env, host, traffic, lite, running, others(True),
