@@ -42,9 +42,8 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   walker that retires up to two moves per cycle while the array computes the next job, the start cell of
   local jobs, and CIGAR words written to the end of the result buffer with the overflow and write-error
   statuses of the specification.
-- Queue drain, abort and reset. An abort or a reset stops the queue's running jobs on their engines within
-  64 cycles, in the forward pass or in the traceback walk.
-- Engine park, which hands the jobs an engine has not started to another engine with their pins.
+- Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
+  another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
   SymbiYosys proofs of pin-count conservation and tag life.
 
