@@ -588,8 +588,8 @@ Queue controls
 
 An abort or a queue reset stops every running job of the queue on its engine, whether it is in its
 forward pass or in its traceback walk. Within 64 cycles of the AXI4-Lite write that requests it, the job
-takes no further step, its lane stops fetching for it and its end of the pointer store is free. Reads
-already issued for the job still return and are discarded. CIGAR words that the engine has not handed to
+takes no further step or traceback move and its lane stops fetching for it. Reads already issued for the
+job still return and are discarded. CIGAR words that the engine has not handed to
 the writer are dropped, and the up to 4 words queued at the engine's output are discarded by the writer.
 The job then leaves its engine with its result marked ``ABORTED``, behind at most the result of one job
 ahead of it on the same engine. An aborted job gets its one ``ABORTED`` completion, and a job of a reset
