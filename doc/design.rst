@@ -166,6 +166,9 @@ Dispatcher and engines
    * - ``eng_cells[7n +: 7]``
      - in
      - cell updates counted this cycle
+   * - ``disp_tag_kill[31:0]``
+     - out
+     - per tag, the job's queue was aborted or reset, so an engine stops the job wherever it holds it
 
 ``eng_job_ready`` is high while the lane has room for a job. The dispatcher binds to the lowest-numbered
 ready engine that is not parked.
@@ -184,6 +187,27 @@ lane context flushed, so both streams drop the job's reads as they return, in re
 move on to the next job. The sequence number of a handed-back next job goes to the job after it. Flushed
 contexts, of handed-back and of stopped jobs, do not count toward ``eng_busy``, so a park completes while
 they drain, and a read of a handed-back job never reaches the band.
+
+A job is stopped on its engine when the kill bit of its tag is set. ``disp_tag_kill`` is the OR of the
+abort and squash marks of busy tags, registered in the dispatcher and again at each engine. The band
+samples the bit of its running job one cycle later and, while the job is running, treats it as a stop
+(``kill_now`` joins ``stop_now``). No further step is taken, the lane drops the rest of the job's streams,
+and ``band_tok_kill`` carries one last token to the termination unit without advancing the array. The
+termination unit ends the job on that token unless an earlier step has already ended it, and reports
+``ABORTED`` with zero score and spans. The job counts as holding an end of the pointer store only when it
+sent its step 0 row. The kill of a freshly loaded job is ignored for its first cycle, because the sampled
+bit still belongs to the job before it. A job that the band holds in its next-job slot is stopped at its
+step 0.
+
+The walker samples the kill bit of its walk in the same way. A killed walk is cut in the next cycle, after
+at most one more move, pushes no further word, frees its end of the store and offers its result as
+``ABORTED`` with zero fields once the words already queued have been taken. A result that is taken for a
+walk while its tag is killed is cut two cycles later.
+
+The abort or reset mark is set 2 cycles after the CTRL write handshake, and the kill vector adds two
+registers and the band or walker one more. A killed forward pass reaches the result queue of the
+termination unit 8 cycles after its last token, so an engine that holds nothing ahead of the job offers
+its result about 15 cycles after the request, well inside the 64 cycles of the specification.
 
 Profile store
 ~~~~~~~~~~~~~

@@ -112,12 +112,18 @@ to each result cell.
        ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
        ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_with_binding``, ``unpin_after_release``
 
+The stop of a killed job is checked where it happens. ``cln_band_checker`` asserts that a running job
+whose kill bit is set stops on the next cycle with a token that advances no step (``kill_stops_job``,
+``kill_token_without_step``, ``kill_ends_job``), ``cln_term_checker`` that such a token ends its job with
+no stop sent back to the band (``kill_finishes``), and ``cln_tb_checker`` that a killed walk ends within
+two cycles and pushes no word after the cycle it is cut in (``kill_ends_walk``, ``no_word_after_kill``).
+The one end of every killed tag follows from ``result_bound``, ``write_once`` and ``release_ended``.
+
 Netlist simulation
 ------------------
 
 ``make gls`` synthesizes ``cln_top`` for the ASAP7 RVT standard cells and simulates the netlist in Icarus
-Verilog. The top has one engine of 64 cells, which is the smallest that elaborates, because the band maximum
-tree of ``cln_term`` always takes 16 groups of four cells. Yosys reads the default build with slang and
+Verilog. The top has one engine of 64 cells. Yosys reads the default build with slang and
 keeps the hierarchy. Flops are mapped with ``dfflibmap`` and logic with ABC at a delay target of 2,080 ps,
 both from the typical-corner libraries, and the netlist is written to ``build/gls/cln_top_e1c64.v``.
 

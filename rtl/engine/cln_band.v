@@ -31,6 +31,7 @@ module cln_band #(
     output wire [         15:0] band_rewind_tsym,
     output wire                 band_busy,
     input  wire                 disp_park,
+    input  wire [         31:0] eng_tag_kill,
     output wire                 band_back,
     output wire [          4:0] band_back_tag,
     output wire                 arr_adv,
@@ -67,6 +68,7 @@ module cln_band #(
     output wire                 band_tok_empty,
     output wire                 band_tok_first,
     output wire                 band_tok_last,
+    output wire                 band_tok_kill,
     output wire                 band_tok_err,
     output wire [         15:0] band_tok_step,
     output wire [         15:0] band_tok_i0,
@@ -169,7 +171,9 @@ module cln_band #(
 
   // current job
   reg cj_active_q;
+  reg cj_kill_q;
   reg [1:0] cj_seq_q;
+  reg [4:0] cj_tag_q;
   reg [15:0] cj_qlen_q;
   reg [15:0] cj_tlen_q;
   reg [CELL_W-1:0] cj_width_q;
@@ -263,7 +267,13 @@ module cln_band #(
       (cj_syms_left_q != 17'd0);
   wire item_ok = (!row_need || lane_qrow_valid) && (!sym_need || lane_tsym_valid);
 
-  wire stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
+  wire term_stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
+
+  // kill of the running job, a stop with one last token to the term unit that takes no step
+  wire kill_now = cj_active_q && cj_kill_q && !term_stop_now;
+  wire stop_now = term_stop_now || kill_now;
+  assign band_tok_kill = kill_now;
+
   wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
   // pointer rows go to the store from a single pass and from every recompute
@@ -487,6 +497,7 @@ module cln_band #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cj_active_q <= 1'b0;
+      cj_kill_q <= 1'b0;
       cj_step_q <= {STEP_W{1'b0}};
       cj_last_q <= {STEP_W{1'b0}};
       cj_rows_left_q <= 17'd0;
@@ -497,6 +508,8 @@ module cln_band #(
       arr_live <= {NUM_CELLS{1'b0}};
       band_tok_mat <= {NUM_CELLS{1'b0}};
     end else begin
+      // the sampled bit belongs to the job before for one cycle after a load
+      cj_kill_q <= !arr_load && eng_tag_kill[cj_tag_q];
       if (arr_load) begin
         cj_active_q <= 1'b1;
         cj_step_q <= {STEP_W{1'b0}};
@@ -541,6 +554,7 @@ module cln_band #(
   always @(posedge clk) begin
     if (arr_load) begin
       cj_seq_q <= nj_seq_q;
+      cj_tag_q <= nj_tag_q;
       cj_qlen_q <= nj_qlen_q;
       cj_tlen_q <= nj_tlen_q;
       cj_width_q <= nj_width_q;
@@ -597,7 +611,7 @@ module cln_band #(
       tb_row_last <= bwd_tile_last && !bwd_refill_q;
       if (arr_load && nj_cigar_q && !nj_tiled_q) begin
         tb_pend_q <= 1'b1;
-      end else if (tb_row_first) begin
+      end else if (tb_row_first || (kill_now && (cj_step_q == {STEP_W{1'b0}}))) begin
         tb_pend_q <= 1'b0;
       end
     end

@@ -21,6 +21,7 @@ module cln_engine #(
     input  wire [  2:0] disp_job_slot,
     input  wire         disp_job_copy,
     input  wire         disp_park,
+    input  wire [ 31:0] disp_tag_kill,
     output wire         eng_handback_valid,
     output wire [  4:0] eng_handback_tag,
     output wire         eng_busy,
@@ -72,6 +73,17 @@ module cln_engine #(
   localparam CELLS_CKPT_W = CLN_PE_CKPT_W * NUM_CELLS;
   localparam BAND_CKPT_W = 107 + 2 * NUM_CELLS;
   localparam CKPT_W = CELLS_CKPT_W + BAND_CKPT_W;
+
+  // kill marks, registered again at the engine for the route across the block
+  reg [31:0] eng_tag_kill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_tag_kill_q <= 32'd0;
+    end else begin
+      eng_tag_kill_q <= disp_tag_kill;
+    end
+  end
 
   // lane
   wire                    lane_job_valid;
@@ -194,6 +206,7 @@ module cln_engine #(
   wire                    band_tok_empty;
   wire                    band_tok_first;
   wire                    band_tok_last;
+  wire                    band_tok_kill;
   wire                    band_tok_err;
   wire [            15:0] band_tok_step;
   wire [            15:0] band_tok_i0;
@@ -314,6 +327,7 @@ module cln_engine #(
       .band_rewind_tsym   (band_rewind_tsym),
       .band_busy          (band_busy),
       .disp_park          (disp_park),
+      .eng_tag_kill       (eng_tag_kill_q),
       .band_back          (band_back),
       .band_back_tag      (band_back_tag),
       .arr_adv            (arr_adv),
@@ -350,6 +364,7 @@ module cln_engine #(
       .band_tok_empty     (band_tok_empty),
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
+      .band_tok_kill      (band_tok_kill),
       .band_tok_err       (band_tok_err),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
@@ -448,6 +463,7 @@ module cln_engine #(
       .band_tok_empty     (band_tok_empty),
       .band_tok_first     (band_tok_first),
       .band_tok_last      (band_tok_last),
+      .band_tok_kill      (band_tok_kill),
       .band_tok_err       (band_tok_err),
       .band_tok_step      (band_tok_step),
       .band_tok_i0        (band_tok_i0),
@@ -514,6 +530,7 @@ module cln_engine #(
           .tb_row_move    (tb_row_move),
           .tb_row_last    (tb_row_last),
           .tb_row_ptr     (arr_ptr),
+          .eng_tag_kill   (eng_tag_kill_q),
           .tb_start_ok    (tb_start_ok),
           .tb_row_stall   (tb_row_stall),
           .tb_tile_ok     (tb_tile_ok),

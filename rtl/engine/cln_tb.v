@@ -8,6 +8,7 @@ module cln_tb #(
     input  wire                   tb_row_move,
     input  wire                   tb_row_last,
     input  wire [4*NUM_CELLS-1:0] tb_row_ptr,
+    input  wire [           31:0] eng_tag_kill,
     output reg                    tb_start_ok,
     output reg                    tb_row_stall,
     output reg                    tb_tile_ok,
@@ -95,6 +96,7 @@ module cln_tb #(
 
   // walk and fetch
   reg [1:0] walk_state_q;
+  reg walk_kill_q;
   reg walk_end_q;
   reg [4:0] walk_tag_q;
   reg [7:0] walk_status_q;
@@ -341,6 +343,9 @@ module cln_tb #(
   wire take_b = !end_b && ((op_b == op_a) || !push_a);
   wire push_b = take_b && (op_b != op_a);
 
+  // a killed walk is cut after at most one more move and its result is reported as aborted
+  wire walk_cut = walk_kill_q && ((walk_state_q == WALK_RUN) || (walk_state_q == WALK_FLUSH));
+
   // walker step
   wire walk_go = walk_run && !walk_err_q && win_ok && cig_ready;
   wire walk_move = walk_go && !end_a;
@@ -442,6 +447,7 @@ module cln_tb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_state_q <= WALK_IDLE;
+      walk_kill_q <= 1'b0;
       walk_end_q <= 1'b0;
       fetch_more_q <= 1'b0;
       fetch_pend_q <= 1'b0;
@@ -494,6 +500,15 @@ module cln_tb #(
         word_count_q <= word_count_q + 1'b1;
         first_word_q <= 1'b0;
       end
+
+      // kill
+      walk_kill_q <= !res_walk && eng_tag_kill[walk_tag_q];
+      if (walk_cut) begin
+        walk_state_q <= WALK_DRAIN;
+        fetch_more_q <= 1'b0;
+        run_len_q <= {LEN_W{1'b0}};
+        word_count_q <= {LEN_W{1'b0}};
+      end
     end
   end
 
@@ -535,6 +550,14 @@ module cln_tb #(
     end
     if (walk_move) begin
       run_op_q <= take_b ? op_b : op_a;
+    end
+    if (walk_cut) begin
+      walk_status_q <= CLN_ST_ABORTED;
+      walk_flags_q  <= 8'd0;
+      walk_score_q  <= 32'd0;
+      walk_qend_q   <= 16'd0;
+      walk_tend_q   <= 16'd0;
+      walk_local_q  <= 1'b0;
     end
   end
 
@@ -603,6 +626,9 @@ module cln_tb #(
     end
     if (res_free) begin
       end_busy_new[result_end_q] = 1'b0;
+    end
+    if (walk_cut && walk_run) begin
+      end_busy_new[walk_end_q] = 1'b0;
     end
     if (tb_row_valid && tb_row_first) begin
       end_busy_new[next_end_q]   = 1'b1;

@@ -20,6 +20,7 @@ module cln_term #(
     input  wire                    band_tok_empty,
     input  wire                    band_tok_first,
     input  wire                    band_tok_last,
+    input  wire                    band_tok_kill,
     input  wire                    band_tok_err,
     input  wire [            15:0] band_tok_step,
     input  wire [            15:0] band_tok_i0,
@@ -112,6 +113,7 @@ module cln_term #(
   // s1 token, aligned with the array's loop registers
   reg                 s1_valid_q;
   reg                 s1_empty_q;
+  reg                 s1_kill_q;
   reg                 s1_first_q;
   reg                 s1_last_q;
   reg                 s1_err_q;
@@ -128,9 +130,11 @@ module cln_term #(
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_empty_q <= 1'b0;
+      s1_kill_q  <= 1'b0;
     end else if (arr_pipe_adv) begin
-      s1_valid_q <= band_tok_valid;
+      s1_valid_q <= band_tok_valid || band_tok_kill;
       s1_empty_q <= band_tok_empty;
+      s1_kill_q  <= band_tok_kill;
     end
   end
 
@@ -184,6 +188,7 @@ module cln_term #(
   // t1 stage
   reg t1_valid_q;
   reg t1_empty_q;
+  reg t1_kill_q;
   reg t1_first_q;
   reg t1_last_q;
   reg t1_err_q;
@@ -202,9 +207,11 @@ module cln_term #(
     if (!rst_n) begin
       t1_valid_q <= 1'b0;
       t1_empty_q <= 1'b0;
+      t1_kill_q  <= 1'b0;
     end else if (arr_pipe_adv) begin
       t1_valid_q <= s1_valid_q;
       t1_empty_q <= s1_empty_q;
+      t1_kill_q  <= s1_kill_q;
     end
   end
 
@@ -256,6 +263,7 @@ module cln_term #(
   // p1 stage
   reg              p1_valid_q;
   reg              p1_empty_q;
+  reg              p1_kill_q;
   reg              p1_first_q;
   reg              p1_last_q;
   reg              p1_err_q;
@@ -277,9 +285,11 @@ module cln_term #(
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
       p1_empty_q <= 1'b0;
+      p1_kill_q  <= 1'b0;
     end else begin
       p1_valid_q <= arr_pipe_adv && t1_valid_q;
       p1_empty_q <= arr_pipe_adv && t1_empty_q;
+      p1_kill_q  <= arr_pipe_adv && t1_kill_q;
     end
   end
 
@@ -327,6 +337,7 @@ module cln_term #(
   // p2 stage
   reg                p2_valid_q;
   reg                p2_empty_q;
+  reg                p2_kill_q;
   reg                p2_first_q;
   reg                p2_last_q;
   reg                p2_err_q;
@@ -348,9 +359,11 @@ module cln_term #(
     if (!rst_n) begin
       p2_valid_q <= 1'b0;
       p2_empty_q <= 1'b0;
+      p2_kill_q  <= 1'b0;
     end else begin
       p2_valid_q <= p1_valid_q;
       p2_empty_q <= p1_empty_q;
+      p2_kill_q  <= p1_kill_q;
     end
   end
 
@@ -493,6 +506,7 @@ module cln_term #(
   // p3 stage
   reg               p3_valid_q;
   reg               p3_empty_q;
+  reg               p3_kill_q;
   reg               p3_first_q;
   reg               p3_last_q;
   reg               p3_err_q;
@@ -523,9 +537,11 @@ module cln_term #(
     if (!rst_n) begin
       p3_valid_q <= 1'b0;
       p3_empty_q <= 1'b0;
+      p3_kill_q  <= 1'b0;
     end else begin
       p3_valid_q <= p2_valid_q;
       p3_empty_q <= p2_empty_q;
+      p3_kill_q  <= p2_kill_q;
     end
   end
 
@@ -593,7 +609,8 @@ module cln_term #(
 
   wire job_err = (!p3_first_q && job_err_q) || p3_err_q;
   wire stop = reject || zdrop;
-  wire finish = step_live && (p3_last_q || stop);
+  // a kill token computed nothing, so it ends the job without a stop to the band
+  wire finish = step_live && (p3_last_q || stop || p3_kill_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,9 +621,9 @@ module cln_term #(
       term_stop_seq <= 2'd0;
       term_cells <= 7'd0;
     end else begin
-      term_stop <= step_live && stop && !p3_last_q;
+      term_stop <= step_live && stop && !p3_last_q && !p3_kill_q;
       term_stop_seq <= p3_seq;
-      term_cells <= step_live ? p3_cells_q : 7'd0;
+      term_cells <= (step_live && !p3_kill_q) ? p3_cells_q : 7'd0;
       if (step_live) begin
         job_drop_q  <= finish;
         job_err_q   <= job_err;
@@ -618,6 +635,7 @@ module cln_term #(
   // p4 stage, the result
   reg               p4_valid_q;
   reg               p4_empty_q;
+  reg               p4_kill_q;
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
   reg               p4_cigar_q;
@@ -646,9 +664,11 @@ module cln_term #(
     if (!rst_n) begin
       p4_valid_q <= 1'b0;
       p4_empty_q <= 1'b0;
+      p4_kill_q  <= 1'b0;
     end else begin
       p4_valid_q <= finish;
       p4_empty_q <= p3_empty_q;
+      p4_kill_q  <= p3_kill_q;
     end
   end
 
@@ -676,6 +696,10 @@ module cln_term #(
     p4_row_v_q <= p3_row_v_q;
     p4_row_h_q <= p3_row_h_q;
     p4_row_j_q <= p3_row_j_q;
+    // a job killed before its step 0 sent no pointer row
+    if (p3_kill_q && p3_first_q) begin
+      p4_cigar_q <= 1'b0;
+    end
   end
 
   // result cell of the mode
@@ -726,6 +750,8 @@ module cln_term #(
     res_spans = 1'b0;
     if (p4_empty_q) begin
       res_status = p4_status_q;
+    end else if (p4_kill_q) begin
+      res_status = CLN_ST_ABORTED;
     end else if (p4_err_q) begin
       res_status = CLN_ST_SEQ_READ_ERR;
     end else if (p4_reject_q) begin
