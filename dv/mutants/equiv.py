@@ -83,15 +83,18 @@ def prove(row, after_reset=None):
     others = units(row["file"])
     netlist(module, ROOT / row["file"], "gold", others, folder)
     netlist(module, folder / row["file"], "gate", others, folder)
-    script = (f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; equiv_make gold gate equiv; "
-              "hierarchy -top equiv; async2sync; equiv_simple -seq 4; equiv_induct -seq 4; equiv_status -assert")
-    result = subprocess.run(["yosys", "-q", "-l", str(folder / "equiv.log"), "-p", script],
+    (folder / "equiv.eqy").write_text(
+        f"[gold]\nread_rtlil {folder / 'gold.il'}\nrename gold {module}\n\n"
+        f"[gate]\nread_rtlil {folder / 'gate.il'}\nrename gate {module}\n\n"
+        "[strategy sat]\nuse sat\ndepth 4\n")
+    result = subprocess.run(["eqy", "-f", "-j", "4", "-d", str(folder / "eqy"), str(folder / "equiv.eqy")],
                             capture_output=True, text=True, preexec_fn=limit_memory)
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
     return "equivalent" if result.returncode == 0 else "not proved"
 
 
 def main():
-    parser = argparse.ArgumentParser(description="prove a mutant row equivalent to its module with yosys")
+    parser = argparse.ArgumentParser(description="prove a mutant row equivalent to its module with eqy")
     parser.add_argument("ids", nargs="+")
     parser.add_argument("--after-reset", type=int, metavar="CYCLE",
                         help="instead prove the module state equal in this cycle after a reset, for any inputs")

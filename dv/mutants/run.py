@@ -10,6 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 
@@ -83,6 +84,7 @@ def main():
 
     rows = load_rows(TABLE)
     waived = {row["id"]: row["reason"] for row in load_rows(WAIVERS)}
+    equivalent = {row["id"]: row["reason"] for row in load_rows(EQUIVALENT)}
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if args.suites:
@@ -98,10 +100,13 @@ def main():
             row = futures[future]
             outcomes[row["id"]] = future.result()
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{outcomes[row['id']]}", flush=True)
-    survivors = [name for name, outcome in outcomes.items() if outcome != "killed" and name not in waived]
+    survivors = [name for name, outcome in outcomes.items()
+                 if outcome != "killed" and name not in waived and name not in equivalent]
+    for name in sorted(set(outcomes) & set(equivalent)):
+        print(f"{name}\tproved equivalent: {equivalent[name]}")
     for name in sorted(set(outcomes) & set(waived)):
         print(f"{name}\twaived: {waived[name]}")
-    print(f"{len(rows) - len(survivors)} of {len(rows)} killed or waived")
+    print(f"{len(rows) - len(survivors)} of {len(rows)} killed, proved equivalent or waived")
     return 1 if survivors else 0
 
 

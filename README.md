@@ -84,8 +84,9 @@ select a reduced top. `make gls` writes its netlist to `build/gls/` and keeps th
 wrappers behavioural, as the macros would be (see [doc/verification.rst](doc/verification.rst)). None of
 these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
 `dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
-reasons are in `dv/mutants/waivers.tsv`. `dv/mutants/equiv.py` proves a row equivalent to its original module
-with the Yosys equivalence passes, keeping the RAM wrappers as black boxes. With `--after-reset N` it instead
+reasons are in `dv/mutants/waivers.tsv`, and rows proved equivalent in `dv/mutants/equivalent.tsv`.
+`dv/mutants/equiv.py` proves a row equivalent to its original module with eqy, keeping the RAM wrappers as
+black boxes. With `--after-reset N` it instead
 compares every flop of the two modules in cycle N after a reset with yosys-smtbmc, for any inputs and with
 the flops that have no reset starting at zero.
 
@@ -115,7 +116,7 @@ default build (four engines of 64 cells).
 | queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 4,036, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
-| mutants of the rows run at the top level | killed or waived | 15 killed, 5 waived with a proof, 2 survived | `dv/mutants/run.py` on each row |
+| mutants of the rows run at the top level | killed or waived | 15 killed, 4 proved equivalent with eqy, 2 waived, 2 survived | `dv/mutants/run.py` on each row |
 | synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 | cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 1,968,255 instances, 233,930 of them flip-flops | `make synth` |
