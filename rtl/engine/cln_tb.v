@@ -719,7 +719,7 @@ module cln_tb #(
     end else begin
       tb_bwd_valid <= res_tiled;
       tb_bwd_walk  <= res_walk;
-      tb_bwd_stop  <= walk_tiled_q && (walk_done || walk_abort);
+      tb_bwd_stop  <= walk_tiled_q && (walk_done || walk_abort || (walk_cut && walk_run));
       if (res_walk) begin
         walk_tiled_q <= term_res_tiled;
         walk_err_q <= 1'b0;

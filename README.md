@@ -110,6 +110,8 @@ default build (four engines of 64 cells).
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
 | backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,348 cycles over 53 tiles (1,213 to 8,866, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
+| job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
+| share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for sequence data, idle | | 97.4%, 1.1%, 0.4 to 0.5%, 0.4 to 0.5% on each engine | `make test` (`test_throughput`) |
 | job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
 | queue abort, request to the engine's result for its running job, in the forward pass of 20,000 x 20,000 score-only and 3,000 x 3,000 CIGAR jobs and in a held walk of 1,018 steps | 64 cycles | 14, 14 and 10 cycles (asserted) | `make test` (`test_abort_running`) |
 | queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 119 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
@@ -168,11 +170,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - The backward pass takes a median of 1,348 cycles per tile of 1,024 steps at a read latency of 100
   cycles, where the design description gives about 80 cycles above the steps before the refetch. Where
   the rest goes was not measured.
-- `test_reconfiguration` fails. Its 200 commits include 9 refusals on a pinned shadow copy where the test
-  asks for at least 10. Its other checks were not reached in the committed run.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
   stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
   at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
+- Between CIGAR jobs the next job's step 0 comes 9 cycles after the last step, because the band waits for
+  the previous job's result to reach the traceback unit before it starts a job at the other store end
+  (`tb_start_ok`). Score-only jobs switch in 1 cycle.
 - A job of an aborted or reset queue that is bound to an engine behind a job of another queue is stopped
   only at its own step 0, so the abort or reset waits for the job ahead of it (4,036 cycles in the bound
   stage of `test_queue_reset_every_stage`, behind a 2,000 x 2,000 job).
@@ -195,8 +198,8 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   dispatcher's descriptor response error register, and no test has shown a difference. Row m32 flips a lane's
   preference between its query and target reads, which moves the tests' timing by a few cycles only, and the
   interface does not specify that order. The top-level rows are not in CI, because each needs a rebuild of the
-  four-engine top. Mutant m18 is waived in `dv/mutants/waivers.tsv` with its reason and was not proved
-  equivalent.
+  four-engine top. Mutants m17 and m18 are waived in `dv/mutants/waivers.tsv` with their reasons. Neither is
+  equivalent to its original line (m17 differs in the first cycle after reset), and m18 was not proved so.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour. No test applies backpressure on the AXI4-Lite B and R channels or on the walker's
   CIGAR words, writes a ring base other than the low submission word while its queue is enabled, wraps a
