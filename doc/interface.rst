@@ -587,13 +587,15 @@ Queue controls
      - fetches per visit of the round-robin pointer
 
 An abort or a queue reset stops every running job of the queue on its engine, whether it is in its
-forward pass or in its traceback walk. Within 64 cycles of the AXI4-Lite write that requests it, the job
+forward pass, its backward pass or its traceback walk. Within 64 cycles of the AXI4-Lite write that requests it, the job
 takes no further step or traceback move and its lane stops fetching for it. Reads already issued for the
 job still return and are discarded. CIGAR words that the engine has not handed to
 the writer are dropped, and the up to 4 words queued at the engine's output are discarded by the writer.
 The job then leaves its engine with its result marked ``ABORTED``, behind at most the result of one job
 ahead of it on the same engine. An aborted job gets its one ``ABORTED`` completion, and a job of a reset
-queue is released without a write. A job of the queue that is bound to an engine but has not started is
+queue is released without a write. In a backward pass the recompute ends once the checkpoint load or the
+refetch of a start band in progress is complete, and the reads of that refetch count as reads already
+issued. A job of the queue that is bound to an engine but has not started is
 stopped at its step 0, so it waits for the job ahead of it on that engine. Jobs of other queues on the
 engine are not affected.
 
@@ -647,7 +649,7 @@ Concurrent requests
      - a job whose result has reached the result writer completes with its own status. Every other job
        of the queue completes with ``ABORTED``
    * - abort or queue reset and a running job
-     - the job stops within 64 cycles of the request, in its forward pass or its traceback walk. Its
+     - the job stops within 64 cycles of the request, in its forward pass, backward pass or walk. Its
        reads already issued return and are discarded
    * - queue reset and writes in flight
      - the reset waits for the responses of every write it cannot cancel, and only then clears
