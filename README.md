@@ -121,6 +121,7 @@ default build (four engines of 64 cells).
 | mutants of the rows run at the top level | killed or waived | 15 killed, 4 proved equivalent with eqy, 2 waived, 2 survived | `dv/mutants/run.py` on each row |
 | synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
+| worst setup slack (WC) after placement and after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the single-tile traceback unit | 0 ps or more | -524.2 ps after detailed placement (input `disp_park` into a cell register), +0.08 ps after the repair in clock tree synthesis, which then stopped when detailed placement failed (DPL-0036) after 17,229 hold buffers were inserted | `make pnr`, placement and CTS stages |
 | cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 1,968,255 instances, 233,930 of them flip-flops | `make synth` |
 | area of the full top before placement | | 325,851 µm², of which 73,675 µm² is macros | `make synth` |
 | memory macros of the full top | | 205 (16 `fakeram7_64x256`, 132 `fakeregfile_128x64` and 57 `fakeregfile_64x64`) | `make synth` |
@@ -170,6 +171,8 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - The backward pass takes a median of 1,348 cycles per tile of 1,024 steps at a read latency of 100
   cycles, where the design description gives about 80 cycles above the steps before the refetch. Where
   the rest goes was not measured.
+- No test parks an engine during a backward pass, so the bound of a park that meets one (the walk's
+  remaining cycles plus 32) is not measured, and no test makes a park meet the lane rewind of a tiled job.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
   stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
   at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
@@ -192,8 +195,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   engine meets 480 MHz is open until the full top is placed.
 - The synchronized reset is one net of 10,650 loads in the synthesized top, so its release paths fail by
   57.6 ns before placement. They are left out of the path figures.
-- The layout figure above comes from the engine RTL before the traceback unit and the 24-bit residue were
-  added, and its routing had not finished.
+- `make pnr` has not produced a routed engine. The last run, on the engine with the single-tile traceback
+  unit and before the multi-tile scheme, stopped in clock tree synthesis: setup was repaired to +0.08 ps,
+  but the hold repair inserted 17,229 buffers for 6,029 failing endpoints (worst -493.7 ps, at the walker's
+  result valid and at registers of the lane's fetch and table paths) and the detailed placement after it failed (DPL-0036). After
+  detailed placement the worst setup path was -524.2 ps, from the input `disp_park` through the band's
+  start decision into a cell register. The engine with the multi-tile scheme has not been laid out.
 - Two of the 22 mutant rows run at the top level survive (m16 and m32). Row m16 loads 1 instead of 0 into the
   dispatcher's descriptor response error register, and no test has shown a difference. Row m32 flips a lane's
   preference between its query and target reads, which moves the tests' timing by a few cycles only, and the
