@@ -195,12 +195,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   engine meets 480 MHz is open until the full top is placed.
 - The synchronized reset is one net of 10,650 loads in the synthesized top, so its release paths fail by
   57.6 ns before placement. They are left out of the path figures.
-- `make pnr` has not produced a routed engine. The last run, on the engine with the single-tile traceback
-  unit and before the multi-tile scheme, stopped in clock tree synthesis: setup was repaired to +0.08 ps,
-  but the hold repair inserted 17,229 buffers for 6,029 failing endpoints (worst -493.7 ps, at the walker's
-  result valid and at registers of the lane's fetch and table paths) and the detailed placement after it failed (DPL-0036). After
-  detailed placement the worst setup path was -524.2 ps, from the input `disp_park` through the band's
-  start decision into a cell register. The engine with the multi-tile scheme has not been laid out.
+- `make pnr` has not produced a routed engine. The last run, on the engine with the single-tile traceback unit
+  and before the multi-tile scheme, stopped in clock tree synthesis: setup was repaired to +0.08 ps, but the
+  hold repair inserted 17,229 buffers for 6,029 failing endpoints (worst -493.7 ps, at the walker's result
+  valid and at registers of the lane's fetch and table paths) and the detailed placement after it failed
+  (DPL-0036). After detailed placement the worst setup path was -524.2 ps, from the input `disp_park` through
+  the band's start decision into a cell register. The engine with the multi-tile scheme has not been laid out.
 - Two of the 22 mutant rows run at the top level survive (m16 and m32). Row m16 loads 1 instead of 0 into the
   dispatcher's descriptor response error register, and no test has shown a difference. Row m32 flips a lane's
   preference between its query and target reads, which moves the tests' timing by a few cycles only, and the
