@@ -92,10 +92,10 @@ the flops that have no reset starting at zero.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
-A local run of `.ci/run` on 8 cores, with the compiler cache empty, passed lint, elab, formal, the model
-self-tests, the unit testbenches, the top-level suite and the no-adaptive and no-protein builds' tests in
-33 minutes. The no-traceback build's test and the mutant stage were still running when this was written,
-so the time of a whole run was not measured.
+A local run of `.ci/run` from a clean clone, on 8 cores with an empty home directory and a layout running
+beside it, passed every stage (lint, elab, formal, the model self-tests, the unit testbenches, the top-level
+suite, the reduced builds' tests and the mutant rows of the read DMA and array) in 2,681 seconds, about 45
+minutes.
 
 ## Measured results
 
