@@ -17,3 +17,9 @@ set_input_delay -max $io_max_delay -clock $clk_name $data_inputs
 set_input_delay -min $io_min_delay -clock $clk_name $data_inputs
 set_output_delay -max $io_max_delay -clock $clk_name [all_outputs]
 set_output_delay -min $out_min_delay -clock $clk_name [all_outputs]
+
+# boundary hold is left to the top
+# The engine's neighbours are registers on the same balanced clock tree, so an input cannot change before
+# the tree's insertion delay. The block run has no such clock and would pad every input for it.
+set_false_path -hold -from $data_inputs
+set_false_path -hold -to [all_outputs]
