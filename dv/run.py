@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import ast
 import importlib.util
+import multiprocessing
 import os
 import shutil
 import sys
@@ -26,7 +28,7 @@ PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
 # line coverage counts every branch arm as its own point, toggle coverage is left out to keep the top small
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 TESTCASES = []
-OPTIONS = {"coverage": False}
+OPTIONS = {"coverage": False, "jobs": 1}
 
 
 def discover():
@@ -54,6 +56,89 @@ def read_results(path):
             outcomes[case.get("name")] = "FAIL"
         else:
             outcomes[case.get("name")] = "PASS"
+    return outcomes
+
+
+def listed_tests(config, path):
+    # a test's watchdog budget stands in for its run time when the tests are dealt to shards
+    tests = []
+    for module in config.TEST_MODULE.split(","):
+        source = path.parent / f"{module.strip()}.py"
+        if not source.is_file():
+            source = ROOT / "dv" / "tests" / f"{module.strip()}.py"
+        for node in ast.parse(source.read_text()).body:
+            if not isinstance(node, ast.AsyncFunctionDef):
+                continue
+            for decorator in node.decorator_list:
+                call = decorator if isinstance(decorator, ast.Call) else None
+                target = call.func if call else decorator
+                label = target.attr if isinstance(target, ast.Attribute) else getattr(target, "id", "")
+                if label not in ("testcase", "test"):
+                    continue
+                cycles = 200_000
+                for keyword in call.keywords if call else []:
+                    if keyword.arg == "cycles" and isinstance(keyword.value, ast.Constant):
+                        cycles = keyword.value.value
+                tests.append((node.name, cycles))
+    return tests
+
+
+def deal(tests, count):
+    shards = [[] for _ in range(count)]
+    loads = [0] * count
+    for test, cycles in sorted(tests, key=lambda item: -item[1]):
+        index = loads.index(min(loads))
+        shards[index].append(test)
+        loads[index] += cycles
+    return [shard for shard in shards if shard]
+
+
+def run_shard(sim, config, build_dir, shard, index, plusargs):
+    results = build_dir / f"results_{index}.xml"
+    results.unlink(missing_ok=True)
+    log = build_dir / f"shard_{index}.log"
+    try:
+        sim.test(
+            test_module=config.TEST_MODULE,
+            hdl_toplevel=config.TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            testcase=shard,
+            seed=SEED,
+            plusargs=plusargs,
+            build_dir=build_dir,
+            test_dir=build_dir / f"shard_{index}",
+            results_xml=str(results),
+            log_file=log,
+        )
+    except (RuntimeError, SystemExit):
+        pass
+    return 0
+
+
+def run_shards(name, sim, config, build_dir, shards, plusargs):
+    context = multiprocessing.get_context("fork")
+    workers = [context.Process(target=run_shard, args=(sim, config, build_dir, shard, index, plusargs))
+               for index, shard in enumerate(shards)]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
+
+    outcomes = {}
+    for index, shard in enumerate(shards):
+        log = build_dir / f"shard_{index}.log"
+        if log.is_file():
+            print(log.read_text(errors="replace"), end="")
+        results = build_dir / f"results_{index}.xml"
+        if not results.is_file():
+            print(f"{name}: shard {index} wrote no results file")
+            return None
+        found = read_results(results)
+        # a test that a crashed simulator never reported is a failure
+        for test in shard:
+            outcomes[test] = found.get(test, "FAIL")
+            if test not in found:
+                print(f"{name}: {test} has no result")
     return outcomes
 
 
@@ -88,6 +173,20 @@ def run_suite(name, path):
     sys.path[:0] = [str(path.parent), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests")]
     results = build_dir / "results.xml"
     plusargs = list(PLUSARGS)
+    shard_count = min(getattr(config, "SHARDS", 1), OPTIONS["jobs"])
+    if shard_count > 1 and not coverage:
+        tests = listed_tests(config, path)
+        if TESTCASES:
+            tests = [item for item in tests if item[0] in TESTCASES]
+        shards = deal(tests, shard_count)
+        if len(shards) > 1:
+            try:
+                outcomes = run_shards(name, sim, config, build_dir, shards, plusargs)
+            finally:
+                del sys.path[:4]
+            if outcomes is None:
+                return None
+            return outcomes, set(getattr(config, "KNOWN_FAIL", []))
     if coverage:
         data = build_dir / "coverage.dat"
         data.unlink(missing_ok=True)
@@ -137,6 +236,7 @@ def main():
     TESTCASES[:] = args.testcase
     use_compiler_cache()
     OPTIONS["coverage"] = args.coverage
+    OPTIONS["jobs"] = args.jobs
 
     suites = discover()
     if args.list:

@@ -7,6 +7,8 @@ PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
 TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed"
 TIMEOUT_S = 5400
+# the top tests run in this many simulator processes side by side
+SHARDS = 8
 
 # only the top ports and the band step tokens need VPI access, and keeping the rest private makes the model
 # several times smaller
