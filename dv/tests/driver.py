@@ -165,6 +165,7 @@ class Host:
         self.profiles = {}
         self.active_gen = [0] * DEFS.NUM_SLOTS
         self.gen_history = [[0] for _ in range(DEFS.NUM_SLOTS)]
+        self.commits = {}
         self.pending = 0
         self.idle = Event()
         self.idle.set()
@@ -318,12 +319,23 @@ class Host:
         self.memory.write(addr, image)
         await self.write(DEFS.REG_PROF_ADDR_LO, addr)
         await self.write(DEFS.REG_PROF_ADDR_HI, addr >> 32)
+        # a job bound after the swap pins the new generation and may complete before the result is read
+        gen = self.active_gen[slot] % 0xFFFF + 1
+        self.profiles[(slot, gen)] = profile
+        self.commits[slot] = (gen, [])
         await self.write(DEFS.REG_PROF_CMD, GO | slot)
         return addr
 
     async def wait_commit(self, interval=16):
         status = await self.poll(DEFS.REG_PROF_STATUS, lambda value: not value & 1, interval=interval)
-        return (status >> 4) & 0xF, (status >> 8) & 0x7, status >> 16
+        result, slot, gen = (status >> 4) & 0xF, (status >> 8) & 0x7, status >> 16
+        if slot in self.commits:
+            expected, early = self.commits.pop(slot)
+            if early and (result != DEFS.PRES_DONE or gen != expected):
+                name = PROFILE_RESULTS.get(result, str(result))
+                self.env.fail(f"cookie {early[0].cookie:#x} pinned generation {expected} of slot {slot}, but "
+                              f"the commit ended {name} with generation {gen}")
+        return result, slot, gen
 
     async def commit(self, slot, profile, expect=None, skew=0):
         if expect is None:
@@ -665,9 +677,15 @@ class Host:
         gens = self.gen_history[job.slot][job.gen_start:]
         unpinned = entry["gen"] == 0 and (job.check_status() != DEFS.ST_OK
                                           or entry["status"] in (DEFS.ST_ABORTED,) + job.accept)
-        if entry["gen"] not in gens and not unpinned:
-            env.fail(f"cookie {job.cookie:#x} pinned generation {entry['gen']}, expected one of {gens}")
-        gen = entry["gen"] if entry["gen"] in gens else gens[-1]
+        pinned = list(gens)
+        if job.slot in self.commits:
+            pending, early = self.commits[job.slot]
+            pinned.append(pending)
+            if entry["gen"] == pending and pending not in gens:
+                early.append(job)
+        if entry["gen"] not in pinned and not unpinned:
+            env.fail(f"cookie {job.cookie:#x} pinned generation {entry['gen']}, expected one of {pinned}")
+        gen = entry["gen"] if entry["gen"] in pinned else gens[-1]
         expected = job.expected(gen)
         wrong = differences(entry, expected)
         for status in job.accept:

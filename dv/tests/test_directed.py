@@ -151,3 +151,31 @@ async def test_long_reverse_query(env):
     await host.run(jobs, batch=4)
     await host.finish()
     await host.check_cells()
+
+
+@testcase(cycles=40_000)
+async def test_generation_before_commit_result(env):
+    # jobs that pin a new generation complete before the host reads the result of its commit
+    rng = env.rng
+    host = Host(env)
+    await host.commit(0, dna_profile())
+    await host.setup_queue(0, sq_log2=4, cq_log2=4)
+    before = host.active_gen[0]
+    profile = dna_profile(3, -3, 3, 1)
+    await host.start_commit(0, profile)
+    jobs = []
+    for _ in range(6):
+        jobs.append(await host.submit(host.job(0, *related(rng, rng.randint(20, 80)))))
+        await env.cycles(rng.randint(20, 60))
+    await env.cycles(1500)
+    late = await host.submit(host.job(0, *related(rng, 60)))
+    await host.wait_jobs(jobs + [late])
+
+    result, slot, gen = await host.wait_commit()
+    env.check((result, slot, gen) == (DEFS.PRES_DONE, 0, before + 1),
+              f"commit ended with result {result} slot {slot} generation {gen}")
+    host.activate(0, gen, profile)
+    env.check(late.entry["gen"] == gen, f"a job bound long after the commit pinned generation {late.entry['gen']}")
+    pinned = [job.entry["gen"] for job in jobs + [late]]
+    env.log.info("generations pinned before the commit result was read: %s", pinned)
+    await host.finish()
