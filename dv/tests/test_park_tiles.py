@@ -1,8 +1,7 @@
 from cocotb.triggers import RisingEdge
 
-from driver import GLOBAL, dna_profile, mutate, random_dna
+from driver import dna_profile, mutate, qreg, random_dna
 from env import DEFS, testcase
-from driver import qreg
 from test_stress import ABORT_BOUND, check_pins, everyone, fit, related, reset_queue, start, wait_for
 
 # cycles after its running job has left the engine within which ENG_STATUS shows a parked engine
@@ -202,7 +201,7 @@ async def park_round(env, host, log, lite, watch, engine, job, trigger, what):
     early = [done for _, done, parked in reads if parked and done < left]
     env.check(not early, f"ENG_STATUS shows engine {engine} parked at cycle {early[0] if early else 0} while it held "
               f"its tiled job until cycle {left}")
-    seen = reads[-1][0] - left
+    seen = reads[-1][1] - left
 
     env.check(job.entry["status"] == DEFS.ST_OK and job.entry["engine"] == engine,
               f"the tiled job completed {job.entry['status']:#x} on engine {job.entry['engine']}")
@@ -218,7 +217,7 @@ async def park_round(env, host, log, lite, watch, engine, job, trigger, what):
     return request, left, seen, len(held)
 
 
-@testcase(cycles=120_000)
+@testcase(cycles=250_000)
 async def test_park_backward_pass(env):
     rng = env.rng
     profiles = {0: dna_profile()}
@@ -228,20 +227,21 @@ async def test_park_backward_pass(env):
     watch = TileWatch(env, engine)
     figures = []
 
-    # in the recompute of the top tile, while the tile below is recomputed, and in the recompute of tile 0
-    for tile_ends in (0, 1, 2):
-        job = tiled_job(host, rng, 0, 3)
-        env.check(job.tiles == 3, f"the tiled job spans {job.tiles} tiles")
+    # in the recompute of the top tile, while the tile below is recomputed, in the recompute of tile 0, and in
+    # the group refill after the top tile of a job beyond the checkpoint store
+    for size, tile_ends, wait in ((3, 0, (50, 400)), (3, 1, (50, 400)), (3, 2, (50, 400)), (33, 1, (1500, 3000))):
+        job = tiled_job(host, rng, 0, size)
+        env.check(job.tiles == size, f"the tiled job spans {job.tiles} tiles, {size} intended")
         state = {}
 
-        async def trigger(first, tile_ends=tile_ends, state=state):
+        async def trigger(first, tile_ends=tile_ends, wait=wait, state=state):
             await until(env, lambda: watch.after(watch.lasts, first) is not None, "the last forward step")
             last = watch.after(watch.lasts, first)
             await until(env, lambda: watch.after(watch.items, last) is not None, "the first recomputed item")
             recompute = watch.after(watch.items, last)
             await until(env, lambda: len(watch.between(watch.tile_ends, last, env.cycle)) >= tile_ends,
                         f"{tile_ends} recomputed tiles")
-            await env.cycles(rng.randint(50, 400))
+            await env.cycles(rng.randint(*wait))
             state.update(last=last, recompute=recompute)
 
         request, left, seen, held = await park_round(env, host, log, lite, watch, engine, job, trigger,
@@ -250,7 +250,10 @@ async def test_park_backward_pass(env):
         env.check(ends and ends[0] > request, f"the park at cycle {request} came after the backward pass ended")
         tiles = len(watch.between(watch.tile_ends, state["last"], request))
         env.check(tiles == tile_ends, f"the park came after {tiles} recomputed tiles, {tile_ends} intended")
-        figures.append(f"tiles_{tile_ends}={left - request}+{seen}")
+        if size > 32:
+            recent = watch.between(watch.items, request - 200, request)
+            env.check(recent, f"engine {engine} took no stream item in the 200 cycles before the park in the refill")
+        figures.append(f"tiles_{size}_{tile_ends}={left - request}+{seen}")
         env.log.info("park %d cycles after the first recomputed item, %d tiles recomputed: the job left engine %d "
                      "%d cycles after the request and ENG_STATUS showed it parked %d cycles later, %d jobs handed "
                      "back", request - state["recompute"], tiles, engine, left - request, seen, held)
@@ -300,7 +303,7 @@ async def test_park_at_rewind(env):
     await check_pins(env, host, 0, 0, "with every job complete")
 
 
-def phase_triggers(env, watch):
+def phase_triggers(env, watch, delay=0):
     rng = env.rng
 
     async def forward(first):
@@ -309,7 +312,7 @@ def phase_triggers(env, watch):
 
     async def rewind(first):
         await until(env, lambda: watch.after(watch.lasts, first) is not None, "the last forward step")
-        await env.cycles(rng.randint(0, 30))
+        await env.cycles(delay)
 
     async def backward(first):
         await until(env, lambda: watch.after(watch.lasts, first) is not None, "the last forward step")
@@ -327,7 +330,7 @@ def phase_triggers(env, watch):
     return {"forward": forward, "rewind": rewind, "backward": backward, "refill": refill}
 
 
-def check_phase(env, watch, phase, first, request):
+def check_phase(env, watch, engine, phase, first, request):
     # where the request met the job, from what the band had done by then
     last = watch.after(watch.lasts, first)
     if last is not None and last > request:
@@ -341,20 +344,32 @@ def check_phase(env, watch, phase, first, request):
             "refill": len(tiles) == 1 and not ended}[phase]
     env.check(seen, f"the request at cycle {request} missed the {phase} phase (last forward step {last}, "
               f"{len(items)} items and {len(tiles)} tile ends after it)")
+    if phase in ("backward", "refill"):
+        recent = watch.between(watch.items, request - 200, request)
+        env.check(recent, f"engine {engine} took no stream item in the 200 cycles before the {phase} request")
     return request - last if last is not None else request - first
 
 
-async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abort):
+def read_text(log, job, since, request):
+    text = []
+    for cycle, addr in log.reads:
+        for name, base, size in (("query", job.qaddr, job.qbytes), ("target", job.taddr, job.tbytes)):
+            if cycle > since and base & ~127 <= addr < base + size:
+                text.append(f"{cycle - request:+d} {name} byte {addr - base:+d}")
+    return ", ".join(text)
+
+
+async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abort, delay=0):
     # a tiled job of queue 2 stopped in the given phase while a tiled job of queue 0 runs on an engine that is
     # parked and unparked around the request
     rng = env.rng
     all_engines = everyone(env)
     engine, other_engine = engines
     watch = watches[engine]
-    long = phase == "refill"
-    other = tiled_job(host, rng, 0, 20 if long else 4)
-    victim = tiled_job(host, rng, 2, 33 if long else 3, isolate=True)
-    env.check(victim.tiles == (33 if long else 3), f"the victim spans {victim.tiles} tiles")
+    tiles, other_tiles = {"refill": (33, 20), "rewind": (2, 3)}.get(phase, (3, 4))
+    other = tiled_job(host, rng, 0, other_tiles)
+    victim = tiled_job(host, rng, 2, tiles, isolate=True)
+    env.check(victim.tiles == tiles, f"the victim spans {victim.tiles} tiles, {tiles} intended")
     victim.accept = (DEFS.ST_ABORTED,)
     await start_on(env, host, log, watches[other_engine], other_engine, other, all_engines)
     tag, first = await start_on(env, host, log, watch, engine, victim, all_engines)
@@ -367,7 +382,7 @@ async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abo
     env.check(not status >> other_engine & 1 and status >> 8 + other_engine & 1,
               f"ENG_STATUS reads {status:#x} with engine {other_engine} parked while it runs a tiled job")
 
-    await phase_triggers(env, watch)[phase](first)
+    await phase_triggers(env, watch, delay)[phase](first)
     env.check(victim.entry is None and other.entry is None, f"a tiled job completed before the {phase} request")
     mark = env.cycle
     control = qreg(2, DEFS.QREG_CTRL)
@@ -377,8 +392,7 @@ async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abo
     else:
         squashed, request, ack = await reset_queue(env, host, traffic, lite, 2)
         env.check(victim in squashed and victim.entry is None, "the reset did not squash the victim")
-        env.port.forbidden.extend(victim.blocks)
-    offset = check_phase(env, watch, phase, first, request)
+    offset = check_phase(env, watch, engine, phase, first, request)
 
     await wait_for(env, lambda: log.offer(engine, tag, request) is not None,
                    f"engine {engine} handing over the victim's result")
@@ -389,9 +403,21 @@ async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abo
     stepped = watch.between(watch.items, request + ABORT_BOUND, offer)
     env.check(not stepped, f"engine {engine} took a stream item for the victim at cycle "
               f"{stepped[0] if stepped else 0}, more than {ABORT_BOUND} cycles after the request")
+
+    # reads issued after a refetch has returned are seen only a read latency later
+    await until(env, lambda: env.cycle > request + ABORT_BOUND + 2 * env.port.read_latency + 100, "the reads")
     reads = log.reads_of(victim, request + ABORT_BOUND)
+    if reads:
+        last = watch.after(watch.lasts, first)
+        env.log.info("reads of the victim by cycle after the request: %s",
+                     read_text(log, victim, request - 200 if last is None else min(last, request), request))
+    if not abort:
+        after = log.reads_of(victim, ack)
+        env.check(not after, f"a read of the victim's sequences issued at cycle {after[0] if after else 0}, after "
+                  f"STATUS[3] cleared at cycle {ack}")
     env.check(not reads, f"a read of the victim's sequences issued at cycle {reads[0] if reads else 0}, more than "
               f"{ABORT_BOUND} cycles after the request at cycle {request}")
+    env.port.forbidden.extend(victim.blocks)
 
     if abort:
         await host.wait_jobs([victim])
@@ -405,10 +431,10 @@ async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abo
               f"the tiled job of queue 0 completed {other.entry['status']:#x} on engine {other.entry['engine']}")
     env.log.info("%s in the %s phase (%d cycles in): result offered after %d cycles", "abort" if abort else "reset",
                  phase, offset, offer - request)
-    return f"{phase}={offer - request}"
+    return f"{phase}_{offset}={offer - request}"
 
 
-async def kill_rounds(env, abort):
+async def kill_rounds(env, abort, rounds):
     rng = env.rng
     profiles = {0: dna_profile()}
     host, traffic, lite = await start(env, profiles, {0: (4, 4), 2: (4, 4)})
@@ -416,8 +442,8 @@ async def kill_rounds(env, abort):
     engines = rng.sample(range(env.num_engines), 2)
     watches = {engine: TileWatch(env, engine) for engine in engines}
     figures = []
-    for phase in ("forward", "rewind", "backward", "refill"):
-        figures.append(await kill_round(env, host, log, lite, traffic, watches, engines, phase, abort))
+    for phase, delay in rounds:
+        figures.append(await kill_round(env, host, log, lite, traffic, watches, engines, phase, abort, delay))
 
     # the queue runs again
     again = [short_job(host, rng, 2, cigar=True), tiled_job(host, rng, 2, 2)]
@@ -427,13 +453,30 @@ async def kill_rounds(env, abort):
     return figures
 
 
+PHASES = [("forward", 0), ("backward", 0), ("refill", 0)]
+# CTRL writes issued a few cycles apart across the end of the forward pass and the first rewind
+REWINDS = [("rewind", delay) for delay in range(0, 48, 4)]
+
+
 @testcase(cycles=200_000)
 async def test_abort_tiled(env):
-    figures = await kill_rounds(env, abort=True)
+    figures = await kill_rounds(env, True, PHASES)
     print("ABORT_TILED " + " ".join(figures))
 
 
 @testcase(cycles=200_000)
 async def test_reset_tiled(env):
-    figures = await kill_rounds(env, abort=False)
+    figures = await kill_rounds(env, False, PHASES)
     print("RESET_TILED " + " ".join(figures))
+
+
+@testcase(cycles=150_000)
+async def test_abort_at_rewind(env):
+    figures = await kill_rounds(env, True, REWINDS)
+    print("ABORT_REWIND " + " ".join(figures))
+
+
+@testcase(cycles=150_000)
+async def test_reset_at_rewind(env):
+    figures = await kill_rounds(env, False, REWINDS)
+    print("RESET_REWIND " + " ".join(figures))
