@@ -115,6 +115,9 @@ default build (four engines of 64 cells).
 | job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
 | queue abort, request to the engine's result for its running job, in the forward pass of 20,000 x 20,000 score-only and 3,000 x 3,000 CIGAR jobs and in a held walk of 1,018 steps | 64 cycles | 14, 14 and 10 cycles (asserted) | `make test` (`test_abort_running`) |
 | queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 119 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
+| queue abort and queue reset of a tiled CIGAR job in its forward pass, its backward pass and the group refill of a 33-tile job, request to the engine's result | 64 cycles | 14, 8 and 8 cycles for both (asserted) | `make test` (`test_abort_tiled`, `test_reset_tiled`) |
+| park in the backward pass of 3-tile CIGAR jobs (top tile, tile 1 and tile 0 recomputing) and in the group refill of a 33-tile job, running job's result taken to the end of the `ENG_STATUS` read that shows the park | 32 cycles | 13, 7, 11 and 20 cycles (asserted on the cycle each read was issued) | `make test` (`test_park_backward_pass`) |
+| park written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, before the first recomputed item, same figure | 32 cycles | 3 to 18 cycles (asserted) | `make test` (`test_park_at_rewind`) |
 | queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 4,036, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
@@ -171,8 +174,11 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - The backward pass takes a median of 1,348 cycles per tile of 1,024 steps at a read latency of 100
   cycles, where the design description gives about 80 cycles above the steps before the refetch. Where
   the rest goes was not measured.
-- No test parks an engine during a backward pass, so the bound of a park that meets one (the walk's
-  remaining cycles plus 32) is not measured, and no test makes a park meet the lane rewind of a tiled job.
+- A queue abort or reset that reaches a tiled CIGAR job after its last forward step and before its first
+  recomputed item does not stop the lane's refetch for the job. When the first reads of the refetch return,
+  the lane reads the next part of the target, 118 to 143 cycles after the request and, for a queue reset,
+  after `STATUS[3]` has cleared. `test_abort_at_rewind` and `test_reset_at_rewind` fail and are listed in
+  `KNOWN_FAIL`.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
   stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
   at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
