@@ -46,11 +46,9 @@ class TileWatch:
     def after(cycles, since):
         return next((cycle for cycle in cycles if cycle > since), None)
 
-    def between(self, cycles, lo, hi):
+    @staticmethod
+    def between(cycles, lo, hi):
         return [cycle for cycle in cycles if lo < cycle <= hi]
-
-    def stop(self):
-        self.task.cancel()
 
 
 class EngineLog:
@@ -114,9 +112,6 @@ class EngineLog:
     def reads_of(self, job, since):
         return [cycle for cycle, addr in self.reads
                 if cycle > since and any(lo <= addr < hi for lo, hi in job.blocks)]
-
-    def stop(self):
-        self.task.cancel()
 
 
 def tiled_job(host, rng, queue, tiles, isolate=False):
