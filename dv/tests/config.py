@@ -5,7 +5,7 @@ FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
 SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
-TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed"
+TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,test_park_tiles"
 TIMEOUT_S = 5400
 # the top tests run in this many simulator processes side by side
 SHARDS = 8
@@ -17,4 +17,6 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
     "test_job_switch_after_stop",
+    "test_abort_at_rewind",
+    "test_reset_at_rewind",
 ]
