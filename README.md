@@ -70,12 +70,18 @@ The test command is `make ci`. It runs the first five targets below.
 | `make mutants` | every row of the mutant table, each applied to a copy and run against its test |
 | `make gls` | Yosys synthesis of `cln_top` at one engine of 64 cells to ASAP7 cells, then the netlist in Icarus with the platform's cell models: the reset from an all-x start and `test_latency` |
 
+The top-level tests of `make test` run in up to eight simulator processes that share one build
+(`SHARDS` in `dv/tests/config.py`, capped by `dv/run.py -j`). Each process writes its log to
+`build/sim/tests/shard_N.log`, and the logs are printed in order when every process has ended.
+
 `.ci/run` installs the compiler cache from Debian's packages when it is missing, creates a Python 3.11
 virtual environment in `build/venv` from `dv/requirements.txt` and calls `make ci`. It needs Verilator 5.052,
 Yosys with slang, slang, SymbiYosys and Verible on the PATH.
 
 `make pnr` and `make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7
-(`syn/pnr/`). `make synth` takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then
+(`syn/pnr/`). Its constraints leave hold at the engine's ports to the top, because the engine's
+neighbours are registers on the same clock tree and the block run has no clock at its inputs to pad them
+against. Hold between the engine's own registers and macros is checked. `make synth` takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then
 times the netlist before placement at 2,080 ps in the slow corner, writing `1_3_timing.rpt` and
 `1_3_timing_units.rpt` under `build/synth/reports/`. The synthesis is hierarchical, and identical module
 copies are merged before it (`syn/synth/merge_modules.py`), so ABC maps one array cell and one engine
