@@ -21,6 +21,8 @@ module cln_disp_formal (
     input logic         rdma_rsp_last,
     input logic         rdma_rsp_error,
     input logic [  1:0] eng_job_ready,
+    input logic [  1:0] eng_handback_valid,
+    input logic [  9:0] eng_handback_tag,
     input logic [127:0] prof_slot_gen,
     input logic [  7:0] prof_slot_copy,
     input logic         wr_cpl_ready,
@@ -29,8 +31,14 @@ module cln_disp_formal (
     input logic [  4:0] wr_release_tag
 );
 
+  `include "cln_defs.vh"
+
   localparam int TAGS = 32;
   localparam int ENGINES = 2;
+
+  // job table entry as the dispatcher lays it out
+  localparam int JOB_SLOT_LSB = CLN_TAG_W + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_CTRL_SLOT_LSB;
+  localparam int JOB_W = CLN_TAG_W + CLN_QUEUE_W + CLN_RING_IDX_W + 20 + 2 * CLN_LEN_W + 32 + 4 * 64;
 
   // dispatcher outputs
   logic [127:0] disp_sq_head;
@@ -131,8 +139,8 @@ module cln_disp_formal (
       .disp_job_slot      (disp_job_slot),
       .disp_job_copy      (disp_job_copy),
       .disp_park          (disp_park),
-      .eng_handback_valid (2'b00),
-      .eng_handback_tag   (10'd0),
+      .eng_handback_valid (eng_handback_valid),
+      .eng_handback_tag   (eng_handback_tag),
       .prof_slot_gen      (prof_slot_gen),
       .prof_slot_copy     (prof_slot_copy),
       .disp_pin_valid     (disp_pin_valid),
@@ -203,75 +211,118 @@ module cln_disp_formal (
     end
   end
 
-  // a tag is released only after the dispatcher handed it to an engine or to the writer
+  // a tag is released only while an engine or the writer holds it
   logic [TAGS-1:0] handed_q;
+  logic [TAGS-1:0] on_engine_q;
+  logic [TAGS-1:0] engine_q;
+  logic [TAGS-1:0] back;
   logic            cpl_take;
 
   assign cpl_take = disp_cpl_valid && wr_cpl_ready;
 
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      back[tag] = 1'b0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (eng_handback_valid[engine] && eng_handback_tag[5*engine+:5] == tag) back[tag] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      handed_q <= '0;
+      handed_q    <= '0;
+      on_engine_q <= '0;
+      engine_q    <= '0;
     end else begin
       for (int tag = 0; tag < TAGS; tag++) begin
-        if ((disp_job_valid != 0 && disp_job_tag == tag) || (cpl_take && disp_cpl_tag == tag)) begin
+        if (disp_job_valid != 0 && disp_job_tag == tag) begin
+          handed_q[tag]    <= 1'b1;
+          on_engine_q[tag] <= 1'b1;
+          engine_q[tag]    <= disp_job_valid[1];
+        end else if (cpl_take && disp_cpl_tag == tag) begin
           handed_q[tag] <= 1'b1;
-        end else if (wr_release_valid && wr_release_tag == tag) begin
-          handed_q[tag] <= 1'b0;
+        end else if ((wr_release_valid && wr_release_tag == tag) || back[tag]) begin
+          handed_q[tag]    <= 1'b0;
+          on_engine_q[tag] <= 1'b0;
         end
       end
     end
   end
 
+  // an engine hands back only jobs bound to it and not yet ended
   always_comb begin
-    if (rst_n && wr_release_valid) assume (handed_q[wr_release_tag]);
+    if (rst_n) begin
+      if (wr_release_valid) assume (handed_q[wr_release_tag] && !back[wr_release_tag]);
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (eng_handback_valid[engine]) begin
+          assume (on_engine_q[eng_handback_tag[5*engine+:5]] &&
+                  engine_q[eng_handback_tag[5*engine+:5]] == 1'(engine));
+        end
+      end
+    end
   end
 
   // life of the watched tag in the dispatcher
   localparam logic [1:0] TAG_FREE = 2'd0;
   localparam logic [1:0] TAG_FETCHED = 2'd1;
   localparam logic [1:0] TAG_HANDED = 2'd2;
+  localparam logic [1:0] TAG_BACK = 2'd3;
 
-  logic [1:0] life_q;
-  logic       pinned_q;
-  logic [3:0] pin_copy_q;
-  logic       issue;
-  logic       bind_watch;
-  logic       cpl_watch;
-  logic       release_watch;
+  logic [ 1:0] life_q;
+  logic        pinned_q;
+  logic [ 3:0] pin_copy_q;
+  logic [15:0] pin_gen_q;
+  logic        issue;
+  logic        bind_watch;
+  logic        cpl_watch;
+  logic        release_watch;
+  logic        back_watch;
 
   assign issue = u_disp.disp_decide && u_disp.disp_free_tag_q == watch_q;
   assign bind_watch = disp_job_valid != 0 && disp_job_tag == watch_q;
   assign cpl_watch = cpl_take && disp_cpl_tag == watch_q;
   assign release_watch = wr_release_valid && wr_release_tag == watch_q;
+  assign back_watch = back[watch_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       life_q     <= TAG_FREE;
       pinned_q   <= 1'b0;
       pin_copy_q <= '0;
+      pin_gen_q  <= '0;
     end else begin
       if (issue) life_q <= TAG_FETCHED;
       if (bind_watch || cpl_watch) life_q <= TAG_HANDED;
       if (release_watch) life_q <= TAG_FREE;
+      if (back_watch) life_q <= TAG_BACK;
 
-      if (bind_watch) begin
+      if (bind_watch && disp_pin_valid) begin
         pinned_q   <= 1'b1;
         pin_copy_q <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
+        pin_gen_q  <= prof_slot_gen[16*disp_pin_slot+:16];
       end else if (release_watch) begin
         pinned_q <= 1'b0;
       end
     end
   end
 
-  // a tag is issued only while free and leaves the dispatcher once per issue
+  // a tag is issued only while free and leaves the dispatcher once per issue or hand-back
   always_comb begin
     if (rst_n) begin
       if (issue) assert (life_q == TAG_FREE);
-      if (bind_watch) assert (life_q == TAG_FETCHED && !pinned_q);
+      if (bind_watch && life_q != TAG_BACK) assert (life_q == TAG_FETCHED && !pinned_q && disp_pin_valid);
       if (cpl_watch) assert (life_q == TAG_FETCHED);
       assert (!(bind_watch && cpl_watch));
       assert (u_disp.disp_tag_busy_q[watch_q] == (life_q != TAG_FREE));
+    end
+  end
+
+  // a handed-back job is bound again without a pin, with the copy and generation it pinned
+  always_comb begin
+    if (rst_n && bind_watch && life_q == TAG_BACK) begin
+      assert (pinned_q && !disp_pin_valid);
+      assert ({disp_job_slot, disp_job_copy} == pin_copy_q && u_disp.disp_bind_gen == pin_gen_q);
     end
   end
 
@@ -308,12 +359,15 @@ module cln_disp_formal (
 
   // the watched tag goes round, pinned or completed by the dispatcher, and is issued again
   logic reissue_q;
+  logic rebound_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reissue_q <= 1'b0;
-    end else if (release_watch) begin
-      reissue_q <= 1'b1;
+      rebound_q <= 1'b0;
+    end else begin
+      if (release_watch) reissue_q <= 1'b1;
+      if (bind_watch && life_q == TAG_BACK) rebound_q <= 1'b1;
     end
   end
 
@@ -322,6 +376,46 @@ module cln_disp_formal (
       cover (release_pinned_q);
       cover (release_unpinned_q);
       cover (issue && reissue_q);
+      cover (bind_watch && life_q == TAG_BACK);
+      cover (release_pinned_q && rebound_q);
+    end
+  end
+
+  // handed-back jobs, from the hand-back to the return register
+  logic [4:0] ret_tag_q;
+  logic [JOB_W+16:0] watch_entry;
+
+  assign watch_entry = u_disp.u_job_table.ram_array[watch_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_tag_q <= '0;
+    end else if (u_disp.disp_ret_load) begin
+      ret_tag_q <= u_disp.disp_back_tag;
+    end
+  end
+
+  // every job table entry holds its own tag once written
+  logic [TAGS-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (u_disp.disp_new_bind) begin
+      written_q[u_disp.disp_head_tag] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (on_engine_q[tag] || u_disp.disp_tag_back_q[tag]) assert (written_q[tag]);
+        if (written_q[tag]) assert (u_disp.u_job_table.ram_array[tag][4:0] == 5'(tag));
+      end
+      if (u_disp.disp_ret_valid_q) begin
+        assert (written_q[ret_tag_q] && u_disp.disp_ret_job[4:0] == ret_tag_q);
+      end
+      if (on_engine_q[watch_q]) assert (life_q == TAG_HANDED && pinned_q);
     end
   end
 
@@ -359,7 +453,6 @@ module cln_disp_formal (
 
   always_comb begin
     if (rst_n) begin
-      assert (life_q != 2'd3);
       assert (u_disp.u_meta_fifo.count <= 5'd16);
       assert (u_disp.u_meta_fifo.count ==
               5'(4'(u_disp.u_meta_fifo.fifo_wr_ptr - u_disp.u_meta_fifo.fifo_rd_ptr)) ||
@@ -386,14 +479,23 @@ module cln_disp_formal (
       if (!u_disp.disp_decide_q && u_disp.disp_tag_free_q) begin
         assert (!u_disp.disp_tag_busy_q[u_disp.disp_free_tag_q]);
       end
-      // the proof covers the dispatcher without hand-backs
-      assert (u_disp.disp_tag_back_q == '0 && !u_disp.disp_ret_valid_q);
       assert (hits == ((life_q == TAG_FETCHED) ? 6'd1 : 6'd0));
       assert (handed_q[watch_q] == (life_q == TAG_HANDED));
       assert (pinned_q == u_disp.disp_tag_pinned_q[watch_q]);
       if (pinned_q) begin
-        assert (life_q == TAG_HANDED);
+        assert (life_q == TAG_HANDED || life_q == TAG_BACK);
         assert (pin_copy_q == {u_disp.disp_tag_slot_q[3*watch_q+:3], u_disp.disp_tag_copy_q[watch_q]});
+        assert (pin_copy_q == {watch_entry[JOB_SLOT_LSB+:3], watch_entry[JOB_W]} &&
+                pin_gen_q == watch_entry[JOB_W+1+:16]);
+      end
+      if (life_q == TAG_HANDED) assert (on_engine_q[watch_q] == pinned_q);
+      if (life_q == TAG_BACK) assert (pinned_q);
+      assert (!(u_disp.disp_tag_back_q[watch_q] && u_disp.disp_ret_valid_q && ret_tag_q == watch_q));
+      assert ((life_q == TAG_BACK) ==
+              (u_disp.disp_tag_back_q[watch_q] || (u_disp.disp_ret_valid_q && ret_tag_q == watch_q)));
+      if (u_disp.disp_ret_valid_q && ret_tag_q == watch_q) begin
+        assert (pin_copy_q == {u_disp.disp_ret_entry[JOB_SLOT_LSB+:3], u_disp.disp_ret_copy} &&
+                pin_gen_q == u_disp.disp_ret_gen);
       end
     end
   end

@@ -14,6 +14,10 @@ module cln_wr_formal (
     input logic [ 31:0] eng_res_tstart,
     input logic [ 31:0] eng_res_tend,
     input logic [ 63:0] eng_res_words,
+    input logic [  1:0] eng_cig_valid,
+    input logic [  9:0] eng_cig_tag,
+    input logic [  1:0] eng_cig_first,
+    input logic [ 63:0] eng_cig_word,
     input logic         disp_cpl_valid,
     input logic [  4:0] disp_cpl_tag,
     input logic [  7:0] disp_cpl_status,
@@ -61,7 +65,6 @@ module cln_wr_formal (
   logic         m_axi_bready;
   logic [ENGINES-1:0] wr_cig_ready;
 
-  // no cigar words, so the proof covers the completion path alone
   cln_wr #(
       .NUM_ENGINES(ENGINES)
   ) u_wr (
@@ -80,11 +83,11 @@ module cln_wr_formal (
       .eng_res_tstart   (eng_res_tstart),
       .eng_res_tend     (eng_res_tend),
       .eng_res_words    (eng_res_words),
-      .eng_cig_valid    ({ENGINES{1'b0}}),
+      .eng_cig_valid    (eng_cig_valid),
       .wr_cig_ready     (wr_cig_ready),
-      .eng_cig_tag      ({(5 * ENGINES) {1'b0}}),
-      .eng_cig_first    ({ENGINES{1'b0}}),
-      .eng_cig_word     ({(32 * ENGINES) {1'b0}}),
+      .eng_cig_tag      (eng_cig_tag),
+      .eng_cig_first    (eng_cig_first),
+      .eng_cig_word     (eng_cig_word),
       .disp_cpl_valid   (disp_cpl_valid),
       .wr_cpl_ready     (wr_cpl_ready),
       .disp_cpl_tag     (disp_cpl_tag),
@@ -165,22 +168,6 @@ module cln_wr_formal (
     end
   end
 
-  // the watched tag is offered by one source at a time and only while the writer does not hold it
-  logic       held_q;
-  logic [1:0] offers;
-  logic       intake;
-
-  always_comb begin
-    offers = '0;
-    intake = 1'b0;
-    for (int source = 0; source <= ENGINES; source++) begin
-      if (offer_valid[source] && offer_tag[5*source+:5] == watch_q) begin
-        offers += 2'd1;
-        if (offer_ready[source]) intake = 1'b1;
-      end
-    end
-  end
-
   generate
     for (genvar source = 0; source <= ENGINES; source++) begin : g_source
       always_comb begin
@@ -191,10 +178,107 @@ module cln_wr_formal (
     end
   endgenerate
 
+  // cigar words hold until taken, and each job sends its words ahead of its result
+  logic [ENGINES-1:0] word_wait_q;
+  logic [      9:0] word_tag_q;
+  logic [ENGINES-1:0] word_first_q;
+  logic [     63:0] word_data_q;
+  logic [ENGINES-1:0] job_open_q;
+  logic [      9:0] job_tag_q;
+  logic [ENGINES-1:0] word_take;
+
+  assign word_take = eng_cig_valid & wr_cig_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_wait_q  <= '0;
+      word_tag_q   <= '0;
+      word_first_q <= '0;
+      word_data_q  <= '0;
+      job_open_q   <= '0;
+      job_tag_q    <= '0;
+    end else begin
+      word_wait_q  <= eng_cig_valid & ~wr_cig_ready;
+      word_tag_q   <= eng_cig_tag;
+      word_first_q <= eng_cig_first;
+      word_data_q  <= eng_cig_word;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (word_take[engine]) begin
+          job_open_q[engine] <= 1'b1;
+          job_tag_q[5*engine+:5] <= eng_cig_tag[5*engine+:5];
+        end else if (eng_res_valid[engine] &&
+                     eng_res_tag[5*engine+:5] == job_tag_q[5*engine+:5]) begin
+          job_open_q[engine] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_word
+      always_comb begin
+        if (rst_n) begin
+          if (word_wait_q[engine]) begin
+            assume (eng_cig_valid[engine] &&
+                    eng_cig_tag[5*engine+:5] == word_tag_q[5*engine+:5] &&
+                    eng_cig_first[engine] == word_first_q[engine] &&
+                    eng_cig_word[32*engine+:32] == word_data_q[32*engine+:32]);
+          end
+          if (eng_cig_valid[engine] && !eng_cig_first[engine]) begin
+            assume (job_open_q[engine] && eng_cig_tag[5*engine+:5] == job_tag_q[5*engine+:5]);
+          end
+          if (eng_cig_valid[engine] && eng_res_valid[engine]) begin
+            assume (eng_cig_tag[5*engine+:5] != eng_res_tag[5*engine+:5]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // the watched tag belongs to one source from its first word or offer until the writer takes it
+  logic             held_q;
+  logic [ENGINES:0] own_q;
+  logic             first_seen_q;
+  logic             result_seen_q;
+  logic [ENGINES:0] present;
+  logic [ENGINES:0] offer_watch;
+  logic [ENGINES-1:0] word_watch;
+  logic             intake;
+
+  always_comb begin
+    for (int source = 0; source <= ENGINES; source++) begin
+      offer_watch[source] = offer_valid[source] && offer_tag[5*source+:5] == watch_q;
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      word_watch[engine] = eng_cig_valid[engine] && eng_cig_tag[5*engine+:5] == watch_q;
+    end
+    present = offer_watch | {1'b0, word_watch};
+    intake  = |(offer_watch & offer_ready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q         <= '0;
+      first_seen_q  <= 1'b0;
+      result_seen_q <= 1'b0;
+    end else if (intake) begin
+      own_q         <= '0;
+      first_seen_q  <= 1'b0;
+      result_seen_q <= 1'b0;
+    end else begin
+      if (own_q == '0) own_q <= present;
+      if (|(word_take & eng_cig_first & word_watch)) first_seen_q <= 1'b1;
+      if (|offer_watch[ENGINES-1:0]) result_seen_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      assume (offers <= 2'd1);
-      if (held_q) assume (offers == 2'd0);
+      assume ((present & (present - 1'b1)) == '0);
+      if (held_q) assume (present == '0);
+      if (own_q != '0) assume ((present & ~own_q) == '0);
+      if (result_seen_q || |offer_watch[ENGINES-1:0]) assume (word_watch == '0);
+      if (first_seen_q) assume ((word_watch & eng_cig_first) == '0);
     end
   end
 
@@ -235,10 +319,14 @@ module cln_wr_formal (
   logic       write_watch;
   logic       skip_watch;
   logic       release_watch;
+  logic       issue_watch;
+  logic       response_watch;
 
   assign write_watch = u_wr.wr_move_s3 && u_wr.wr_tag_s3 == watch_q;
   assign skip_watch = u_wr.wr_skip && u_wr.wr_tag_s2 == watch_q;
   assign release_watch = wr_release_valid && wr_release_tag == watch_q;
+  assign issue_watch = u_wr.wr_issue_payload && u_wr.wr_issue_tag == watch_q;
+  assign response_watch = u_wr.wr_b_payload_take && u_wr.wr_b_tag == watch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,17 +341,25 @@ module cln_wr_formal (
     end
   end
 
-  // the watched tag leaves by a write and by a skip
+  // payload writes of the watched tag without a response
+  logic [5:0] pend_watch;
+
+  assign pend_watch = u_wr.wr_pend_count_q[6*watch_q+:6];
+
+  // the watched tag leaves by a write and by a skip, after payload writes or none
   logic written_q;
   logic skipped_q;
+  logic paid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= 1'b0;
       skipped_q <= 1'b0;
+      paid_q    <= 1'b0;
     end else begin
       if (write_watch) written_q <= 1'b1;
       if (skip_watch) skipped_q <= 1'b1;
+      if (response_watch) paid_q <= 1'b1;
     end
   end
 
@@ -271,6 +367,7 @@ module cln_wr_formal (
     if (rst_n) begin
       cover (release_watch && written_q);
       cover (release_watch && skipped_q);
+      cover (release_watch && written_q && paid_q);
     end
   end
 
@@ -283,22 +380,79 @@ module cln_wr_formal (
     end
   end
 
+  // payload writes of the watched tag end before its result is taken, and none follow
+  logic [ENGINES-1:0] hold_watch;
+  logic [ENGINES-1:0] out_watch;
+
+  always_comb begin
+    if (rst_n) begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (wr_res_ready[engine] && offer_watch[engine]) begin
+          assert (pend_watch == 6'd0 && !hold_watch[engine] && !out_watch[engine] &&
+                  !word_watch[engine]);
+        end
+      end
+      if (write_watch || skip_watch || release_watch) assert (pend_watch == 6'd0);
+      if (issue_watch) assert (!held_q);
+      if (response_watch) assert (pend_watch != 6'd0);
+    end
+  end
+
   // where the watched tag sits, used as induction strengthening
   logic [5:0] b_hits;
-  logic       b_payload;
+  logic [5:0] b_payload_hits;
 
   always_comb begin
     b_hits = '0;
-    b_payload = 1'b0;
+    b_payload_hits = '0;
     for (int entry = 0; entry < 32; entry++) begin
-      if (6'(entry) < u_wr.u_b_fifo.count) begin
-        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][8]) b_payload = 1'b1;
-        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][4:0] == watch_q) begin
+      if (6'(entry) < u_wr.u_b_fifo.count &&
+          u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][4:0] == watch_q) begin
+        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][8]) begin
+          b_payload_hits += 6'd1;
+        end else begin
           b_hits += 6'd1;
         end
       end
     end
   end
+
+  localparam logic [2:0] LANE_IDLE = 3'd0;
+  localparam logic [2:0] LANE_LOOKUP = 3'd1;
+  localparam logic [2:0] LANE_RUN = 3'd6;
+
+  generate
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_lane
+      logic [2:0] state;
+      logic       taken;
+      logic [4:0] lane_tag;
+      logic       hold_valid;
+      logic       out_valid;
+
+      assign state = u_wr.g_lane[engine].u_lane.lane_state_q;
+      assign taken = u_wr.g_lane[engine].u_lane.lane_taken_q;
+      assign lane_tag = u_wr.g_lane[engine].u_lane.lane_tag_q;
+      assign hold_valid = u_wr.g_lane[engine].u_lane.lane_hold_valid_q;
+      assign out_valid = u_wr.g_lane[engine].u_lane.lane_out_valid_q;
+      assign hold_watch[engine] = hold_valid && lane_tag == watch_q;
+      assign out_watch[engine] = out_valid && u_wr.g_lane[engine].u_lane.lane_out_tag_q == watch_q;
+
+      always_comb begin
+        if (rst_n) begin
+          assert (state <= LANE_RUN);
+          if (state == LANE_IDLE) assert (!hold_valid && !out_valid);
+          if (hold_valid) assert (state == LANE_RUN && taken);
+          if (state != LANE_IDLE && state != LANE_RUN) assert (!taken);
+          if (state != LANE_IDLE && (state != LANE_RUN || !taken)) begin
+            assert (word_wait_q[engine] && word_first_q[engine] &&
+                    word_tag_q[5*engine+:5] == lane_tag);
+          end
+          if (state == LANE_RUN && taken) assert (job_tag_q[5*engine+:5] == lane_tag);
+          if (!own_q[engine]) assert (!hold_watch[engine] && !out_watch[engine]);
+        end
+      end
+    end
+  endgenerate
 
   logic in_s1;
   logic in_s2;
@@ -315,10 +469,16 @@ module cln_wr_formal (
       assert (held_q == (life_q != TAG_OUT));
       assert (life_q != 2'd3);
       assert (u_wr.wr_arb_ptr_q <= 2'(ENGINES));
+      assert (u_wr.wr_issue_ptr_q <= 2'(ENGINES));
       assert (u_wr.u_b_fifo.count <= 6'd32);
       assert (u_wr.u_b_fifo.count == 6'(5'(u_wr.u_b_fifo.fifo_wr_ptr - u_wr.u_b_fifo.fifo_rd_ptr)) ||
               (u_wr.u_b_fifo.count == 6'd32 && u_wr.u_b_fifo.fifo_wr_ptr == u_wr.u_b_fifo.fifo_rd_ptr));
-      assert (!b_payload);
+      assert (pend_watch == b_payload_hits);
+      assert (u_wr.wr_pend_q[watch_q] == (pend_watch != 6'd0));
+      assert ((own_q & (own_q - 1'b1)) == '0);
+      if (held_q) assert (own_q == '0);
+      if (own_q == '0 || own_q[ENGINES]) assert (pend_watch == 6'd0);
+      if (first_seen_q || result_seen_q) assert (own_q != '0 && !own_q[ENGINES]);
       if (life_q == TAG_OUT) assert (!in_s1 && !in_s2 && !in_s3 && b_hits == 6'd0 && !in_release);
       if (life_q == TAG_TAKEN) begin
         assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && b_hits == 6'd0 && !in_release);

@@ -3,8 +3,8 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 24
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 30
 timeout 300
