@@ -24,7 +24,7 @@ test: test-model
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
-FORMAL := cln_prof_pins cln_disp_tags cln_wr_tags
+FORMAL := cln_prof_pins cln_disp_tags cln_wr_tags cln_fetch_reads
 
 # each proof runs in dv/formal because sby reads its files relative to the working directory
 formal:

@@ -10,7 +10,7 @@ cover: depth 30
 timeout 300
 
 [engines]
-prove: smtbmc bitwuzla
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -147,6 +147,20 @@ module cln_wr_formal (
     end
   end
 
+`ifdef CLN_FORMAL_COVER
+  // the cover traces fix the fields that no check reads, to keep the search short
+  always_comb begin
+    assume (regs_cq_base == '0 && regs_cq_size == '0);
+    assume (eng_res_status == '0 && eng_res_flags == '0 && eng_res_score == '0);
+    assume (eng_res_qstart == '0 && eng_res_qend == '0 && eng_res_tstart == '0 && eng_res_tend == '0);
+    assume (eng_res_words == '0 && eng_cig_word == '0 && disp_cpl_status == '0);
+    assume (disp_tag_cookie == '0 && disp_tag_queue == '0 && disp_tag_sqidx == '0);
+    assume (disp_tag_slot == '0 && disp_tag_gen == '0 && disp_tag_engine == '0);
+    assume (disp_tag_raddr == 64'h1000 && disp_tag_rsize == 32'd32 && disp_tag_abort == '0);
+    assume (disp_q_reset_done == '0 && m_axi_bresp == '0);
+  end
+`endif
+
   // results and dispatcher completions hold until taken
   logic [ENGINES:0] offer_wait_q;
   logic [     14:0] offer_tag_q;

@@ -14,7 +14,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
+prove: read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
+cover: read_slang -I. -D CLN_FORMAL_COVER cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
 prep -flatten -top cln_wr_formal
 setundef -anyseq
 opt_clean
