@@ -360,7 +360,7 @@ module cln_wr_formal (
 
   assign pend_watch = u_wr.wr_pend_count_q[6*watch_q+:6];
 
-  // the watched tag leaves by a write and by a skip, after payload writes or none
+  // the watched tag leaves by a write and by a skip, and is taken in after a payload write
   logic written_q;
   logic skipped_q;
   logic paid_q;
@@ -374,6 +374,7 @@ module cln_wr_formal (
       if (write_watch) written_q <= 1'b1;
       if (skip_watch) skipped_q <= 1'b1;
       if (response_watch) paid_q <= 1'b1;
+      else if (release_watch) paid_q <= 1'b0;
     end
   end
 
@@ -381,7 +382,7 @@ module cln_wr_formal (
     if (rst_n) begin
       cover (release_watch && written_q);
       cover (release_watch && skipped_q);
-      cover (release_watch && written_q && paid_q);
+      cover (intake && paid_q);
     end
   end
 

@@ -6,12 +6,12 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 20
 timeout 300
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
