@@ -3,8 +3,9 @@ Verification
 
 The block is verified by the top-level cocotb tests against the reference model, by unit testbenches for the
 read DMA, the lane and the array, by bound checkers that run in every simulation, and by SymbiYosys proofs of the
-job-tag and pin bookkeeping. The proofs cover what random traffic reaches least often: a tag or a pin lost
-or counted twice, and a profile copy changed while a job holds it.
+job-tag and pin bookkeeping and of the lane's sequence reads. The proofs cover what random traffic reaches
+least often: a tag or a pin lost or counted twice, a profile copy changed while a job holds it, a payload
+write still in flight when its job completes, and a read issued out of turn.
 
 Formal proofs
 -------------
@@ -12,8 +13,10 @@ Formal proofs
 Each proof is a harness module in ``dv/formal`` that instantiates one unit with two engines, drives its
 inputs freely except where an interface rule below constrains them, and states the properties as immediate
 assertions. Each harness also has cover statements that must be reached from reset (a commit swap and a pin
-during a commit, a watched tag released with and without a pin and then issued again, a release after an
-entry write and after a squash), which shows that the assumptions leave the properties something to check.
+during a commit, a watched tag released with and without a pin and then issued again, a handed-back tag
+bound again and released, a release after an entry write and after a squash, an intake after a payload
+write, the last beat of a query and of a target chunk, a read of a reversed query and a read of the job
+behind the running one), which shows that the assumptions leave the properties something to check.
 ``make formal`` runs the proof and the cover task of each harness in turn and fails when any of them fails,
 errors, stays undecided, leaves a cover unreached or passes its time limit of 300 s. It takes about a
 minute. The runs are kept in ``build/formal``.
@@ -38,24 +41,40 @@ minute. The runs are kept in ``build/formal``.
        to an engine or as a dispatcher completion, and its busy bit is set from issue to release. It pins
        at most once, at its binding. The unpin follows the release of a pinned tag by one cycle and names
        the slot and copy that the tag pinned. A tag that never pinned releases no pin, and every unpin
-       follows a release.
-     - k-induction (``smtbmc bitwuzla``, depth 3), unbounded
+       follows a release. A handed-back tag is bound again without a pin, with the slot, copy and
+       generation that it pinned at its first binding.
+     - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``
      - A tag taken in as an engine result or a dispatcher completion gets exactly one completion entry
        write or one squash release, never both and never two. It is released exactly once, after that
-       write or squash, and never without an intake.
-     - bounded model check (``smtbmc bitwuzla``), 24 cycles from reset
+       write or squash, and never without an intake. An engine result is taken only when no payload
+       write of its job is in flight and its engine's lane holds no word of the job. No payload write of
+       the tag is issued from intake to release, and every payload response belongs to a write in flight.
+     - k-induction (``smtbmc bitwuzla``, depth 4), unbounded
+   * - ``cln_fetch_reads``
+     - ``cln_unpack_fetch``
+     - Each stream asks for its chunks once each and in order, none after the last. Chunk k lies at the
+       start address plus 256 (c + k) bytes, or 256 (c − k) for a reversed query, where c is the first
+       chunk, and is 256 bytes long except the last one of the sequence. A request holds its address and
+       length until taken. A read of the job behind the running one is issued only while the running job
+       has no read ready, and only for the first two chunks of the stream. Every read reserves a free
+       slot of its own stream's window. Every response beat is taken and belongs to one of at most 8
+       chunks in flight.
+     - k-induction (``smtbmc bitwuzla``, depth 3), unbounded
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
-The writer proof is bounded, because its k-induction no longer closes since the writer gained its CIGAR
-payload lanes. It ties the CIGAR word streams low, so it covers the completion path alone. The k-induction
-harness of the dispatcher and the writer harness also assert where the watched tag can be (the descriptor read queue, the check
-stage, the job and failed-descriptor queues, the writer stages, the write response queue and the release
-register) and the pointer and count relations of those queues. These strengthening assertions are proved
-together with the properties.
+The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
+and failed-descriptor queues, the hand-back marks and return register, the writer stages, the payload
+lanes, the write response queue and the release register) and the pointer and count relations of those
+queues. The dispatcher harness asserts that every job table entry holds its own tag and that the watched
+tag's entry holds the copy and generation it pinned. The writer harness asserts the state of each payload
+lane against the word stream and that the payload count of the watched tag equals its payload writes in
+the response queue. The fetch harness keeps its own chunk count, address and length per stream and asserts
+them against the unit's. These strengthening assertions are proved together with the properties.
 
-The engines are not part of any proof. Their port rules enter as assumptions of the writer proof. The
+The engines are not part of any proof. Their port rules enter as assumptions of the dispatcher and writer
+proofs, and the fetch proof covers one unit of the lane on its own. The
 dispatcher and writer proofs assume each other's behaviour at their shared ports, and each proves what the
 other assumes, so together they cover the tag from issue to release.
 
@@ -77,13 +96,25 @@ Assumptions
      - The read DMA answers every accepted descriptor request with two beats, the second marked last, in
        request order, and offers a beat only while the dispatcher is ready. The writer releases a tag only
        after the dispatcher has handed it out, once per hand-out. The profile store is free, so the active
-       copy and the generations may change in any cycle. No engine hands a job back.
+       copy and the generations may change in any cycle. An engine hands back only a job that is bound
+       to it and has been neither handed back nor released since, and a tag is not handed back and released
+       in the same cycle. The park inputs are free, so a hand-back may come after the park has ended.
    * - ``cln_wr_tags``
      - Engine results and dispatcher completions hold valid and tag until taken. A tag is offered by at
        most one source at a time and is not offered again until the writer has released it, which follows
        from the engine rule (one result per binding, only for tags bound to that engine) and the dispatcher
        proof. A write response comes only for a write whose address and data were accepted, and holds
-       BRESP until it is taken. The tag table contents and the abort and squash marks are free.
+       BRESP until it is taken. The tag table contents and the abort and squash marks are free. CIGAR
+       words hold valid, tag, first mark and word until taken. A word without the first mark carries the
+       tag of the last word taken on its engine, whose result has not been offered since, and no word is
+       valid together with a result of the same tag on its engine. The watched tag belongs to one source
+       from the first cycle in which it offers a word or a result until the writer takes the result. No
+       other source offers it meanwhile, and its engine sends one first word of it at most and no word
+       after offering the result. The cover task alone also fixes the fields and ring controls that no
+       assertion reads, the result buffer (32 bytes at 0x1000), the abort marks and BRESP (OKAY).
+   * - ``cln_fetch_reads``
+     - The read DMA sends a beat only while a request that it has accepted still lacks its last beat. The
+       job setup, the context controls and the window slots are free.
 
 Bound checkers
 --------------

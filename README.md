@@ -47,7 +47,7 @@ block is written in Verilog-2005 with SystemVerilog checkers.
 - Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
   another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
-  SymbiYosys proofs of pin-count conservation and tag life.
+  SymbiYosys proofs of pin-count conservation, tag life and the lane's sequence reads.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the arithmetic in
 [doc/algorithm.rst](doc/algorithm.rst), the units in [doc/design.rst](doc/design.rst), the review of
@@ -63,7 +63,7 @@ The test command is `make ci`. It runs the first five targets below.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store and of tag and pin life in the dispatcher and the writer, at two engines |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, and of the read order and chunk addresses of the lane's sequence fetch, at two engines |
 | `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
@@ -214,10 +214,10 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   or hands the band a job whose lane status is an error.
 - The netlist run of `make gls` covers the reset and one test, without the bound checkers and without
   delays.
-- The proofs of `make formal` leave the engines out, check the dispatcher and the writer each on its own,
-  and tie the park hand-back inputs of the dispatcher and the CIGAR word streams of the writer to zero. The
-  writer proof is a bounded check of 24 cycles from reset, because its induction does not close with the
-  payload lanes.
+- The proofs of `make formal` leave the engines out and check the dispatcher, the writer and the sequence
+  fetch each on its own. The writer's cover task fixes the data fields that no assertion reads, and it shows
+  an intake after a payload write and a release after an entry write in separate traces, because one trace of
+  both (18 cycles) does not finish within the 300 s limit.
 - The testbench accepts a new profile generation in a completion only after it has read the commit's result,
   so a job that pins a new generation and completes first would be reported as a failure.
   `test_commit_under_traffic` can therefore fail on a timing that its seed does not produce.
