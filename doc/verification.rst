@@ -18,8 +18,8 @@ bound again and released, a release after an entry write and after a squash, an 
 write, the last beat of a query and of a target chunk, a read of a reversed query and a read of the job
 behind the running one), which shows that the assumptions leave the properties something to check.
 ``make formal`` runs the proof and the cover task of each harness in turn and fails when any of them fails,
-errors, stays undecided, leaves a cover unreached or passes its time limit of 300 s. It takes about a
-minute. The runs are kept in ``build/formal``.
+errors, stays undecided, leaves a cover unreached or passes its time limit of 300 s. It takes about
+seven minutes, and no task takes more than about two. The runs are kept in ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -50,7 +50,8 @@ minute. The runs are kept in ``build/formal``.
        write or one squash release, never both and never two. It is released exactly once, after that
        write or squash, and never without an intake. An engine result is taken only when no payload
        write of its job is in flight and its engine's lane holds no word of the job. No payload write of
-       the tag is issued from intake to release, and every payload response belongs to a write in flight.
+       the tag is issued from intake to release or while the tag is aborted, squashed or marked with a
+       write error, and every payload response belongs to a write in flight.
      - k-induction (``smtbmc bitwuzla``, depth 4), unbounded
    * - ``cln_fetch_reads``
      - ``cln_unpack_fetch``

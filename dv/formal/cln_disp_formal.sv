@@ -311,7 +311,9 @@ module cln_disp_formal (
   always_comb begin
     if (rst_n) begin
       if (issue) assert (life_q == TAG_FREE);
-      if (bind_watch && life_q != TAG_BACK) assert (life_q == TAG_FETCHED && !pinned_q && disp_pin_valid);
+      if (bind_watch && life_q != TAG_BACK) begin
+        assert (life_q == TAG_FETCHED && !pinned_q && disp_pin_valid);
+      end
       if (cpl_watch) assert (life_q == TAG_FETCHED);
       assert (!(bind_watch && cpl_watch));
       assert (u_disp.disp_tag_busy_q[watch_q] == (life_q != TAG_FREE));

@@ -106,8 +106,11 @@ module cln_fetch_formal (
   end
 
   always_comb begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,15 +136,15 @@ module cln_fetch_formal (
   end
 
   // chunks of every stream, as the specification counts them from the start address
-  logic [63:0] base_q [STREAMS];
-  logic [ 8:0] count_q[STREAMS];
-  logic [ 8:0] final_q[STREAMS];
-  logic [ 8:0] tail_q [STREAMS];
+  logic [       63:0] base_q      [STREAMS];
+  logic [        8:0] count_q     [STREAMS];
+  logic [        8:0] final_q     [STREAMS];
+  logic [        8:0] tail_q      [STREAMS];
   logic [STREAMS-1:0] reverse_q;
   logic [STREAMS-1:0] short_top_q;
   logic [STREAMS-1:0] ended_q;
-  logic [ 1:0] index;
-  logic        issue;
+  logic [        1:0] index;
+  logic               issue;
 
   assign issue = u_fetch.issue;
   assign index = u_fetch.issue_index;
@@ -247,8 +250,10 @@ module cln_fetch_formal (
 
   always_comb begin
     if (rst_n) begin
-      if (held_q) assert (eng_rdma_req_valid && eng_rdma_req_addr == held_addr_q &&
-                          eng_rdma_req_len == held_len_q);
+      if (held_q) begin
+        assert (eng_rdma_req_valid && eng_rdma_req_addr == held_addr_q);
+        assert (eng_rdma_req_len == held_len_q);
+      end
       if (eng_rdma_req_valid) begin
         assert (eng_rdma_req_len != 20'd0 && eng_rdma_req_len <= 20'd256);
         assert (eng_rdma_req_addr == sent_addr_q && eng_rdma_req_len == sent_len_q);

@@ -40,29 +40,29 @@ module cln_wr_formal (
 
   localparam int ENGINES = 2;
 
-  logic [  1:0] wr_res_ready;
-  logic         wr_cpl_ready;
-  logic [  4:0] wr_tag_rd_tag;
-  logic         wr_release_valid;
-  logic [  4:0] wr_release_tag;
-  logic [127:0] wr_cq_tail;
-  logic [  7:0] wr_cq_phase;
-  logic [  7:0] wr_cpl_done;
-  logic [  7:0] wr_q_fatal;
-  logic [  4:0] m_axi_awid;
-  logic [ 63:0] m_axi_awaddr;
-  logic [  7:0] m_axi_awlen;
-  logic [  2:0] m_axi_awsize;
-  logic [  1:0] m_axi_awburst;
-  logic         m_axi_awlock;
-  logic [  3:0] m_axi_awcache;
-  logic [  2:0] m_axi_awprot;
-  logic         m_axi_awvalid;
-  logic [255:0] m_axi_wdata;
-  logic [ 31:0] m_axi_wstrb;
-  logic         m_axi_wlast;
-  logic         m_axi_wvalid;
-  logic         m_axi_bready;
+  logic [        1:0] wr_res_ready;
+  logic               wr_cpl_ready;
+  logic [        4:0] wr_tag_rd_tag;
+  logic               wr_release_valid;
+  logic [        4:0] wr_release_tag;
+  logic [      127:0] wr_cq_tail;
+  logic [        7:0] wr_cq_phase;
+  logic [        7:0] wr_cpl_done;
+  logic [        7:0] wr_q_fatal;
+  logic [        4:0] m_axi_awid;
+  logic [       63:0] m_axi_awaddr;
+  logic [        7:0] m_axi_awlen;
+  logic [        2:0] m_axi_awsize;
+  logic [        1:0] m_axi_awburst;
+  logic               m_axi_awlock;
+  logic [        3:0] m_axi_awcache;
+  logic [        2:0] m_axi_awprot;
+  logic               m_axi_awvalid;
+  logic [      255:0] m_axi_wdata;
+  logic [       31:0] m_axi_wstrb;
+  logic               m_axi_wlast;
+  logic               m_axi_wvalid;
+  logic               m_axi_bready;
   logic [ENGINES-1:0] wr_cig_ready;
 
   cln_wr #(
@@ -194,11 +194,11 @@ module cln_wr_formal (
 
   // cigar words hold until taken, and each job sends its words ahead of its result
   logic [ENGINES-1:0] word_wait_q;
-  logic [      9:0] word_tag_q;
+  logic [        9:0] word_tag_q;
   logic [ENGINES-1:0] word_first_q;
-  logic [     63:0] word_data_q;
+  logic [       63:0] word_data_q;
   logic [ENGINES-1:0] job_open_q;
-  logic [      9:0] job_tag_q;
+  logic [        9:0] job_tag_q;
   logic [ENGINES-1:0] word_take;
 
   assign word_take = eng_cig_valid & wr_cig_ready;
@@ -250,14 +250,14 @@ module cln_wr_formal (
   endgenerate
 
   // the watched tag belongs to one source from its first word or offer until the writer takes it
-  logic             held_q;
-  logic [ENGINES:0] own_q;
-  logic             first_seen_q;
-  logic             result_seen_q;
-  logic [ENGINES:0] present;
-  logic [ENGINES:0] offer_watch;
+  logic               held_q;
+  logic [  ENGINES:0] own_q;
+  logic               first_seen_q;
+  logic               result_seen_q;
+  logic [  ENGINES:0] present;
+  logic [  ENGINES:0] offer_watch;
   logic [ENGINES-1:0] word_watch;
-  logic             intake;
+  logic               intake;
 
   always_comb begin
     for (int source = 0; source <= ENGINES; source++) begin
@@ -408,7 +408,10 @@ module cln_wr_formal (
         end
       end
       if (write_watch || skip_watch || release_watch) assert (pend_watch == 6'd0);
-      if (issue_watch) assert (!held_q);
+      if (issue_watch) begin
+        assert (!held_q);
+        assert (!disp_tag_abort[watch_q] && !disp_tag_squash[watch_q] && !u_wr.wr_err_q[watch_q]);
+      end
       if (response_watch) assert (pend_watch != 6'd0);
     end
   end
@@ -423,7 +426,7 @@ module cln_wr_formal (
     for (int entry = 0; entry < 32; entry++) begin
       if (6'(entry) < u_wr.u_b_fifo.count &&
           u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][4:0] == watch_q) begin
-        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][8]) begin
+        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr+5'(entry))][8]) begin
           b_payload_hits += 6'd1;
         end else begin
           b_hits += 6'd1;
