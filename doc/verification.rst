@@ -10,9 +10,9 @@ write still in flight when its job completes, and a read issued out of turn.
 Formal proofs
 -------------
 
-Each proof is a harness module in ``dv/formal`` that instantiates one unit with two engines, drives its
-inputs freely except where an interface rule below constrains them, and states the properties as immediate
-assertions. Each harness also has cover statements that must be reached from reset (a commit swap and a pin
+Each proof is a harness module in ``dv/formal`` that instantiates one unit (the host-side units with two
+engines), drives its inputs freely except where an interface rule below constrains them, and states the
+properties as immediate assertions. Each harness also has cover statements that must be reached from reset (a commit swap and a pin
 during a commit, a watched tag released with and without a pin and then issued again, a handed-back tag
 bound again and released, a release after an entry write and after a squash, an intake after a payload
 write, the last beat of a query and of a target chunk, a read of a reversed query and a read of the job

@@ -63,7 +63,7 @@ The test command is `make ci`. It runs the first five targets below.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, and of the read order and chunk addresses of the lane's sequence fetch, at two engines |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, and of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines |
 | `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
