@@ -42,7 +42,8 @@ seven minutes, and no task takes more than about two. The runs are kept in ``bui
        at most once, at its binding. The unpin follows the release of a pinned tag by one cycle and names
        the slot and copy that the tag pinned. A tag that never pinned releases no pin, and every unpin
        follows a release. A handed-back tag is bound again without a pin, with the slot, copy and
-       generation that it pinned at its first binding.
+       generation that it pinned at its first binding. Every binding rewrites the tag's tag table entry
+       with the engine that takes the job and with that generation.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``

@@ -39,6 +39,8 @@ module cln_disp_formal (
   // job table entry as the dispatcher lays it out
   localparam int JOB_SLOT_LSB = CLN_TAG_W + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_CTRL_SLOT_LSB;
   localparam int JOB_W = CLN_TAG_W + CLN_QUEUE_W + CLN_RING_IDX_W + 20 + 2 * CLN_LEN_W + 32 + 4 * 64;
+  localparam int TT_GEN_LSB = 64 + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_SLOT_W;
+  localparam int TT_ENGINE_LSB = TT_GEN_LSB + CLN_GEN_W;
 
   // dispatcher outputs
   logic [127:0] disp_sq_head;
@@ -325,6 +327,19 @@ module cln_disp_formal (
     if (rst_n && bind_watch && life_q == TAG_BACK) begin
       assert (pinned_q && !disp_pin_valid);
       assert ({disp_job_slot, disp_job_copy} == pin_copy_q && u_disp.disp_bind_gen == pin_gen_q);
+    end
+  end
+
+  // every binding rewrites the tag table entry with the engine and the generation
+  logic [15:0] bind_gen;
+
+  assign bind_gen = life_q == TAG_BACK ? pin_gen_q : prof_slot_gen[16*disp_job_slot+:16];
+
+  always_comb begin
+    if (rst_n && bind_watch) begin
+      assert (u_disp.u_tag_table.wr_en && u_disp.u_tag_table.wr_addr == watch_q);
+      assert (u_disp.u_tag_table.wr_data[TT_ENGINE_LSB+:2] == 2'(disp_job_valid[1]));
+      assert (u_disp.u_tag_table.wr_data[TT_GEN_LSB+:16] == bind_gen);
     end
   end
 
