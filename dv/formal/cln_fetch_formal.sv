@@ -135,7 +135,7 @@ module cln_fetch_formal (
     if (rst_n && rdma_rsp_valid) assume (open_q != 5'd0);
   end
 
-  // chunks of every stream, as the specification counts them from the start address
+  // chunks of every stream, counted from the start address
   logic [       63:0] base_q      [STREAMS];
   logic [        8:0] count_q     [STREAMS];
   logic [        8:0] final_q     [STREAMS];
@@ -231,7 +231,7 @@ module cln_fetch_formal (
     end
   end
 
-  // requests: every chunk once, in its place, held until taken
+  // every chunk asked for once, in its place, and held until taken
   logic        held_q;
   logic [63:0] held_addr_q;
   logic [19:0] held_len_q;
