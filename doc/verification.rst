@@ -12,14 +12,14 @@ Formal proofs
 
 Each proof is a harness module in ``dv/formal`` that instantiates one unit (the host-side units with two
 engines), drives its inputs freely except where an interface rule below constrains them, and states the
-properties as immediate assertions. Each harness also has cover statements that must be reached from reset (a commit swap and a pin
-during a commit, a watched tag released with and without a pin and then issued again, a handed-back tag
-bound again and released, a release after an entry write and after a squash, an intake after a payload
-write, the last beat of a query and of a target chunk, a read of a reversed query and a read of the job
-behind the running one), which shows that the assumptions leave the properties something to check.
-``make formal`` runs the proof and the cover task of each harness in turn and fails when any of them fails,
-errors, stays undecided, leaves a cover unreached or passes its time limit of 300 s. It takes about
-seven minutes, and no task takes more than about two. The runs are kept in ``build/formal``.
+properties as immediate assertions. Each harness also has cover statements that must be reached from reset
+(a commit swap and a pin during a commit, a watched tag released with and without a pin and then issued
+again, a handed-back tag bound again and released, a release after an entry write and after a squash, an
+intake after a payload write, the last beat of a query and of a target chunk, a read of a reversed query and
+a read of the job behind the running one), which shows that the assumptions leave the properties something
+to check. ``make formal`` runs the proof and the cover task of each harness in turn and fails when any of
+them fails, errors, stays undecided, leaves a cover unreached or passes its time limit of 300 s. It takes
+about seven minutes, and no task takes more than about two. The runs are kept in ``build/formal``.
 
 .. list-table::
    :header-rows: 1
