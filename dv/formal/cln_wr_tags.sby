@@ -3,18 +3,19 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 24
+prove: mode prove
+prove: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 20
 timeout 300
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
+prove: read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
+cover: read_slang -I. -D CLN_FORMAL_COVER cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
 prep -flatten -top cln_wr_formal
 setundef -anyseq
 opt_clean
