@@ -5,7 +5,7 @@ FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
 SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
-TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed"
+TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,test_coverage_gaps"
 TIMEOUT_S = 5400
 
 # only the top ports and the band step tokens need VPI access, and keeping the rest private makes the model
