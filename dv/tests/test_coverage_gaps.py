@@ -154,6 +154,15 @@ def fit(rng, symbols, length):
     return (symbols + random_dna(rng, length))[:length]
 
 
+async def run_queues(host, jobs, batch):
+    for start in range(0, len(jobs), batch):
+        group = jobs[start:start + batch]
+        for job in group:
+            await host.submit(job, doorbell=False)
+        for queue in sorted({job.queue for job in group}):
+            await host.doorbell(queue)
+
+
 # register traffic, doorbells and commits with bready and rready held low
 @testcase(cycles=250_000)
 async def test_lite_response_backpressure(env):
@@ -201,7 +210,7 @@ async def test_lite_response_backpressure(env):
         query = random_dna(rng, rng.randint(20, 200))
         jobs.append(host.job(rng.choice((0, 1)), query, mutate(rng, query, 0.1), slot=rng.choice((0, 1)),
                              mode=rng.choice((GLOBAL, SEMI, LOCAL)), cigar=rng.random() < 0.5))
-    await host.run(jobs, batch=2)
+    await run_queues(host, jobs, batch=2)
     for task in tasks:
         await task
     await host.finish()
@@ -681,7 +690,7 @@ async def test_profile_read_stall(env):
         query = [rng.randrange(alphabet) for _ in range(length)]
         jobs.append(host.job(rng.randrange(2), query, mutate(rng, query, 0.1, alphabet), slot=int(protein),
                              protein=protein, mode=rng.choice((GLOBAL, SEMI, LOCAL)), cigar=rng.random() < 0.3))
-    await host.run(jobs, batch=8)
+    await run_queues(host, jobs, batch=8)
     await committing
     await host.wait_idle()
     for task in toggles:
