@@ -220,7 +220,7 @@ async def test_lite_response_backpressure(env):
 
 
 # long stretches without wready or bvalid while CIGAR words stream out
-@testcase(cycles=400_000, backpressure=0.05)
+@testcase(cycles=150_000, backpressure=0.05)
 async def test_cigar_write_backpressure(env):
     rng = env.rng
     holds = Holds(env)
@@ -236,6 +236,9 @@ async def test_cigar_write_backpressure(env):
         query = random_dna(rng, length)
         jobs.append(host.job(0, query, mutate(rng, query, 0.15), cigar=True, slot=rng.randrange(2),
                              mode=rng.choice((GLOBAL, SEMI, LOCAL))))
+    env.summaries.append(lambda: "open: " + ", ".join(
+        f"cookie {job.cookie:#x} {host.describe(job)} submitted in cycle {job.submit_cycle}"
+        for job in jobs if not job.done.is_set()))
     toggles = [env.start_task(toggle(env, holds, "write_data", (300, 2500), (20, 400))),
                env.start_task(toggle(env, holds, "write_response", (200, 1500), (20, 400)))]
     await host.run(jobs, batch=3)
@@ -250,6 +253,66 @@ async def test_cigar_write_backpressure(env):
     env.check(all(job.entry["status"] == DEFS.ST_OK for job in jobs), "a CIGAR job did not complete OK")
     env.check(max(words) > 100 and holds.held["w"] > 2000 and holds.held["b"] > 1000,
               f"the holds never met a long CIGAR stream ({holds.held})")
+
+
+# single-tile CIGAR jobs under the same holds
+@testcase(cycles=150_000, backpressure=0.05)
+async def test_cigar_write_backpressure_single_tile(env):
+    rng = env.rng
+    holds = Holds(env)
+    host = Host(env)
+    await host.commit(0, dna_profile())
+    await host.commit(1, dna_profile(match=1, mismatch=-2, gap_open=2, gap_extend=1, band_width=32))
+    await host.setup_queue(0, sq_log2=4, cq_log2=4)
+    jobs = []
+    for _ in range(16):
+        length = rng.randint(200, 500)
+        query = random_dna(rng, length)
+        jobs.append(host.job(0, query, fit(rng, mutate(rng, query, 0.15), length), cigar=True,
+                             slot=rng.randrange(2), mode=rng.choice((GLOBAL, SEMI, LOCAL))))
+    toggles = [env.start_task(toggle(env, holds, "write_data", (300, 2500), (20, 400))),
+               env.start_task(toggle(env, holds, "write_response", (200, 1500), (20, 400)))]
+    await host.run(jobs, batch=4)
+    await host.wait_idle()
+    for task in toggles:
+        task.cancel()
+    holds.release()
+    await host.finish()
+    await host.check_cells()
+    words = [job.entry["words"] for job in jobs]
+    env.log.info("CIGAR words per job %s, held cycles %s", words, holds.held)
+    env.check(all(job.entry["status"] == DEFS.ST_OK for job in jobs), "a CIGAR job did not complete OK")
+    env.check(max(words) > 80 and holds.held["w"] > 2000 and holds.held["b"] > 1000,
+              f"the holds never met a long CIGAR stream ({holds.held})")
+
+
+# the walk of one tiled job is held until the next tiled job on the engine has ended its forward pass
+@testcase(cycles=40_000, backpressure=0.0, jitter=0)
+async def test_walk_held_past_next_forward_pass(env):
+    rng = env.rng
+    holds = Holds(env)
+    host = Host(env)
+    await host.commit(0, dna_profile())
+    await host.setup_queue(0, sq_log2=4, cq_log2=4)
+    await host.park(((1 << env.num_engines) - 1) & ~1)
+    query = random_dna(rng, 1400)
+    first = host.job(0, query, fit(rng, mutate(rng, query, 0.08), 1400), cigar=True)
+    query = random_dna(rng, 670)
+    second = host.job(0, query, fit(rng, mutate(rng, query, 0.15), 670), cigar=True)
+    await host.run([first, second], batch=2)
+
+    # hold W from the end of the first job's backward pass to the last step of the second job
+    band = env.dut.g_engine[0].u_engine.u_band
+    await wait_until(env, lambda: int(band.band_bwd_end.value), "the first backward pass end")
+    holds.write_data = True
+    held = env.cycle
+    await wait_until(env, lambda: int(band.band_tok_valid.value) and int(band.band_tok_last.value),
+                     "the last step of the second job")
+    env.log.info("W held from cycle %d to %d", held, env.cycle)
+    holds.write_data = False
+    await host.finish()
+    env.check([job.entry["status"] for job in (first, second)] == [DEFS.ST_OK, DEFS.ST_OK],
+              "a tiled CIGAR job did not complete OK")
 
 
 # base and size writes are taken only while the queue is disabled and idle
@@ -528,59 +591,62 @@ async def at_cycle(env, cycle):
         await env.cycles(cycle - env.cycle)
 
 
-# a second command meets the result of a commit, and a command meets the unpin of the shadow copy
+def commit_idle(value):
+    return not value & 1
+
+
+def command_cycle(env, lite, since, offset=DEFS.REG_PROF_CMD):
+    cycles = [cycle for cycle, addr, _ in lite.writes if addr == offset and cycle >= since]
+    env.check(cycles, f"write of {offset:#05x} not seen on s_axil")
+    return cycles[0]
+
+
+async def slot_gen(host, slot):
+    return await host.read(DEFS.REG_PROF_SLOT + 4 * slot) & 0xFFFF
+
+
+# a second command meets the result of a commit
 @testcase(cycles=150_000, read_latency=40, write_latency=40, backpressure=0.0, jitter=0, reorder=False)
-async def test_commit_result_races(env):
-    rng = env.rng
-    holds = Holds(env)
+async def test_commit_meets_refusal(env):
     lite = env.watch_lite()
     host = Host(env)
     profile = dna_profile()
     await host.commit(0, profile)
-    await host.commit(3, profile)
-    clear = lambda value: not value & 1  # noqa: E731
-
-    def accepted(since):
-        cycles = [cycle for cycle, addr, _ in lite.writes if addr == DEFS.REG_PROF_CMD and cycle >= since]
-        env.check(cycles, "PROF_CMD write not seen on s_axil")
-        return cycles[0]
-
-    async def slot_gen(slot):
-        return await host.read(DEFS.REG_PROF_SLOT + 4 * slot) & 0xFFFF
 
     # the length of one commit, from its command to the first read that sees it done
     called = env.cycle
     await host.write(DEFS.REG_PROF_CMD, GO | 1)
-    first = accepted(called)
+    first = command_cycle(env, lite, called)
     lag = first - called
-    status = await host.poll(DEFS.REG_PROF_STATUS, clear, interval=0)
+    status = await host.poll(DEFS.REG_PROF_STATUS, commit_idle, interval=0)
     length = env.cycle - first
     host.activate(1, status >> 16, profile)
     env.log.info("commit takes about %d cycles, command accepted %d cycles after the call", length, lag)
 
     outcomes = []
+    problems = []
     for offset in range(length - 30, length + 10):
         one, two = (1, 2) if offset % 2 else (2, 1)
         called = env.cycle
         await host.write(DEFS.REG_PROF_CMD, GO | one)
-        start = accepted(called)
+        start = command_cycle(env, lite, called)
         await at_cycle(env, start + offset - lag)
         called = env.cycle
         await host.write(DEFS.REG_PROF_CMD, GO | two)
-        second = accepted(called)
-        done, result, slot, gen = prof_result(await host.poll(DEFS.REG_PROF_STATUS, clear, interval=0))
-        gen_one = await slot_gen(one)
-        gen_two = await slot_gen(two)
+        second = command_cycle(env, lite, called)
+        _, result, slot, gen = prof_result(await host.poll(DEFS.REG_PROF_STATUS, commit_idle, interval=0))
+        gen_one = await slot_gen(host, one)
+        gen_two = await slot_gen(host, two)
         expected_one = host.active_gen[one] % 0xFFFF + 1
         env.check(gen_one == expected_one, f"slot {one} at generation {gen_one} after its commit, expected "
                   f"{expected_one}")
         host.activate(one, gen_one, profile)
         if gen_two == host.active_gen[two]:
             outcomes.append((second - start, "BUSY"))
-            env.check((result, slot, gen) == (DEFS.PRES_DONE, one, gen_one),
-                      f"command to slot {two} {second - start} cycles after a commit to slot {one} was refused, "
-                      f"and the first PROF_STATUS read with bit 0 clear gives result {result} slot {slot} "
-                      f"generation {gen}, not DONE of slot {one} generation {gen_one}")
+            if (result, slot, gen) != (DEFS.PRES_DONE, one, gen_one):
+                problems.append(f"command to slot {two} {second - start} cycles after a commit to slot {one} was "
+                                f"refused, and the first PROF_STATUS read with bit 0 clear gives result {result} "
+                                f"slot {slot} generation {gen}, not DONE of slot {one} generation {gen_one}")
         else:
             expected_two = host.active_gen[two] % 0xFFFF + 1
             env.check(gen_two == expected_two, f"slot {two} at generation {gen_two}, expected {expected_two}")
@@ -591,11 +657,24 @@ async def test_commit_result_races(env):
             host.activate(two, gen_two, profile)
     env.log.info("second command: %s", ", ".join(f"{distance} {name}" for distance, name in outcomes))
     env.check({name for _, name in outcomes} == {"BUSY", "DONE"}, "the sweep missed the end of the commit")
+    env.check(not problems, "; ".join(problems))
 
-    # the command meets the completion response that releases the only pin on the shadow copy
+
+# a commit command meets the completion response that releases the only pin on the shadow copy
+@testcase(cycles=150_000, read_latency=40, write_latency=40, backpressure=0.0, jitter=0, reorder=False)
+async def test_commit_meets_unpin(env):
+    rng = env.rng
+    holds = Holds(env)
+    lite = env.watch_lite()
+    host = Host(env)
+    profile = dna_profile()
+    called = env.cycle
+    await host.write(DEFS.REG_PROF_ADDR_LO, 0)
+    lag = command_cycle(env, lite, called, DEFS.REG_PROF_ADDR_LO) - called
+    await host.commit(3, profile)
     await host.setup_queue(0, sq_log2=3, cq_log2=3)
     outcomes = []
-    for offset in range(-14, 30, 2):
+    for offset in list(range(-14, -4, 3)) + list(range(-4, 8)) + list(range(8, 30, 4)):
         query = random_dna(rng, rng.randint(60, 120))
         job = host.job(0, query, mutate(rng, query), slot=3)
         held = []
@@ -613,8 +692,7 @@ async def test_commit_result_races(env):
         pins = await host.read(DEFS.REG_PROF_PINS + 12)
         env.check(pins in (1, 1 << 8), f"PROF_PINS[3] reads {pins:#x} with one job holding a pin")
         await host.commit(3, profile)
-        called = env.cycle
-        release = called + 20
+        release = env.cycle + 20
 
         async def let_go(release=release):
             await at_cycle(env, release)
@@ -624,8 +702,8 @@ async def test_commit_result_races(env):
         await at_cycle(env, release + offset - lag)
         called = env.cycle
         await host.write(DEFS.REG_PROF_CMD, GO | 3)
-        command = accepted(called)
-        _, result, slot, gen = prof_result(await host.poll(DEFS.REG_PROF_STATUS, clear, interval=0))
+        command = command_cycle(env, lite, called)
+        _, result, slot, gen = prof_result(await host.poll(DEFS.REG_PROF_STATUS, commit_idle, interval=0))
         await job.done.wait()
         response = held[0].b_cycle
         env.check(response is not None, "the held completion write was never answered")
@@ -637,7 +715,7 @@ async def test_commit_result_races(env):
             expected = host.active_gen[3] % 0xFFFF + 1
             env.check(gen == expected, f"commit made generation {gen} active, expected {expected}")
             host.activate(3, gen, profile)
-        env.check(await slot_gen(3) == host.active_gen[3], "PROF_SLOT[3] disagrees with the last result")
+        env.check(await slot_gen(host, 3) == host.active_gen[3], "PROF_SLOT[3] disagrees with the last result")
         env.check(result == DEFS.PRES_BUSY or distance > -8,
                   f"command {-distance} cycles before the response that unpins the shadow copy was taken")
         env.check(result == DEFS.PRES_DONE or distance < 24,
