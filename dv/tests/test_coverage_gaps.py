@@ -10,7 +10,6 @@ from test_features import protein_table
 class Holds:
     # per-channel holds on the memory port, on top of its random backpressure
     def __init__(self, env):
-        self.env = env
         self.port = port = env.port
         self.read_address = False
         self.write_data = False
@@ -18,7 +17,6 @@ class Holds:
         self.read_data = None
         self.response_filter = None
         self.read_responses = []
-        self.beats = []
         self.held = {"ar": 0, "w": 0, "b": 0, "r": 0}
         self.step_read_address = port.step_read_address
         self.step_write_data = port.step_write_data
@@ -53,7 +51,6 @@ class Holds:
             if not port.sample("rready"):
                 return
             burst = port.r_beat
-            self.beats.append((cycle, burst.first + BEAT_BYTES * burst.sent))
             burst.sent += 1
             if burst.sent == burst.beats:
                 port.reads.remove(burst)
