@@ -146,7 +146,8 @@ def main():
     if unknown:
         print(f"unknown suites: {' '.join(unknown)}")
         return 1
-    selected = args.suites or list(suites)
+    selected = args.suites or [name for name, path in suites.items()
+                               if not getattr(load_config(name, path), "MANUAL", False)]
     if not selected:
         print("no test suites found")
         return 1

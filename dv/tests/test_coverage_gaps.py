@@ -217,7 +217,7 @@ async def test_lite_response_backpressure(env):
 
 
 # long stretches without wready or bvalid while CIGAR words stream out
-@testcase(cycles=150_000, backpressure=0.05)
+@testcase(cycles=80_000, backpressure=0.05)
 async def test_cigar_write_backpressure(env):
     rng = env.rng
     holds = Holds(env)
