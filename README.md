@@ -201,27 +201,27 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   valid and at registers of the lane's fetch and table paths) and the detailed placement after it failed
   (DPL-0036). After detailed placement the worst setup path was -524.2 ps, from the input `disp_park` through
   the band's start decision into a cell register. The engine with the multi-tile scheme has not been laid out.
-- One of the 22 mutant rows run at the top level survives (m32). Row m32 flips a lane's
-  preference between its query and target reads, which moves the tests' timing by a few cycles only, and the
-  interface does not specify that order. The top-level rows are not in CI, because each needs a rebuild of the
-  four-engine top. Mutants m17 and m18 are waived in `dv/mutants/waivers.tsv` with their reasons. Neither is
-  equivalent to its original line (m17 differs in the first cycle after reset), and m18 was not proved so.
+- One of the 22 mutant rows run at the top level survives (m32). Row m32 flips a lane's preference between its
+  query and target reads, which moves the tests' timing by a few cycles only, and the interface does not
+  specify that order. The top-level rows are not in CI, because each needs a rebuild of the four-engine top.
+  Mutants m17 and m18 are waived in `dv/mutants/waivers.tsv` with their reasons. Neither is equivalent to its
+  original line (m17 differs in the first cycle after reset), and m18 was not proved so.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour.
 - A tiled CIGAR job hangs when it ends its forward pass while the walk of the tiled CIGAR job ahead of it on
-  the same engine is still held by W backpressure. Its backward pass ends three cycles after its walk
-  starts without recomputing a step, the walker then waits for pointer rows that never come, and neither a
-  CIGAR word nor a completion is written. `test_walk_held_past_next_forward_pass` and `test_cigar_write_backpressure` fail and are
-  listed in `KNOWN_FAIL`. Single-tile CIGAR jobs under the same holds pass.
+  the same engine is still held by W backpressure. Its backward pass ends three cycles after its walk starts
+  without recomputing a step, the walker then waits for pointer rows that never come, and neither a CIGAR word
+  nor a completion is written. `test_walk_held_past_next_forward_pass` and `test_cigar_write_backpressure` fail
+  and are listed in `KNOWN_FAIL`. Single-tile CIGAR jobs under the same holds pass.
 - A profile command that is refused with `BUSY` in the cycle in which the running commit ends replaces that
   commit's result. The first `PROF_STATUS` read with bit 0 clear then shows `BUSY` on the refused slot, and
   the `DONE` of the commit is never visible. `test_commit_meets_refusal` fails and is listed in
   `KNOWN_FAIL`.
-- The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16
-  cells (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI,
-  because its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row requests stall cannot be seen at the top's ports, so
-  `test_profile_read_stall` holds the read address and data channels during commits and four-engine
-  traffic without showing that a request waited.
+- The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
+  (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
+  its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
+  requests stall cannot be seen at the top's ports, so `test_profile_read_stall` holds the read address and
+  data channels during commits and four-engine traffic without showing that a request waited.
 - The netlist run of `make gls` covers the reset and one test, without the bound checkers and without
   delays.
 - The proofs of `make formal` leave the engines out, check the dispatcher and the writer each on its own,
