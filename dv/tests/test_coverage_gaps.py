@@ -199,8 +199,9 @@ async def test_lite_response_backpressure(env):
             await env.cycles(local.randrange(40))
 
     async def commits():
-        for round in range(4):
-            await host.commit(2 + round % 2, dna_profile(match=2 + round, mismatch=-3, gap_open=3, gap_extend=2))
+        for number in range(4):
+            await host.commit(2 + number % 2, dna_profile(match=2 + number, mismatch=-3, gap_open=3,
+                                                          gap_extend=2))
             await env.cycles(rng.randrange(300))
 
     tasks = [host.spawn(scratch(queue, 40)) for queue in (5, 6, 7)]
@@ -771,9 +772,9 @@ async def test_profile_read_stall(env):
             holds.read_data = None
 
     async def commits():
-        for round in range(6):
-            slot = 2 + round % 4
-            await host.commit(slot, dna_profile(match=1 + round % 3, mismatch=-3, gap_open=4, gap_extend=1))
+        for number in range(6):
+            slot = 2 + number % 4
+            await host.commit(slot, dna_profile(match=1 + number % 3, mismatch=-3, gap_open=4, gap_extend=1))
             await env.cycles(rng.randrange(200))
 
     toggles = [env.start_task(toggle(env, holds, "read_address", (50, 500), (10, 200))),
