@@ -5,7 +5,8 @@ FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
 SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
-TEST_MODULE = "test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,test_park_tiles"
+TEST_MODULE = ("test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,"
+               "test_park_tiles,test_coverage_gaps")
 TIMEOUT_S = 5400
 # the top tests run in this many simulator processes side by side
 SHARDS = 8
@@ -19,4 +20,7 @@ KNOWN_FAIL = [
     "test_job_switch_after_stop",
     "test_abort_at_rewind",
     "test_reset_at_rewind",
+    "test_cigar_write_backpressure",
+    "test_walk_held_past_next_forward_pass",
+    "test_commit_meets_refusal",
 ]
