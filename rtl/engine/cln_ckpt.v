@@ -37,11 +37,21 @@ module cln_ckpt #(
   reg [4:0] seq_idx_q;
   reg seq_rd_pend_q;
   reg seq_rd_last_q;
+  reg seq_rd_load_q;
   reg [STAGE_W-1:0] stage_q;
+  reg stage_held_q;
+  reg [4:0] stage_idx_q;
 
   wire seq_write = seq_state_q == SEQ_WRITE;
   wire seq_read = seq_state_q == SEQ_READ;
   wire seq_last = seq_beat_q == {BEAT_IDX_W{1'b1}};
+  wire seq_idle = seq_state_q == SEQ_IDLE;
+
+  // the staging register keeps the last entry it wrote or read, so a load of that entry needs no read
+  wire stage_held = stage_held_q || seq_rd_last_q;
+  wire [4:0] stage_idx = seq_rd_last_q ? seq_idx_q : stage_idx_q;
+  wire load_hit = seq_idle && !ckpt_save && ckpt_load && stage_held && (stage_idx == ckpt_load_idx);
+  wire load_read = seq_idle && !ckpt_save && ckpt_load && !load_hit;
   wire [BEAT_W-1:0] ram_rd_data;
 
   cln_ram_1p #(
@@ -64,18 +74,21 @@ module cln_ckpt #(
       seq_beat_q <= {BEAT_IDX_W{1'b0}};
       seq_rd_pend_q <= 1'b0;
       seq_rd_last_q <= 1'b0;
+      seq_rd_load_q <= 1'b0;
       ckpt_load_done <= 1'b0;
+      stage_held_q <= 1'b0;
     end else begin
       seq_rd_pend_q  <= seq_read;
       seq_rd_last_q  <= seq_read && seq_last;
-      ckpt_load_done <= seq_rd_last_q;
+      ckpt_load_done <= (seq_rd_last_q && seq_rd_load_q) || load_hit;
       case (seq_state_q)
         SEQ_IDLE: begin
           seq_beat_q <= {BEAT_IDX_W{1'b0}};
           if (ckpt_save) begin
             seq_state_q <= SEQ_LATE;
-          end else if (ckpt_load) begin
-            seq_state_q <= SEQ_READ;
+          end else if (load_read) begin
+            seq_state_q   <= SEQ_READ;
+            seq_rd_load_q <= load_read;
           end
         end
         SEQ_LATE: begin
@@ -90,12 +103,22 @@ module cln_ckpt #(
           end
         end
       endcase
+
+      // a write rotates the register once round, so it ends holding the entry it wrote
+      if (seq_idle && (ckpt_save || load_read)) begin
+        stage_held_q <= 1'b0;
+      end else if ((seq_write && seq_last) || seq_rd_last_q) begin
+        stage_held_q <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (seq_state_q == SEQ_IDLE) begin
+    if (seq_idle) begin
       seq_idx_q <= ckpt_save ? ckpt_save_idx : ckpt_load_idx;
+    end
+    if ((seq_write && seq_last) || seq_rd_last_q) begin
+      stage_idx_q <= seq_idx_q;
     end
   end
 
