@@ -104,6 +104,8 @@ module cln_band #(
     output wire [          6:0] ckpt_late_data,
     output wire                 ckpt_load,
     output wire [          4:0] ckpt_load_idx,
+    output wire                 ckpt_next_valid,
+    output wire [          4:0] ckpt_next_idx,
     input  wire                 ckpt_load_done,
     input  wire                 ckpt_busy,
     input  wire [   CKPT_W-1:0] ckpt_band_in
@@ -712,6 +714,12 @@ module cln_band #(
   assign band_rewind_valid = bwd_state_q == BWD_REWIND;
   assign band_rewind_qrow = fill_i_q[POS_W-1] ? 16'd0 : fill_i_q[15:0];
   assign band_rewind_tsym = fill_j_q[POS_W-1] ? 16'd0 : fill_j_q[15:0];
+
+  // entry of the next load, named while a tile that saves nothing is recomputed
+  wire [TILE_W-1:0] next_tile = bwd_tile_q - 1'b1;
+  wire [TILE_W-1:0] next_load_tile = tile_refill ? {next_tile[TILE_W-1:GROUP_W], {GROUP_W{1'b0}}} : next_tile;
+  assign ckpt_next_valid = bwd_run && !bwd_refill_q && !bwd_stop_q && (bwd_tile_q != {TILE_W{1'b0}});
+  assign ckpt_next_idx = ckpt_entry(cj_grouped_q, next_load_tile);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,6 +11,8 @@ module cln_ckpt #(
     input  wire [LATE_W-1:0] ckpt_late_data,
     input  wire              ckpt_load,
     input  wire [       4:0] ckpt_load_idx,
+    input  wire              ckpt_next_valid,
+    input  wire [       4:0] ckpt_next_idx,
     output reg               ckpt_load_done,
     output wire [DATA_W-1:0] ckpt_data,
     output wire              ckpt_busy
@@ -52,6 +54,9 @@ module cln_ckpt #(
   wire [4:0] stage_idx = seq_rd_last_q ? seq_idx_q : stage_idx_q;
   wire load_hit = seq_idle && !ckpt_save && ckpt_load && stage_held && (stage_idx == ckpt_load_idx);
   wire load_read = seq_idle && !ckpt_save && ckpt_load && !load_hit;
+  // the band names the entry it will load next while it cannot save, and that entry is read ahead
+  wire next_read = seq_idle && !ckpt_save && !ckpt_load && ckpt_next_valid &&
+      !(stage_held && (stage_idx == ckpt_next_idx));
   wire [BEAT_W-1:0] ram_rd_data;
 
   cln_ram_1p #(
@@ -86,7 +91,7 @@ module cln_ckpt #(
           seq_beat_q <= {BEAT_IDX_W{1'b0}};
           if (ckpt_save) begin
             seq_state_q <= SEQ_LATE;
-          end else if (load_read) begin
+          end else if (load_read || next_read) begin
             seq_state_q   <= SEQ_READ;
             seq_rd_load_q <= load_read;
           end
@@ -105,7 +110,7 @@ module cln_ckpt #(
       endcase
 
       // a write rotates the register once round, so it ends holding the entry it wrote
-      if (seq_idle && (ckpt_save || load_read)) begin
+      if (seq_idle && (ckpt_save || load_read || next_read)) begin
         stage_held_q <= 1'b0;
       end else if ((seq_write && seq_last) || seq_rd_last_q) begin
         stage_held_q <= 1'b1;
@@ -115,7 +120,7 @@ module cln_ckpt #(
 
   always @(posedge clk) begin
     if (seq_idle) begin
-      seq_idx_q <= ckpt_save ? ckpt_save_idx : ckpt_load_idx;
+      seq_idx_q <= ckpt_save ? ckpt_save_idx : (ckpt_load ? ckpt_load_idx : ckpt_next_idx);
     end
     if ((seq_write && seq_last) || seq_rd_last_q) begin
       stage_idx_q <= seq_idx_q;

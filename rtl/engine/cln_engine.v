@@ -152,6 +152,8 @@ module cln_engine #(
   wire [             6:0] ckpt_late_data;
   wire                    ckpt_load;
   wire [             4:0] ckpt_load_idx;
+  wire                    ckpt_next_valid;
+  wire [             4:0] ckpt_next_idx;
   wire                    tb_row_last;
   wire                    term_res_tiled;
   wire                    band_bwd_err;
@@ -400,6 +402,8 @@ module cln_engine #(
       .ckpt_late_data     (ckpt_late_data),
       .ckpt_load          (ckpt_load),
       .ckpt_load_idx      (ckpt_load_idx),
+      .ckpt_next_valid    (ckpt_next_valid),
+      .ckpt_next_idx      (ckpt_next_idx),
       .ckpt_load_done     (ckpt_load_done),
       .ckpt_busy          (ckpt_busy),
       .ckpt_band_in       (ckpt_band_in)
@@ -504,18 +508,20 @@ module cln_engine #(
           .DATA_W(CKPT_W),
           .LATE_W(7)
       ) u_ckpt (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .ckpt_save     (ckpt_save),
-          .ckpt_save_idx (ckpt_save_idx),
-          .ckpt_save_data({ckpt_band, arr_ckpt}),
-          .ckpt_late     (ckpt_late),
-          .ckpt_late_data(ckpt_late_data),
-          .ckpt_load     (ckpt_load),
-          .ckpt_load_idx (ckpt_load_idx),
-          .ckpt_load_done(ckpt_load_done),
-          .ckpt_data     (ckpt_data),
-          .ckpt_busy     (ckpt_busy)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .ckpt_save      (ckpt_save),
+          .ckpt_save_idx  (ckpt_save_idx),
+          .ckpt_save_data ({ckpt_band, arr_ckpt}),
+          .ckpt_late      (ckpt_late),
+          .ckpt_late_data (ckpt_late_data),
+          .ckpt_load      (ckpt_load),
+          .ckpt_load_idx  (ckpt_load_idx),
+          .ckpt_next_valid(ckpt_next_valid),
+          .ckpt_next_idx  (ckpt_next_idx),
+          .ckpt_load_done (ckpt_load_done),
+          .ckpt_data      (ckpt_data),
+          .ckpt_busy      (ckpt_busy)
       );
 
       assign {ckpt_band_in, arr_ckpt_in} = ckpt_data;
