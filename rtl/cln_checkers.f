@@ -1,4 +1,5 @@
 rtl/checkers/cln_array_checker.sv
+rtl/checkers/cln_ckpt_checker.sv
 rtl/checkers/cln_axi_wr_checker.sv
 rtl/checkers/cln_axil_checker.sv
 rtl/checkers/cln_band_checker.sv
@@ -17,6 +18,7 @@ rtl/checkers/cln_unpack_fetch_checker.sv
 rtl/checkers/cln_unpack_window_checker.sv
 rtl/checkers/cln_wr_checker.sv
 rtl/checkers/cln_wr_lane_checker.sv
+rtl/checkers/cln_bind_ckpt.sv
 rtl/checkers/cln_bind_common.sv
 rtl/checkers/cln_bind_engine.sv
 rtl/checkers/cln_bind_host.sv
