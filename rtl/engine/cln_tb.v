@@ -669,9 +669,9 @@ module cln_tb #(
   wire [ROW_IDX_W:0] guard_word = {1'b0, store_step_new[ROW_IDX_W:1]} + {{ROW_IDX_W{1'b0}}, 1'b1};
   wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
   // inside a backward pass the rows in flight belong to the tile being written, and the next first row
-  // comes only after that tile is complete
+  // comes only after that tile is complete, which already holds from the cycle its own first row arrives
   wire guard_near = !bwd_open_q || (wr_started_q && !wr_done_q);
-  wire start_near = !bwd_open_q || wr_done_q;
+  wire start_near = !bwd_open_q || (wr_done_q && !(tb_row_valid && tb_row_first));
   wire stall_new = collide(
       walk_reading && guard_near, walk_end_q, need_word, store_end_new, guard_word
   ) || collide(
