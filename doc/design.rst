@@ -627,16 +627,30 @@ recomputed from those entries as in a shorter job.
 When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
 taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the
 tiles from the one holding the result cell down to tile 0. For each tile the band waits for
-``tb_tile_ok``, reads the checkpoint back through the staging register in 10 cycles, restores the cells and
-its own registers in one cycle, and rewinds the lane to the first query row and target symbol of the
-tile's start band. The start band is then filled through the cells' normal row and symbol shift, one row
+``tb_tile_ok``, loads the checkpoint through the staging register, restores the cells and its own
+registers in one cycle, and rewinds the lane to the first query row and target symbol of the tile's start
+band. The start band is then filled through the cells' normal row and symbol shift, one row
 and one symbol per cycle for 64 cycles, taking a stream item only where its row or column lies inside the
 matrix. The shadow start band is not touched, because the band does not preload the next job while a tiled
 job is in either pass. The tile is recomputed with steering and without any stop condition, sends no step
 tokens to the termination unit and so counts no cell updates. For the first two steps the band maximum
 comes from the checkpoint, and after that from the maximum tree, which runs on the recomputed steps. The
-tile holding the result ends at the result step and every other tile at its step 1,023. A tile therefore
-costs about 80 cycles more than its steps.
+tile holding the result ends at the result step and every other tile at its step 1,023.
+
+The staging register keeps the entry that it last wrote or read. A load of that entry is answered in the
+next cycle, and a load of any other entry reads its 8 beats and is answered after 10 cycles. While the band
+recomputes a tile that saves no checkpoint, it names the entry of its next load (``ckpt_next_valid``,
+``ckpt_next_idx``) and the store reads that entry ahead. A tile below the result tile is therefore restored
+2 cycles after the last step of the tile above, and after a group refill once the last save of the refill
+has been written.
+
+A tile of 1,024 steps below the result tile takes its steps, the 64 cycles of the fill, 3 cycles of load,
+restore and rewind, and the wait for the start band. The lane clears in about 5 cycles, and the first chunk
+of each stream then arrives about 45 cycles plus the read latency later. A start band that spans two chunks
+of each stream needs four chunk reads. Unless the sequence starts on a 128-byte line they take 12 bursts,
+more than the 8 that the lane's read client may hold in flight, so the last chunk arrives about one read
+latency after the others. At a read latency of 100 cycles a tile takes about 1,240 cycles when its start
+band lies in one chunk of each stream and about 1,340 cycles when it spans two.
 
 Tile 0 restores the state before step 0, including the cells' step-0 view of steps −1 and −2, so every
 tile is recomputed the same way.
