@@ -96,7 +96,8 @@ a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules. ``cl
 to every engine, keeps the pointer row and move of every forward step of a tiled job and compares each
 recomputed row with it (``recompute_row_exact``). It counts the rows it has compared in
 ``rows_compared_q``, which ``test_recompute_rows`` reads to show that the comparison ran on every row up
-to each result cell.
+to each result cell. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging register
+with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::
    :header-rows: 1
