@@ -108,7 +108,7 @@ default build (four engines of 64 cells).
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 88.0% (15,001,600 cell updates in 66,628 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
-| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,348 cycles over 53 tiles (1,213 to 8,866, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
+| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,336 cycles over 53 tiles (1,205 to 8,831, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
 | share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for sequence data, idle | | 97.4%, 1.1%, 0.4 to 0.5%, 0.4 to 0.5% on each engine | `make test` (`test_throughput`) |
@@ -168,9 +168,12 @@ cell suffix.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The backward pass takes a median of 1,348 cycles per tile of 1,024 steps at a read latency of 100
-  cycles, where the design description gives about 80 cycles above the steps before the refetch. Where
-  the rest goes was not measured.
+- The backward pass takes a median of 1,336 cycles per tile of 1,024 steps at a read latency of 100
+  cycles. Besides the 1,024 steps, 64 cycles of fill and 3 of load, restore and rewind, about 250 cycles go
+  to the lane's refetch of the tile's start band. The first chunks arrive about 150 cycles after the
+  rewind. When the start band spans two chunks of each stream, as at most tiles of `test_tiled_cigar`, the
+  fourth chunk read waits for one of the 8 burst slots of the lane's read client, and the fill then waits
+  a median of 107 cycles more.
 - No test parks an engine during a backward pass, so the bound of a park that meets one (the walk's
   remaining cycles plus 32) is not measured, and no test makes a park meet the lane rewind of a tiled job.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
