@@ -705,6 +705,11 @@ module cln_tb #(
     end
   end
 
+  // a walk that outlives its backward pass must not stop the next tiled job, which may already be held
+  // for its own backward pass
+  wire bwd_stop_new = walk_tiled_q && bwd_open_q && !band_bwd_end &&
+      (walk_done || walk_abort || (walk_cut && walk_run));
+
   // backward pass control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -719,7 +724,7 @@ module cln_tb #(
     end else begin
       tb_bwd_valid <= res_tiled;
       tb_bwd_walk  <= res_walk;
-      tb_bwd_stop  <= walk_tiled_q && (walk_done || walk_abort || (walk_cut && walk_run));
+      tb_bwd_stop  <= bwd_stop_new;
       if (res_walk) begin
         walk_tiled_q <= term_res_tiled;
         walk_err_q <= 1'b0;
