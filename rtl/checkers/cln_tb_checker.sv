@@ -42,7 +42,11 @@ module cln_tb_checker #(
     input logic [31:0] eng_tag_kill,
     input logic [ 1:0] walk_state_q,
     input logic        walk_kill_q,
-    input logic        cig_push
+    input logic        cig_push,
+    input logic        tb_bwd_valid,
+    input logic        tb_bwd_walk,
+    input logic        tb_bwd_stop,
+    input logic        band_bwd_end
 );
 
   localparam logic [1:0] WALK_IDLE = 2'd0;
@@ -60,6 +64,19 @@ module cln_tb_checker #(
       walk_open_q <= 1'b1;
     end else if (eng_res_valid && wr_res_ready) begin
       walk_open_q <= 1'b0;
+    end
+  end
+
+  // a backward pass opens when the band learns that its result is walked and closes at its end
+  logic bwd_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bwd_open_q <= 1'b0;
+    end else if (tb_bwd_valid && tb_bwd_walk) begin
+      bwd_open_q <= 1'b1;
+    end else if (band_bwd_end) begin
+      bwd_open_q <= 1'b0;
     end
   end
 
@@ -120,6 +137,10 @@ module cln_tb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) walk_kill_q && $past(
       walk_kill_q
   ) |-> !cig_push);
+
+  // the band may hold the next tiled job while a walk outlives its own backward pass
+  stop_in_backward_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_bwd_stop |-> bwd_open_q);
 
   // fetch slots
   slot_on_arrival :
