@@ -529,7 +529,7 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
      - the result of a tiled job was taken, whether it is walked, and its result step
    * - ``tb_bwd_stop``
      - out
-     - the walk of a tiled job has ended, so the backward pass stops
+     - the walk of a tiled job has ended while its backward pass runs, so the pass stops
    * - ``tb_tile_ok``
      - out
      - the end that the next recomputed tile will take is free
@@ -659,6 +659,11 @@ The next CIGAR job can start once the backward pass has ended, while the walker 
 writes its rows at the other end. The walker counts a tile as written only from the rows of the backward
 pass, and the end of the walk frees only the ends that hold tiles, so the next job's rows and end are
 left alone.
+
+A tiled job that follows can run its whole forward pass while that walk is still held, because it writes
+no rows. The band then holds it until the unit takes its result, which happens only after the walk ahead
+has ended. A walk that ends after its own backward pass raises no ``tb_bwd_stop``, because the band would
+take it as the stop of the job that it holds.
 
 The lane keeps a tiled job until the band flushes it, so a stop in the forward pass does not flush, and
 the band flushes the job once, when it leaves the backward pass or releases a result that is not walked.
