@@ -20,7 +20,5 @@ KNOWN_FAIL = [
     "test_job_switch_after_stop",
     "test_abort_at_rewind",
     "test_reset_at_rewind",
-    "test_cigar_write_backpressure",
-    "test_walk_held_past_next_forward_pass",
     "test_commit_meets_refusal",
 ]

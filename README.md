@@ -220,11 +220,6 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   original line (m17 differs in the first cycle after reset), and m18 was not proved so.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour.
-- A tiled CIGAR job hangs when it ends its forward pass while the walk of the tiled CIGAR job ahead of it on
-  the same engine is still held by W backpressure. Its backward pass ends three cycles after its walk starts
-  without recomputing a step, the walker then waits for pointer rows that never come, and neither a CIGAR word
-  nor a completion is written. `test_walk_held_past_next_forward_pass` and `test_cigar_write_backpressure` fail
-  and are listed in `KNOWN_FAIL`. Single-tile CIGAR jobs under the same holds pass.
 - A profile command that is refused with `BUSY` in the cycle in which the running commit ends replaces that
   commit's result. The first `PROF_STATUS` read with bit 0 clear then shows `BUSY` on the refused slot, and
   the `DONE` of the commit is never visible. `test_commit_meets_refusal` fails and is listed in
