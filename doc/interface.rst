@@ -656,5 +656,8 @@ Concurrent requests
        ``STATUS[3]``
    * - two commits
      - the second is refused with ``BUSY`` until the first has a result
+   * - commit end and a refused command
+     - a command refused in the cycle a commit ends has its ``BUSY`` reported before that commit's result, so
+       the first read that sees ``PROF_STATUS[0]`` clear shows the commit's result
    * - base or size write while enabled
      - ignored

@@ -22,5 +22,4 @@ KNOWN_FAIL = [
     "test_reset_at_rewind",
     "test_cigar_write_backpressure",
     "test_walk_held_past_next_forward_pass",
-    "test_commit_meets_refusal",
 ]

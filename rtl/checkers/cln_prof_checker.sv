@@ -8,6 +8,7 @@ module cln_prof_checker #(
     input logic                     prof_result_valid,
     input logic [              3:0] prof_result_code,
     input logic [              2:0] prof_result_slot,
+    input logic [              2:0] regs_prof_cmd_slot,
     input logic [        8*2*6-1:0] prof_pins,
     input logic [         8*16-1:0] prof_slot_gen,
     input logic [              7:0] prof_slot_copy,
@@ -29,7 +30,7 @@ module cln_prof_checker #(
     input logic                     commit_end,
     input logic                     commit_swap,
     input logic [              2:0] commit_slot_q,
-    input logic                     refuse_pending_q,
+    input logic                     result_held_q,
     input logic                     beat_row,
     input logic [              3:0] commit_copy_q,
     input logic                     rd_valid_q,
@@ -96,7 +97,14 @@ module cln_prof_checker #(
       swap_reported :
       assert property (@(posedge clk) disable iff (!rst_n) $changed(
           prof_slot_copy[slot]
-      ) |-> prof_result_valid && prof_result_code == RESULT_DONE && prof_result_slot == slot);
+      ) && !busy_result |-> prof_result_valid && prof_result_code == RESULT_DONE &&
+          prof_result_slot == slot);
+
+      swap_reported_after_refusal :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          prof_slot_copy[slot]
+      ) && busy_result |=> prof_result_valid && prof_result_code == RESULT_DONE &&
+          prof_result_slot == slot);
 
       swap_next_gen :
       assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -150,8 +158,30 @@ module cln_prof_checker #(
   busy_owed_first :
   assert property (@(posedge clk) disable iff (!rst_n) busy_result |-> busy_owed != 2'd0);
 
-  pending_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit_end && refuse_pending_q));
+  refused_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_refuse |=> busy_result && prof_result_slot == $past(
+      regs_prof_cmd_slot
+  ));
+
+  // a refusal in the cycle a commit ends is reported first, and the commit's result last
+  commit_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_end && !cmd_refuse |=> prof_result_valid && prof_result_code != RESULT_BUSY &&
+      prof_result_slot == $past(
+      commit_slot_q
+  ));
+
+  commit_reported_after_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_end && cmd_refuse |=> busy_result ##1 prof_result_valid &&
+      prof_result_code != RESULT_BUSY && prof_result_slot == $past(
+      commit_slot_q, 2
+  ));
+
+  // the command register never pulses in two cycles running, so nothing is refused while a result is held
+  held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) result_held_q |-> !regs_prof_cmd_valid);
 
   // table reads
   one_grant :
@@ -186,5 +216,8 @@ module cln_prof_checker #(
   // test plan covers
   commit_busy :
   cover property (@(posedge clk) disable iff (!rst_n) busy_result);
+
+  commit_meets_refusal :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_end && cmd_refuse);
 
 endmodule

@@ -417,39 +417,39 @@ module cln_prof #(
   end
 
   // results
-  reg                  refuse_pending_q;
-  reg [CLN_SLOT_W-1:0] refuse_slot_q;
+  reg        result_held_q;
+  reg  [3:0] result_held_code_q;
+
+  // a refusal in the cycle a commit ends goes out first and the commit's result a cycle later, so the
+  // result fields are left holding the commit's result
+  wire       result_defer = commit_end && cmd_refuse;
+  wire       result_commit = commit_end || result_held_q;
+  wire [3:0] result_commit_code = result_held_q ? result_held_code_q : decide_code;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prof_result_valid <= 1'b0;
-      prof_result_code  <= CLN_PRES_NONE;
-      prof_result_slot  <= {CLN_SLOT_W{1'b0}};
-      prof_result_gen   <= {CLN_GEN_W{1'b0}};
-      refuse_pending_q  <= 1'b0;
-      refuse_slot_q     <= {CLN_SLOT_W{1'b0}};
+      prof_result_valid  <= 1'b0;
+      prof_result_code   <= CLN_PRES_NONE;
+      prof_result_slot   <= {CLN_SLOT_W{1'b0}};
+      prof_result_gen    <= {CLN_GEN_W{1'b0}};
+      result_held_q      <= 1'b0;
+      result_held_code_q <= CLN_PRES_NONE;
     end else begin
-      prof_result_valid <= commit_end || refuse_pending_q || cmd_refuse;
-      if (commit_end) begin
-        prof_result_code <= decide_code;
-        prof_result_slot <= commit_slot_q;
-        if (commit_pass) begin
-          prof_result_gen <= commit_gen_q;
-        end
-      end else if (refuse_pending_q) begin
-        prof_result_code <= CLN_PRES_BUSY;
-        prof_result_slot <= refuse_slot_q;
-      end else if (cmd_refuse) begin
-        prof_result_code <= CLN_PRES_BUSY;
-        prof_result_slot <= regs_prof_cmd_slot;
+      prof_result_valid <= result_commit || cmd_refuse;
+      result_held_q     <= result_defer;
+      if (result_defer) begin
+        result_held_code_q <= decide_code;
       end
 
-      // a refusal that meets another result goes out one cycle later
-      if (cmd_refuse && (commit_end || refuse_pending_q)) begin
-        refuse_pending_q <= 1'b1;
-        refuse_slot_q    <= regs_prof_cmd_slot;
-      end else if (!commit_end) begin
-        refuse_pending_q <= 1'b0;
+      if (cmd_refuse) begin
+        prof_result_code <= CLN_PRES_BUSY;
+        prof_result_slot <= regs_prof_cmd_slot;
+      end else if (result_commit) begin
+        prof_result_code <= result_commit_code;
+        prof_result_slot <= commit_slot_q;
+        if (result_commit_code == CLN_PRES_DONE) begin
+          prof_result_gen <= commit_gen_q;
+        end
       end
     end
   end

@@ -225,10 +225,6 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   without recomputing a step, the walker then waits for pointer rows that never come, and neither a CIGAR word
   nor a completion is written. `test_walk_held_past_next_forward_pass` and `test_cigar_write_backpressure` fail
   and are listed in `KNOWN_FAIL`. Single-tile CIGAR jobs under the same holds pass.
-- A profile command that is refused with `BUSY` in the cycle in which the running commit ends replaces that
-  commit's result. The first `PROF_STATUS` read with bit 0 clear then shows `BUSY` on the refused slot, and
-  the `DONE` of the commit is never visible. `test_commit_meets_refusal` fails and is listed in
-  `KNOWN_FAIL`.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
   (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
   its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
