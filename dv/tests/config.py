@@ -20,5 +20,4 @@ KNOWN_FAIL = [
     "test_job_switch_after_stop",
     "test_abort_at_rewind",
     "test_reset_at_rewind",
-    "test_commit_meets_refusal",
 ]

@@ -223,10 +223,6 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   original line (m17 differs in the first cycle after reset), and m18 was not proved so.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour.
-- A profile command that is refused with `BUSY` in the cycle in which the running commit ends replaces that
-  commit's result. The first `PROF_STATUS` read with bit 0 clear then shows `BUSY` on the refused slot, and
-  the `DONE` of the commit is never visible. `test_commit_meets_refusal` fails and is listed in
-  `KNOWN_FAIL`.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
   (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
   its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
