@@ -1,12 +1,15 @@
 module cln_array_checker #(
-    parameter int NUM_CELLS = 64
+    parameter int NUM_CELLS = 64,
+    parameter int COPIES    = 8
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 arr_adv,
     input logic                 arr_pipe_adv,
     input logic [NUM_CELLS-1:0] arr_live,
-    input logic [          5:0] arr_cur_center,
+    input logic                 arr_fill,
+    input logic [   COPIES-1:0] arr_move_cur_copy,
+    input logic [   COPIES-1:0] arr_move_next_copy,
     input logic [          5:0] arr_load_center,
     input logic                 arr_load,
     input logic                 arr_shadow_row_we,
@@ -29,8 +32,14 @@ module cln_array_checker #(
   load_center_in_band :
   assert property (@(posedge clk) disable iff (!rst_n) arr_load |-> 2 * arr_load_center <= NUM_CELLS);
 
-  center_in_band :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> 2 * arr_cur_center <= NUM_CELLS);
+  // the cells pick the next substitution without the fill
+  fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_fill |-> !arr_adv && !arr_load);
+
+  // every group of cells sees the same moves
+  move_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) (arr_move_cur_copy == '0 || arr_move_cur_copy == '1) &&
+      (arr_move_next_copy == '0 || arr_move_next_copy == '1));
 
   // only live cells hold values
   valid_cells_live :

@@ -6,7 +6,10 @@ bind cln_band cln_band_checker #(
     .RES_DEPTH(RES_DEPTH)
 ) u_checker (.*);
 
-bind cln_array cln_array_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+bind cln_array cln_array_checker #(
+    .NUM_CELLS(NUM_CELLS),
+    .COPIES   (COPIES)
+) u_checker (.*);
 
 bind cln_term cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 

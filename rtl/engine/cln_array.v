@@ -1,7 +1,8 @@
 module cln_array #(
     parameter NUM_CELLS = 64,
     parameter ROW_W     = 256,
-    parameter CKPT_W    = 76 * 64
+    parameter CKPT_W    = 76 * 64,
+    parameter COPIES    = (NUM_CELLS + 7) / 8
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -13,12 +14,11 @@ module cln_array #(
     input  wire                    arr_fill,
     input  wire [      CKPT_W-1:0] arr_ckpt_in,
     output wire [      CKPT_W-1:0] arr_ckpt,
-    input  wire                    arr_move_cur,
-    input  wire                    arr_move_next,
-    input  wire                    arr_local,
-    input  wire [             7:0] arr_gap_open,
-    input  wire [             7:0] arr_gap_extend,
-    input  wire [             5:0] arr_cur_center,
+    input  wire [      COPIES-1:0] arr_move_cur_copy,
+    input  wire [      COPIES-1:0] arr_move_next_copy,
+    input  wire                    arr_load_local,
+    input  wire [             7:0] arr_load_gap_open,
+    input  wire [             7:0] arr_load_gap_extend,
     input  wire [             5:0] arr_load_center,
     input  wire [   NUM_CELLS-1:0] arr_live,
     input  wire [       ROW_W-1:0] arr_row_data,
@@ -40,34 +40,81 @@ module cln_array #(
 
   localparam REL_W = CLN_CELL_REL_W;
   localparam PE_CKPT_W = CLN_PE_CKPT_W;
+  localparam COPY_CELLS = (NUM_CELLS + COPIES - 1) / COPIES;
 
-  reg        arr_first_q;
   reg        arr_res_tok_q;
 
-  wire [8:0] gap_o = {1'b0, arr_gap_open};
-  wire [8:0] gap_e = {1'b0, arr_gap_extend};
-  wire [8:0] gap_oe = gap_o + gap_e;
-  wire [8:0] start_gap = 9'd0 - gap_oe;
-  wire [8:0] start_h = arr_local ? 9'd0 : start_gap;
+  // gap terms of the job being loaded
+  wire [8:0] load_gap_o = {1'b0, arr_load_gap_open};
+  wire [8:0] load_gap_e = {1'b0, arr_load_gap_extend};
+  wire [8:0] load_gap_oe = load_gap_o + load_gap_e;
+  wire [8:0] load_start_gap = 9'd0 - load_gap_oe;
+  wire [8:0] load_start_h = arr_load_local ? 9'd0 : load_start_gap;
 
-  // job switch and residue token
+  // residue token
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arr_first_q   <= 1'b0;
       arr_res_tok_q <= 1'b0;
-    end else begin
-      if (arr_load) begin
-        arr_first_q <= 1'b1;
-      end else if (arr_restore) begin
-        arr_first_q <= arr_restore_first;
-      end else if (arr_adv) begin
-        arr_first_q <= 1'b0;
-      end
-      if (arr_pipe_adv) begin
-        arr_res_tok_q <= arr_adv;
-      end
+    end else if (arr_pipe_adv) begin
+      arr_res_tok_q <= arr_adv;
     end
   end
+
+  // step controls, one copy per group of cells
+  wire [  COPIES-1:0] copy_first;
+  wire [  COPIES-1:0] copy_local;
+  wire [9*COPIES-1:0] copy_gap_o;
+  wire [9*COPIES-1:0] copy_gap_e;
+  wire [9*COPIES-1:0] copy_gap_oe;
+  wire [9*COPIES-1:0] copy_start_gap;
+  wire [9*COPIES-1:0] copy_start_h;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      reg       first_q;
+      reg       local_q;
+      reg [8:0] gap_o_q;
+      reg [8:0] gap_e_q;
+      reg [8:0] gap_oe_q;
+      reg [8:0] start_gap_q;
+      reg [8:0] start_h_q;
+
+      // keep stops synthesis from merging the equal copies back into one register
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          first_q <= 1'b0;
+        end else if (arr_load) begin
+          first_q <= 1'b1;
+        end else if (arr_restore) begin
+          first_q <= arr_restore_first;
+        end else if (arr_adv) begin
+          first_q <= 1'b0;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (arr_load) begin
+          local_q <= arr_load_local;
+          gap_o_q <= load_gap_o;
+          gap_e_q <= load_gap_e;
+          gap_oe_q <= load_gap_oe;
+          start_gap_q <= load_start_gap;
+          start_h_q <= load_start_h;
+        end
+      end
+
+      assign copy_first[copy] = first_q;
+      assign copy_local[copy] = local_q;
+      assign copy_gap_o[9*copy+:9] = gap_o_q;
+      assign copy_gap_e[9*copy+:9] = gap_e_q;
+      assign copy_gap_oe[9*copy+:9] = gap_oe_q;
+      assign copy_start_gap[9*copy+:9] = start_gap_q;
+      assign copy_start_h[9*copy+:9] = start_h_q;
+    end
+  endgenerate
 
   assign arr_res_valid = arr_res_tok_q;
 
@@ -143,8 +190,17 @@ module cln_array #(
         assign next_rel        = cell_rel[REL_W*(idx+1)+:REL_W];
       end
 
-      wire start_del = (arr_cur_center != 6'd0) && (CELL_IDX == arr_cur_center - 6'd1);
-      wire start_ins = CELL_IDX == arr_cur_center;
+      localparam COPY_IDX = idx / COPY_CELLS;
+
+      // start flags of the job being loaded
+      reg start_del_q;
+      reg start_ins_q;
+      always @(posedge clk) begin
+        if (arr_load) begin
+          start_del_q <= (arr_load_center != 6'd0) && (CELL_IDX == arr_load_center - 6'd1);
+          start_ins_q <= CELL_IDX == arr_load_center;
+        end
+      end
 
       cln_pe #(
           .ROW_W     (ROW_W),
@@ -155,21 +211,21 @@ module cln_array #(
           .rst_n           (rst_n),
           .pe_adv          (arr_adv),
           .pe_load         (arr_load),
-          .pe_first        (arr_first_q),
+          .pe_first        (copy_first[COPY_IDX]),
           .pe_restore      (arr_restore),
           .pe_fill         (arr_fill),
-          .pe_move_cur     (arr_move_cur),
-          .pe_move_next    (arr_move_next),
-          .pe_local        (arr_local),
-          .pe_gap_o        (gap_o),
-          .pe_gap_e        (gap_e),
-          .pe_gap_oe       (gap_oe),
+          .pe_move_cur     (arr_move_cur_copy[COPY_IDX]),
+          .pe_move_next    (arr_move_next_copy[COPY_IDX]),
+          .pe_local        (copy_local[COPY_IDX]),
+          .pe_gap_o        (copy_gap_o[9*COPY_IDX+:9]),
+          .pe_gap_e        (copy_gap_e[9*COPY_IDX+:9]),
+          .pe_gap_oe       (copy_gap_oe[9*COPY_IDX+:9]),
           .pe_live         (arr_live[idx]),
           .pe_load_origin  (CELL_IDX == arr_load_center),
-          .pe_start_del    (start_del),
-          .pe_start_ins    (start_ins),
-          .pe_start_h      (start_h),
-          .pe_start_gap    (start_gap),
+          .pe_start_del    (start_del_q),
+          .pe_start_ins    (start_ins_q),
+          .pe_start_h      (copy_start_h[9*COPY_IDX+:9]),
+          .pe_start_gap    (copy_start_gap[9*COPY_IDX+:9]),
           .prev_view_h     (prev_view_h),
           .prev_view_hv    (prev_view_hv),
           .prev_view_i     (prev_view_i),

@@ -2,7 +2,8 @@ module cln_band #(
     parameter NUM_CELLS = 64,
     parameter ROW_W     = 256,
     parameter RES_DEPTH = 4,
-    parameter CKPT_W    = 235
+    parameter CKPT_W    = 235,
+    parameter COPIES    = (NUM_CELLS + 7) / 8
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -40,11 +41,11 @@ module cln_band #(
     output wire                 arr_restore_first,
     output wire                 arr_fill,
     output reg                  arr_move_cur,
-    output reg                  arr_move_next,
-    output reg                  arr_local,
-    output reg  [          7:0] arr_gap_open,
-    output reg  [          7:0] arr_gap_extend,
-    output reg  [          5:0] arr_cur_center,
+    output wire [   COPIES-1:0] arr_move_cur_copy,
+    output wire [   COPIES-1:0] arr_move_next_copy,
+    output wire                 arr_load_local,
+    output wire [          7:0] arr_load_gap_open,
+    output wire [          7:0] arr_load_gap_extend,
     output wire [          5:0] arr_load_center,
     output reg  [NUM_CELLS-1:0] arr_live,
     output wire [    ROW_W-1:0] arr_row_data,
@@ -200,6 +201,10 @@ module cln_band #(
   reg [1:0] replay_q;
   reg [13:0] replay_kmax_q;
 
+  reg arr_move_next;
+  reg [7:0] arr_gap_extend;
+  reg [5:0] arr_cur_center;
+
   reg [CREDIT_W-1:0] band_credit_q;
   reg [1:0] band_seq_q;
 
@@ -327,6 +332,9 @@ module cln_band #(
   assign arr_shadow_sym_we = shadow_sym_take;
   assign arr_shadow_sym_idx = nj_width_q[6:1] - nj_syms_got_q[5:0];
   assign arr_load_center = nj_width_q[6:1];
+  assign arr_load_local = nj_mode_q == CLN_MODE_LOCAL;
+  assign arr_load_gap_open = nj_gap_open_q;
+  assign arr_load_gap_extend = nj_gap_extend_q;
 
   // live and matrix intervals of one step, decoded to {matrix, live} masks
   function automatic [2*NUM_CELLS-1:0] band_masks;
@@ -538,6 +546,38 @@ module cln_band #(
     end
   end
 
+  // moves seen by the cells, one copy per group of cells
+  wire move_keep = stop_now || cj_done || bwd_leave;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_move_copy
+      reg move_cur_q;
+      reg move_next_q;
+
+      // keep stops synthesis from merging the equal copies back into one register
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          move_cur_q  <= CLN_MOVE_RIGHT;
+          move_next_q <= CLN_MOVE_RIGHT;
+        end else if (arr_load) begin
+          move_cur_q  <= CLN_MOVE_RIGHT;
+          move_next_q <= nj_move_q;
+        end else if (arr_restore) begin
+          move_cur_q  <= ckpt_move_cur;
+          move_next_q <= ckpt_move_next;
+        end else if (arr_adv && !move_keep) begin
+          move_cur_q  <= move_next_q;
+          move_next_q <= move_after;
+        end
+      end
+
+      assign arr_move_cur_copy[copy]  = move_cur_q;
+      assign arr_move_next_copy[copy] = move_next_q;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (arr_load) begin
       cj_seq_q <= nj_seq_q;
@@ -554,8 +594,6 @@ module cln_band #(
       band_tok_diag <= nj_start_i0 - nj_center_pos;
       cj_next_i0_q <= nj_start_i0 + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_DOWN};
       cj_next_j0_q <= nj_center_pos + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_RIGHT};
-      arr_local <= nj_mode_q == CLN_MODE_LOCAL;
-      arr_gap_open <= nj_gap_open_q;
       arr_gap_extend <= nj_gap_extend_q;
       arr_cur_center <= nj_width_q[6:1];
     end else if (arr_restore) begin

@@ -72,6 +72,18 @@ module cln_engine #(
   localparam CELLS_CKPT_W = CLN_PE_CKPT_W * NUM_CELLS;
   localparam BAND_CKPT_W = 107 + 2 * NUM_CELLS;
   localparam CKPT_W = CELLS_CKPT_W + BAND_CKPT_W;
+  localparam STEP_COPIES = (NUM_CELLS + CLN_STEP_COPY_CELLS - 1) / CLN_STEP_COPY_CELLS;
+
+  // the park is taken a cycle late, which keeps the engine port off the start decision
+  reg eng_park_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_park_q <= 1'b0;
+    end else begin
+      eng_park_q <= disp_park;
+    end
+  end
 
   // lane
   wire                    lane_job_valid;
@@ -109,12 +121,15 @@ module cln_engine #(
   wire                    arr_restore_first;
   wire                    arr_fill;
   wire [CELLS_CKPT_W-1:0] arr_ckpt_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the tile checker
   wire                    arr_move_cur;
-  wire                    arr_move_next;
-  wire                    arr_local;
-  wire [             7:0] arr_gap_open;
-  wire [             7:0] arr_gap_extend;
-  wire [             5:0] arr_cur_center;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ STEP_COPIES-1:0] arr_move_cur_copy;
+  wire [ STEP_COPIES-1:0] arr_move_next_copy;
+  wire                    arr_load_local;
+  wire [             7:0] arr_load_gap_open;
+  wire [             7:0] arr_load_gap_extend;
   wire [             5:0] arr_load_center;
   wire [   NUM_CELLS-1:0] arr_live;
   wire [       ROW_W-1:0] arr_row_data;
@@ -270,7 +285,7 @@ module cln_engine #(
       .lane_tsym_error   (lane_tsym_error),
       .band_flush        (band_flush),
       .lane_busy         (lane_busy),
-      .disp_park         (disp_park),
+      .disp_park         (eng_park_q),
       .band_back         (band_back),
       .band_back_tag     (band_back_tag),
       .eng_handback_valid(eng_handback_valid),
@@ -285,7 +300,8 @@ module cln_engine #(
       .NUM_CELLS(NUM_CELLS),
       .ROW_W    (ROW_W),
       .RES_DEPTH(RES_DEPTH),
-      .CKPT_W   (BAND_CKPT_W)
+      .CKPT_W   (BAND_CKPT_W),
+      .COPIES   (STEP_COPIES)
   ) u_band (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -313,7 +329,7 @@ module cln_engine #(
       .band_rewind_qrow   (band_rewind_qrow),
       .band_rewind_tsym   (band_rewind_tsym),
       .band_busy          (band_busy),
-      .disp_park          (disp_park),
+      .disp_park          (eng_park_q),
       .band_back          (band_back),
       .band_back_tag      (band_back_tag),
       .arr_adv            (arr_adv),
@@ -323,11 +339,11 @@ module cln_engine #(
       .arr_restore_first  (arr_restore_first),
       .arr_fill           (arr_fill),
       .arr_move_cur       (arr_move_cur),
-      .arr_move_next      (arr_move_next),
-      .arr_local          (arr_local),
-      .arr_gap_open       (arr_gap_open),
-      .arr_gap_extend     (arr_gap_extend),
-      .arr_cur_center     (arr_cur_center),
+      .arr_move_cur_copy  (arr_move_cur_copy),
+      .arr_move_next_copy (arr_move_next_copy),
+      .arr_load_local     (arr_load_local),
+      .arr_load_gap_open  (arr_load_gap_open),
+      .arr_load_gap_extend(arr_load_gap_extend),
       .arr_load_center    (arr_load_center),
       .arr_live           (arr_live),
       .arr_row_data       (arr_row_data),
@@ -393,37 +409,37 @@ module cln_engine #(
   cln_array #(
       .NUM_CELLS(NUM_CELLS),
       .ROW_W    (ROW_W),
-      .CKPT_W   (CELLS_CKPT_W)
+      .CKPT_W   (CELLS_CKPT_W),
+      .COPIES   (STEP_COPIES)
   ) u_array (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .arr_adv           (arr_adv),
-      .arr_load          (arr_load),
-      .arr_pipe_adv      (arr_pipe_adv),
-      .arr_restore       (arr_restore),
-      .arr_restore_first (arr_restore_first),
-      .arr_fill          (arr_fill),
-      .arr_ckpt_in       (arr_ckpt_in),
-      .arr_ckpt          (arr_ckpt),
-      .arr_move_cur      (arr_move_cur),
-      .arr_move_next     (arr_move_next),
-      .arr_local         (arr_local),
-      .arr_gap_open      (arr_gap_open),
-      .arr_gap_extend    (arr_gap_extend),
-      .arr_cur_center    (arr_cur_center),
-      .arr_load_center   (arr_load_center),
-      .arr_live          (arr_live),
-      .arr_row_data      (arr_row_data),
-      .arr_sym_data      (arr_sym_data),
-      .arr_shadow_row_we (arr_shadow_row_we),
-      .arr_shadow_row_idx(arr_shadow_row_idx),
-      .arr_shadow_sym_we (arr_shadow_sym_we),
-      .arr_shadow_sym_idx(arr_shadow_sym_idx),
-      .arr_res_valid     (arr_res_valid),
-      .arr_h             (arr_h),
-      .arr_hv            (arr_hv),
-      .arr_rel           (arr_rel),
-      .arr_ptr           (arr_ptr)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arr_adv            (arr_adv),
+      .arr_load           (arr_load),
+      .arr_pipe_adv       (arr_pipe_adv),
+      .arr_restore        (arr_restore),
+      .arr_restore_first  (arr_restore_first),
+      .arr_fill           (arr_fill),
+      .arr_ckpt_in        (arr_ckpt_in),
+      .arr_ckpt           (arr_ckpt),
+      .arr_move_cur_copy  (arr_move_cur_copy),
+      .arr_move_next_copy (arr_move_next_copy),
+      .arr_load_local     (arr_load_local),
+      .arr_load_gap_open  (arr_load_gap_open),
+      .arr_load_gap_extend(arr_load_gap_extend),
+      .arr_load_center    (arr_load_center),
+      .arr_live           (arr_live),
+      .arr_row_data       (arr_row_data),
+      .arr_sym_data       (arr_sym_data),
+      .arr_shadow_row_we  (arr_shadow_row_we),
+      .arr_shadow_row_idx (arr_shadow_row_idx),
+      .arr_shadow_sym_we  (arr_shadow_sym_we),
+      .arr_shadow_sym_idx (arr_shadow_sym_idx),
+      .arr_res_valid      (arr_res_valid),
+      .arr_h              (arr_h),
+      .arr_hv             (arr_hv),
+      .arr_rel            (arr_rel),
+      .arr_ptr            (arr_ptr)
   );
 
   cln_term #(

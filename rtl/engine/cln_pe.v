@@ -211,58 +211,67 @@ module cln_pe #(
   end
 
   // next step contents, a fill shifts rows up and symbols down without a step
-  wire row_shift = pe_fill || (pe_move_next == CLN_MOVE_DOWN);
-  wire sym_shift = pe_fill || (pe_move_next == CLN_MOVE_RIGHT);
-  wire [ROW_W-1:0] row_next = pe_load ? pe_shadow_row_q : (row_shift ? next_row : pe_row_q);
-  wire [4:0] sym_next = pe_load ? pe_shadow_sym_q : (sym_shift ? prev_sym : pe_sym_q);
+  wire row_step = pe_move_next == CLN_MOVE_DOWN;
+  wire sym_step = pe_move_next == CLN_MOVE_RIGHT;
+  wire [ROW_W-1:0] row_run = row_step ? next_row : pe_row_q;
+  wire [4:0] sym_run = sym_step ? prev_sym : pe_sym_q;
+  wire [ROW_W-1:0] row_next = pe_load ? pe_shadow_row_q : (pe_fill ? next_row : row_run);
+  wire [4:0] sym_next = pe_load ? pe_shadow_sym_q : (pe_fill ? prev_sym : sym_run);
 
   // substitution select
-  reg [CLN_SUB_W-1:0] sub_next;
-  integer symbol;
-  always @(*) begin
-    sub_next = {CLN_SUB_W{1'b0}};
-    for (symbol = 0; symbol < ROW_W / CLN_SUB_W; symbol = symbol + 1) begin
-      if (sym_next == symbol[SUB_SEL_W-1:0]) begin
-        sub_next = row_next[symbol*CLN_SUB_W+:CLN_SUB_W];
+  function automatic [CLN_SUB_W-1:0] sub_pick;
+    input [ROW_W-1:0] row;
+    input [4:0] sym;
+    integer symbol;
+    begin
+      sub_pick = {CLN_SUB_W{1'b0}};
+      for (symbol = 0; symbol < ROW_W / CLN_SUB_W; symbol = symbol + 1) begin
+        if (sym == symbol[SUB_SEL_W-1:0]) begin
+          sub_pick = row[symbol*CLN_SUB_W+:CLN_SUB_W];
+        end
       end
     end
-  end
+  endfunction
+
+  // the load picks between two finished terms, so the broadcast load and step enables stay off the sum
+  wire [CLN_SUB_W-1:0] sub_run = sub_pick(row_run, sym_run);
+  wire [CLN_SUB_W-1:0] sub_load = sub_pick(pe_shadow_row_q, pe_shadow_sym_q);
 
   // diagonal term of the next step
-  reg [8:0] dsrc_h;
-  reg       dsrc_v;
-  reg       dsrc_small;
+  reg  [          8:0] dsrc_h;
+  reg                  dsrc_v;
+  reg                  dsrc_small;
   always @(*) begin
-    if (pe_load) begin
-      dsrc_h = 9'd0;
-      dsrc_v = pe_load_origin;
-      dsrc_small = 1'b1;
-    end else begin
-      case ({
-        pe_move_cur, pe_move_next
-      })
-        {
-          CLN_MOVE_RIGHT, CLN_MOVE_RIGHT
-        } : begin
-          dsrc_h = prev_view_h;
-          dsrc_v = prev_view_hv;
-          dsrc_small = prev_view_small;
-        end
-        {
-          CLN_MOVE_DOWN, CLN_MOVE_DOWN
-        } : begin
-          dsrc_h = next_view_h;
-          dsrc_v = next_view_hv;
-          dsrc_small = next_view_small;
-        end
-        default: begin
-          dsrc_h = view_h;
-          dsrc_v = view_hv;
-          dsrc_small = view_small;
-        end
-      endcase
-    end
+    case ({
+      pe_move_cur, pe_move_next
+    })
+      {
+        CLN_MOVE_RIGHT, CLN_MOVE_RIGHT
+      } : begin
+        dsrc_h = prev_view_h;
+        dsrc_v = prev_view_hv;
+        dsrc_small = prev_view_small;
+      end
+      {
+        CLN_MOVE_DOWN, CLN_MOVE_DOWN
+      } : begin
+        dsrc_h = next_view_h;
+        dsrc_v = next_view_hv;
+        dsrc_small = next_view_small;
+      end
+      default: begin
+        dsrc_h = view_h;
+        dsrc_v = view_hv;
+        dsrc_small = view_small;
+      end
+    endcase
   end
+
+  wire [8:0] diag_run = dsrc_h + {sub_run[CLN_SUB_W-1], sub_run};
+  wire [8:0] diag_load = {sub_load[CLN_SUB_W-1], sub_load};
+  wire [8:0] diag_next = pe_load ? diag_load : diag_run;
+  wire diag_v_next = pe_load ? pe_load_origin : dsrc_v;
+  wire diag_small_next = pe_load || dsrc_small;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,7 +279,7 @@ module cln_pe #(
     end else if (pe_restore) begin
       pe_diag_v_q <= ckpt_diag_v;
     end else if (pe_adv || pe_load) begin
-      pe_diag_v_q <= dsrc_v;
+      pe_diag_v_q <= diag_v_next;
     end
   end
 
@@ -279,8 +288,8 @@ module cln_pe #(
       pe_diag_q <= ckpt_diag;
       pe_diag_small_q <= ckpt_diag_small;
     end else if (pe_adv || pe_load) begin
-      pe_diag_q <= dsrc_h + {sub_next[CLN_SUB_W-1], sub_next};
-      pe_diag_small_q <= dsrc_small;
+      pe_diag_q <= diag_next;
+      pe_diag_small_q <= diag_small_next;
     end
     if (pe_adv || pe_load || pe_fill) begin
       pe_row_q <= row_next;

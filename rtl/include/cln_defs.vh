@@ -62,6 +62,7 @@ localparam CLN_CELL_REL_W = 24;
 localparam CLN_SCORE_W = 32;
 localparam CLN_PTR_W = 4;
 localparam CLN_STEER_LAG = 4;
+localparam CLN_STEP_COPY_CELLS = 8;
 
 // pointer store and tiles
 localparam CLN_TILE_STEPS = 1024;

@@ -182,8 +182,8 @@ class Bench:
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        for name in ("arr_adv", "arr_load", "arr_pipe_adv", "arr_move_cur", "arr_move_next", "arr_local",
-                     "arr_gap_open", "arr_gap_extend", "arr_cur_center", "arr_load_center", "arr_live",
+        for name in ("arr_adv", "arr_load", "arr_pipe_adv", "arr_move_cur_copy", "arr_move_next_copy",
+                     "arr_load_local", "arr_load_gap_open", "arr_load_gap_extend", "arr_load_center", "arr_live",
                      "arr_row_data", "arr_sym_data", "arr_shadow_row_we", "arr_shadow_row_idx",
                      "arr_shadow_sym_we", "arr_shadow_sym_idx", "arr_restore", "arr_restore_first", "arr_fill",
                      "arr_ckpt_in"):
@@ -241,21 +241,13 @@ class Bench:
         step = 0
         shadow = None
         last_adv = None
-        config_job = None
+        copies_mask = (1 << len(dut.arr_move_cur_copy)) - 1
         cycles = 0
         while current is not None or pending or shadow is not None:
             await FallingEdge(dut.clk)
             cycles += 1
             if cycles > WATCHDOG_CYCLES:
                 self.fail("watchdog")
-
-            # registered band outputs follow the load edge
-            if config_job is not None:
-                dut.arr_local.value = int(config_job.local)
-                dut.arr_gap_open.value = config_job.gap_open
-                dut.arr_gap_extend.value = config_job.gap_extend
-                dut.arr_cur_center.value = config_job.center
-                config_job = None
 
             # results of the previous edge
             if last_adv is not None:
@@ -285,8 +277,8 @@ class Bench:
             sym_data = rng.randrange(SYMBOLS)
             if current is not None:
                 job = current
-                dut.arr_move_cur.value = job.move[step]
-                dut.arr_move_next.value = job.move[step + 1]
+                dut.arr_move_cur_copy.value = copies_mask * job.move[step]
+                dut.arr_move_next_copy.value = copies_mask * job.move[step + 1]
                 dut.arr_live.value = job.mask(step)
                 if adv and step < job.last:
                     i0 = job.i0[step + 1]
@@ -325,6 +317,9 @@ class Bench:
             dut.arr_shadow_sym_we.value = sym_we
             if load:
                 dut.arr_load_center.value = shadow["job"].center
+                dut.arr_load_local.value = int(shadow["job"].local)
+                dut.arr_load_gap_open.value = shadow["job"].gap_open
+                dut.arr_load_gap_extend.value = shadow["job"].gap_extend
 
             last_adv = (current, step) if adv else None
             if adv:
@@ -336,7 +331,6 @@ class Bench:
                 current = shadow["job"]
                 shadow = None
                 step = 0
-                config_job = current
 
         for _ in range(3):
             await FallingEdge(dut.clk)
