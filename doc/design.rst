@@ -360,6 +360,13 @@ step 0. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
 
+The band and the array hold one copy of each step control for every group of ``CLN_STEP_COPY_CELLS`` (8)
+cells. These are the moves into the current and the next step, the first-step flag, the local flag, the gap
+terms and the start flags of step 0. Every copy is loaded on the same edge as the band's own register, so
+the cells see the same values in the same cycles as with a single register. The engine registers
+``disp_park`` before the band and the lane see it, so a job that the band starts in the cycle the park bit
+reaches the engine still runs there.
+
 Lane
 ~~~~
 
