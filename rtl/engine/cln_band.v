@@ -547,7 +547,7 @@ module cln_band #(
   end
 
   // moves seen by the cells, one copy per group of cells
-  wire move_keep = stop_now || cj_done || bwd_leave;
+  wire move_hold = stop_now || cj_done || bwd_leave;
 
   genvar copy;
   generate
@@ -567,7 +567,7 @@ module cln_band #(
         end else if (arr_restore) begin
           move_cur_q  <= ckpt_move_cur;
           move_next_q <= ckpt_move_next;
-        end else if (arr_adv && !move_keep) begin
+        end else if (arr_adv && !move_hold) begin
           move_cur_q  <= move_next_q;
           move_next_q <= move_after;
         end
