@@ -417,7 +417,9 @@ the job's last step, so a global job uses every symbol.
 The band and the array hold one copy of each step control for every group of ``CLN_STEP_COPY_CELLS`` (8)
 cells. These are the moves into the current and the next step, the first-step flag, the local flag, the gap
 terms and the start flags of step 0. Every copy is loaded on the same edge as the band's own register, so
-the cells see the same values in the same cycles as with a single register. The engine registers
+the cells see the same values in the same cycles as with a single register. The step and load enables of
+a group are formed in the band from the group's own copies of the running and the waiting job's valid bits,
+and only the late terms (stream valid, store stall, stop, store end free) are shared between the groups. The engine registers
 ``disp_park`` before the band and the lane see it, so a job that the band starts in the cycle the park bit
 reaches the engine still runs there.
 
@@ -845,8 +847,13 @@ Timing
 ------
 
 The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
-formed a cycle ahead, because both depend only on values of the step before. The 24-bit residue is updated
-one cycle behind the loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
+formed a cycle ahead, because both depend only on values of the step before. Each cell looks up the entry
+for both possible moves and the move then picks one. The 24-bit residue is updated one cycle behind the
+loop. Its low 9 bits are a 9-bit add, and its upper bits are taken from the source's upper bits or from two
+registered copies one above and one below, so the band maximum sees no wide carry. The band keeps the last
+query row and the first target column that the cells of the next step can reach as registers that move
+with the band, so the live and matrix masks and the edge rules of the moves are compares of registers
+against constants. The zero floor needs to know whether a neighbour's H is 128 or less, and the
 loop finds that from two flags registered with the residue's source (source at most 128, source at most 383)
 and the sign of the 9-bit step from the source. The band maximum is a pipelined tree, and the move that depends on it comes
 ``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. Absolute scores, Z-drop and

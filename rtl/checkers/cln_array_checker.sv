@@ -8,6 +8,11 @@ module cln_array_checker #(
     input logic                 arr_pipe_adv,
     input logic [NUM_CELLS-1:0] arr_live,
     input logic                 arr_fill,
+    input logic [   COPIES-1:0] arr_adv_copy,
+    input logic [   COPIES-1:0] arr_load_copy,
+    input logic [   COPIES-1:0] arr_restore_copy,
+    input logic [   COPIES-1:0] arr_fill_copy,
+    input logic                 arr_restore,
     input logic [   COPIES-1:0] arr_move_cur_copy,
     input logic [   COPIES-1:0] arr_move_next_copy,
     input logic [          5:0] arr_load_center,
@@ -40,6 +45,12 @@ module cln_array_checker #(
   move_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n) (arr_move_cur_copy == '0 || arr_move_cur_copy == '1) &&
       (arr_move_next_copy == '0 || arr_move_next_copy == '1));
+
+  // every group of cells steps and loads with the band
+  enable_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_adv_copy == {COPIES{arr_adv}} &&
+      arr_load_copy == {COPIES{arr_load}} && arr_restore_copy == {COPIES{arr_restore}} &&
+      arr_fill_copy == {COPIES{arr_fill}});
 
   // only live cells hold values
   valid_cells_live :

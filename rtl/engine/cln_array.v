@@ -7,11 +7,18 @@ module cln_array #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    arr_adv,
-    input  wire                    arr_load,
     input  wire                    arr_pipe_adv,
-    input  wire                    arr_restore,
     input  wire                    arr_restore_first,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the cells take the copies, the array checker compares them with these
+    input  wire                    arr_load,
+    input  wire                    arr_restore,
     input  wire                    arr_fill,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [      COPIES-1:0] arr_adv_copy,
+    input  wire [      COPIES-1:0] arr_load_copy,
+    input  wire [      COPIES-1:0] arr_restore_copy,
+    input  wire [      COPIES-1:0] arr_fill_copy,
     input  wire [      CKPT_W-1:0] arr_ckpt_in,
     output wire [      CKPT_W-1:0] arr_ckpt,
     input  wire [      COPIES-1:0] arr_move_cur_copy,
@@ -85,18 +92,18 @@ module cln_array #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           first_q <= 1'b0;
-        end else if (arr_load) begin
+        end else if (arr_load_copy[copy]) begin
           first_q <= 1'b1;
-        end else if (arr_restore) begin
+        end else if (arr_restore_copy[copy]) begin
           first_q <= arr_restore_first;
-        end else if (arr_adv) begin
+        end else if (arr_adv_copy[copy]) begin
           first_q <= 1'b0;
         end
       end
 
       (* keep *)
       always @(posedge clk) begin
-        if (arr_load) begin
+        if (arr_load_copy[copy]) begin
           local_q <= arr_load_local;
           gap_o_q <= load_gap_o;
           gap_e_q <= load_gap_e;
@@ -196,7 +203,7 @@ module cln_array #(
       reg start_del_q;
       reg start_ins_q;
       always @(posedge clk) begin
-        if (arr_load) begin
+        if (arr_load_copy[COPY_IDX]) begin
           start_del_q <= (arr_load_center != 6'd0) && (CELL_IDX == arr_load_center - 6'd1);
           start_ins_q <= CELL_IDX == arr_load_center;
         end
@@ -209,11 +216,11 @@ module cln_array #(
       ) u_pe (
           .clk             (clk),
           .rst_n           (rst_n),
-          .pe_adv          (arr_adv),
-          .pe_load         (arr_load),
+          .pe_adv          (arr_adv_copy[COPY_IDX]),
+          .pe_load         (arr_load_copy[COPY_IDX]),
           .pe_first        (copy_first[COPY_IDX]),
-          .pe_restore      (arr_restore),
-          .pe_fill         (arr_fill),
+          .pe_restore      (arr_restore_copy[COPY_IDX]),
+          .pe_fill         (arr_fill_copy[COPY_IDX]),
           .pe_move_cur     (arr_move_cur_copy[COPY_IDX]),
           .pe_move_next    (arr_move_next_copy[COPY_IDX]),
           .pe_local        (copy_local[COPY_IDX]),

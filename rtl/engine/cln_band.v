@@ -37,6 +37,10 @@ module cln_band #(
     output wire [          4:0] band_back_tag,
     output wire                 arr_adv,
     output wire                 arr_load,
+    output wire [   COPIES-1:0] arr_adv_copy,
+    output wire [   COPIES-1:0] arr_load_copy,
+    output wire [   COPIES-1:0] arr_restore_copy,
+    output wire [   COPIES-1:0] arr_fill_copy,
     output wire                 arr_pipe_adv,
     output wire                 arr_restore,
     output wire                 arr_restore_first,
@@ -188,6 +192,8 @@ module cln_band #(
   reg [POS_W-1:0] cj_i0_q;
   reg [POS_W-1:0] cj_next_i0_q;
   reg [POS_W-1:0] cj_next_j0_q;
+  reg [POS_W-1:0] cj_next_hi_q;
+  reg [POS_W-1:0] cj_next_lo_q;
   reg [16:0] cj_rows_left_q;
   reg [16:0] cj_syms_left_q;
   reg cj_err_q;
@@ -266,7 +272,8 @@ module cln_band #(
 
   // stream needs of the current job
   wire cj_more = cj_step_q != cj_last_q;
-  wire cj_steps = cj_active_q || (bwd_run && !bwd_stop_q);
+  wire bwd_steps = bwd_run && !bwd_stop_q;
+  wire cj_steps = cj_active_q || bwd_steps;
   wire row_need = cj_steps && cj_more && (arr_move_next == CLN_MOVE_DOWN) && (cj_rows_left_q != 17'd0);
   wire sym_need = cj_steps && cj_more && (arr_move_next == CLN_MOVE_RIGHT) &&
       (cj_syms_left_q != 17'd0);
@@ -285,7 +292,8 @@ module cln_band #(
   wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && cj_cigar_q && !cj_tiled_q);
   wire row_hold = cj_rows && tb_row_stall;
 
-  assign arr_adv = cj_steps && !stop_now && item_ok && !row_hold;
+  wire adv_gate = !stop_now && item_ok && !row_hold;
+  assign arr_adv = cj_steps && adv_gate;
   wire cj_done = arr_adv && cj_active_q && !cj_more;
 
   // a refill runs from its group's checkpoint to the first step of the tile, saving the tiles between
@@ -305,7 +313,8 @@ module cln_band #(
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
   // a cigar job waits for its end of the store, and for the first row of the cigar job before it
   wire store_ok = !nj_cigar_q || nj_tiled_q || (tb_start_ok && !tb_pend_q);
-  wire start_run = nj_kept && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
+  wire load_gate = !disp_park && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
+  wire start_run = nj_valid_q && load_gate;
   wire start_empty = nj_kept && nj_refuse_q && credit_ok && !cj_active_q && bwd_idle;
   wire job_start = start_run || start_empty;
 
@@ -327,6 +336,7 @@ module cln_band #(
   wire fill_sym_in = !fill_j_q[POS_W-1] && (fill_j_q < {3'd0, cj_tlen_q});
   wire fill_ok = (!fill_row_in || lane_qrow_valid) && (!fill_sym_in || lane_tsym_valid);
   assign arr_fill = bwd_fill && fill_ok;
+  wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
 
   assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || shadow_row_want || (arr_fill && fill_row_in));
   assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || shadow_sym_want || (arr_fill && fill_sym_in));
@@ -346,36 +356,33 @@ module cln_band #(
   assign arr_load_gap_open = nj_gap_open_q;
   assign arr_load_gap_extend = nj_gap_extend_q;
 
-  // live and matrix intervals of one step, decoded to {matrix, live} masks
+  // live and matrix intervals of one step, decoded to {matrix, live} masks. Each cell tests every bound
+  // on its own, so the masks take no add and no compare chain.
   function automatic [2*NUM_CELLS-1:0] band_masks;
     input [POS_W-1:0] i0;
     input [POS_W-1:0] j0;
-    input [POS_W-1:0] qlen;
-    input [POS_W-1:0] tlen;
-    input [POS_W-1:0] width;
-    reg [POS_W-1:0] lo_col;
-    reg [POS_W-1:0] hi_row;
-    reg [POS_W-1:0] live_lo;
-    reg [POS_W-1:0] live_hi;
-    reg [POS_W-1:0] mat_lo;
-    reg [POS_W-1:0] mat_hi;
+    input [POS_W-1:0] hi_row;
+    input [POS_W-1:0] lo_col;
+    input [CELL_W-1:0] width;
     reg [POS_W-1:0] cell_pos;
+    reg [POS_W-1:0] live_i0;
+    reg [POS_W-1:0] mat_i0;
+    reg [POS_W-1:0] live_j0;
+    reg in_rows;
+    reg in_width;
     integer cell_idx;
     begin
-      lo_col  = j0 - tlen + 1'b1;
-      hi_row  = qlen - 1'b1 - i0;
-      live_lo = ($signed(~i0) > $signed(lo_col)) ? ~i0 : lo_col;
-      mat_lo  = ($signed(~i0 + 1'b1) > $signed(lo_col)) ? ~i0 + 1'b1 : lo_col;
-      live_hi = ($signed(hi_row) < $signed(j0 + 1'b1)) ? hi_row : j0 + 1'b1;
-      mat_hi  = ($signed(hi_row) < $signed(j0)) ? hi_row : j0;
-      live_hi = ($signed(width - 1'b1) < $signed(live_hi)) ? width - 1'b1 : live_hi;
-      mat_hi  = ($signed(width - 1'b1) < $signed(mat_hi)) ? width - 1'b1 : mat_hi;
       for (cell_idx = 0; cell_idx < NUM_CELLS; cell_idx = cell_idx + 1) begin
         cell_pos = cell_idx[POS_W-1:0];
-        band_masks[cell_idx] = ($signed(live_lo) <= $signed(cell_pos)) &&
-            ($signed(live_hi) >= $signed(cell_pos));
-        band_masks[NUM_CELLS+cell_idx] = ($signed(mat_lo) <= $signed(cell_pos)) &&
-            ($signed(mat_hi) >= $signed(cell_pos));
+        live_i0 = ~cell_pos;
+        mat_i0 = ~cell_pos + 1'b1;
+        live_j0 = cell_pos - 1'b1;
+        in_rows = ($signed(hi_row) >= $signed(cell_pos)) && ($signed(lo_col) <= $signed(cell_pos));
+        in_width = width > cell_pos[CELL_W-1:0];
+        band_masks[cell_idx] = in_rows && in_width && ($signed(i0) >= $signed(live_i0)) &&
+            ($signed(j0) >= $signed(live_j0));
+        band_masks[NUM_CELLS+cell_idx] = in_rows && in_width && ($signed(i0) >= $signed(mat_i0)) &&
+            ($signed(j0) >= $signed(cell_pos));
       end
     end
   endfunction
@@ -385,12 +392,12 @@ module cln_band #(
   wire [POS_W-1:0] cj_tlen_pos = {3'd0, cj_tlen_q};
   wire [POS_W-1:0] cj_width_pos = {{(POS_W - CELL_W) {1'b0}}, cj_width_q};
   wire [2*NUM_CELLS-1:0] cj_masks = band_masks(
-      cj_next_i0_q, cj_next_j0_q, cj_qlen_pos, cj_tlen_pos, cj_width_pos
+      cj_next_i0_q, cj_next_j0_q, cj_next_hi_q, cj_next_lo_q, cj_width_q
   );
 
   // move rules
-  wire rule_right = $signed(cj_next_i0_q + cj_width_pos) >= $signed(cj_qlen_pos);
-  wire rule_down = $signed(cj_next_j0_q + 1'b1) >= $signed(cj_tlen_pos);
+  wire rule_right = $signed(cj_next_hi_q) < $signed(cj_width_pos);
+  wire rule_down = !cj_next_lo_q[POS_W-1];
   // a restored band replays the band maxima of the two steps before its checkpoint
   wire kmax_valid = replay_q[0] ? replay_kmax_q[6] : (bwd_idle ? term_kmax_valid : term_kmax_has);
   wire [5:0] kmax = replay_q[0] ? replay_kmax_q[5:0] : term_kmax;
@@ -421,9 +428,15 @@ module cln_band #(
   wire [POS_W-1:0] nj_width_pos = {{(POS_W - CELL_W) {1'b0}}, nj_width_q};
   wire nj_rule_right = $signed(nj_start_i0 + nj_width_pos) >= $signed(nj_qlen_pos);
 
+  // last query row and first target column that cells may reach, from i0 and j0 of step 1
+  wire [POS_W-1:0] nj_hi_row = nj_qlen_pos - 1'b1 - nj_start_i0;
+  wire [POS_W-1:0] nj_lo_col = nj_center_pos - nj_tlen_pos + 1'b1;
+  wire nj_first_down = nj_move_q == CLN_MOVE_DOWN;
+  wire nj_first_right = nj_move_q == CLN_MOVE_RIGHT;
+
   always @(posedge clk) begin
     {nj_mat_q, nj_live_q} <= band_masks(
-        nj_start_i0, nj_center_pos, nj_qlen_pos, nj_tlen_pos, nj_width_pos
+        nj_start_i0, nj_center_pos, nj_hi_row, nj_lo_col, nj_width_q
     );
     nj_move_q <= nj_rule_right ? CLN_MOVE_RIGHT : CLN_MOVE_DOWN;
   end
@@ -591,6 +604,63 @@ module cln_band #(
     end
   endgenerate
 
+  // step and load enables seen by the cells, each gated by its own copy of the job valid bits
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_enable_copy
+      reg nj_valid_copy_q;
+      reg cj_active_copy_q;
+      reg bwd_read_copy_q;
+      reg bwd_fill_copy_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nj_valid_copy_q <= 1'b0;
+        end else if (job_take) begin
+          nj_valid_copy_q <= 1'b1;
+        end else if (job_start || band_back) begin
+          nj_valid_copy_q <= 1'b0;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cj_active_copy_q <= 1'b0;
+        end else if (arr_load) begin
+          cj_active_copy_q <= 1'b1;
+        end else if (!arr_restore && move_hold) begin
+          cj_active_copy_q <= 1'b0;
+        end
+      end
+
+      // backward pass states that drive the cells
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bwd_read_copy_q <= 1'b0;
+          bwd_fill_copy_q <= 1'b0;
+        end else begin
+          if (ckpt_load) begin
+            bwd_read_copy_q <= 1'b1;
+          end else if (ckpt_load_done) begin
+            bwd_read_copy_q <= 1'b0;
+          end
+          if (band_rewind_valid && lane_rewind_ready) begin
+            bwd_fill_copy_q <= 1'b1;
+          end else if (fill_last) begin
+            bwd_fill_copy_q <= 1'b0;
+          end
+        end
+      end
+
+      assign arr_adv_copy[copy] = (cj_active_copy_q || bwd_steps) && adv_gate;
+      assign arr_load_copy[copy] = nj_valid_copy_q && load_gate;
+      assign arr_restore_copy[copy] = bwd_read_copy_q && ckpt_load_done && !bwd_stop_q;
+      assign arr_fill_copy[copy] = bwd_fill_copy_q && fill_ok;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (arr_load) begin
       cj_seq_q <= nj_seq_q;
@@ -608,18 +678,24 @@ module cln_band #(
       band_tok_diag <= nj_start_i0 - nj_center_pos;
       cj_next_i0_q <= nj_start_i0 + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_DOWN};
       cj_next_j0_q <= nj_center_pos + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_RIGHT};
+      cj_next_hi_q <= nj_hi_row - {{(POS_W - 1) {1'b0}}, nj_first_down};
+      cj_next_lo_q <= nj_lo_col + {{(POS_W - 1) {1'b0}}, nj_first_right};
       arr_gap_extend <= nj_gap_extend_q;
       arr_cur_center <= nj_width_q[6:1];
     end else if (arr_restore) begin
       cj_i0_q <= ckpt_i0;
       cj_next_i0_q <= ckpt_next_i0;
       cj_next_j0_q <= ckpt_next_j0;
+      cj_next_hi_q <= cj_qlen_pos - 1'b1 - ckpt_next_i0;
+      cj_next_lo_q <= ckpt_next_j0 - cj_tlen_pos + 1'b1;
     end else if (arr_adv && cj_more) begin
       band_tok_bound <= band_tok_bound - ((cj_last_q[0] == cj_step_q[0]) ? {17'd0, cj_smax_q} : 25'd0);
       cj_i0_q <= cj_next_i0_q;
       band_tok_diag <= (arr_move_next == CLN_MOVE_DOWN) ? band_tok_diag + 1'b1 : band_tok_diag - 1'b1;
       cj_next_i0_q <= (move_after == CLN_MOVE_DOWN) ? cj_next_i0_inc : cj_next_i0_q;
       cj_next_j0_q <= (move_after == CLN_MOVE_RIGHT) ? cj_next_j0_inc : cj_next_j0_q;
+      cj_next_hi_q <= (move_after == CLN_MOVE_DOWN) ? cj_next_hi_q - 1'b1 : cj_next_hi_q;
+      cj_next_lo_q <= (move_after == CLN_MOVE_RIGHT) ? cj_next_lo_q + 1'b1 : cj_next_lo_q;
     end
   end
 
@@ -738,7 +814,6 @@ module cln_band #(
 
 
   // backward pass, tiles from the result down, each restored, refetched, filled and recomputed
-  wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
   wire fill_err = arr_fill && ((fill_row_in && lane_qrow_error) || (fill_sym_in && lane_tsym_error));
   wire run_err = arr_adv && bwd_run && ((row_need && lane_qrow_error) || (sym_need && lane_tsym_error));
   wire bwd_err = fill_err || run_err;

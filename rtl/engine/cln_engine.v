@@ -128,6 +128,10 @@ module cln_engine #(
   // band to array
   wire                    arr_adv;
   wire                    arr_load;
+  wire [ STEP_COPIES-1:0] arr_adv_copy;
+  wire [ STEP_COPIES-1:0] arr_load_copy;
+  wire [ STEP_COPIES-1:0] arr_restore_copy;
+  wire [ STEP_COPIES-1:0] arr_fill_copy;
   wire                    arr_pipe_adv;
   wire                    arr_restore;
   wire                    arr_restore_first;
@@ -348,6 +352,10 @@ module cln_engine #(
       .band_back_tag      (band_back_tag),
       .arr_adv            (arr_adv),
       .arr_load           (arr_load),
+      .arr_adv_copy       (arr_adv_copy),
+      .arr_load_copy      (arr_load_copy),
+      .arr_restore_copy   (arr_restore_copy),
+      .arr_fill_copy      (arr_fill_copy),
       .arr_pipe_adv       (arr_pipe_adv),
       .arr_restore        (arr_restore),
       .arr_restore_first  (arr_restore_first),
@@ -431,6 +439,10 @@ module cln_engine #(
       .rst_n              (rst_n),
       .arr_adv            (arr_adv),
       .arr_load           (arr_load),
+      .arr_adv_copy       (arr_adv_copy),
+      .arr_load_copy      (arr_load_copy),
+      .arr_restore_copy   (arr_restore_copy),
+      .arr_fill_copy      (arr_fill_copy),
       .arr_pipe_adv       (arr_pipe_adv),
       .arr_restore        (arr_restore),
       .arr_restore_first  (arr_restore_first),

@@ -182,7 +182,8 @@ class Bench:
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        for name in ("arr_adv", "arr_load", "arr_pipe_adv", "arr_move_cur_copy", "arr_move_next_copy",
+        for name in ("arr_adv", "arr_load", "arr_adv_copy", "arr_load_copy",
+                     "arr_restore_copy", "arr_fill_copy", "arr_pipe_adv", "arr_move_cur_copy", "arr_move_next_copy",
                      "arr_load_local", "arr_load_gap_open", "arr_load_gap_extend", "arr_load_center", "arr_live",
                      "arr_row_data", "arr_sym_data", "arr_shadow_row_we", "arr_shadow_row_idx",
                      "arr_shadow_sym_we", "arr_shadow_sym_idx", "arr_restore", "arr_restore_first", "arr_fill",
@@ -309,8 +310,10 @@ class Bench:
                     shadow["syms"] += 1
 
             dut.arr_adv.value = int(adv)
+            dut.arr_adv_copy.value = copies_mask * int(adv)
             dut.arr_pipe_adv.value = int(adv or current is None)
             dut.arr_load.value = int(load)
+            dut.arr_load_copy.value = copies_mask * int(load)
             dut.arr_row_data.value = row_data
             dut.arr_sym_data.value = sym_data
             dut.arr_shadow_row_we.value = row_we
@@ -340,7 +343,9 @@ class Bench:
                     self.check_rel(*last_adv)
                 last_adv = None
             dut.arr_adv.value = 0
+            dut.arr_adv_copy.value = 0
             dut.arr_load.value = 0
+            dut.arr_load_copy.value = 0
             dut.arr_pipe_adv.value = 1
             dut.arr_shadow_row_we.value = 0
             dut.arr_shadow_sym_we.value = 0
