@@ -849,12 +849,12 @@ Timing
 The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
 formed a cycle ahead, because both depend only on values of the step before. Each cell looks up the entry
 for both possible moves and the move then picks one. The 24-bit residue is updated one cycle behind the
-loop. Its low 9 bits are a 9-bit add, and its upper bits are taken from the source's upper bits or from two
-registered copies one above and one below, so the band maximum sees no wide carry. The band keeps the last
-query row and the first target column that the cells of the next step can reach as registers that move
-with the band, so the live and matrix masks and the edge rules of the moves are compares of registers
-against constants. The zero floor needs to know whether a neighbour's H is 128 or less, and the
+loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
 loop finds that from two flags registered with the residue's source (source at most 128, source at most 383)
 and the sign of the 9-bit step from the source. The band maximum is a pipelined tree, and the move that depends on it comes
-``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. Absolute scores, Z-drop and
+``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. The band keeps the last query row
+and the first target column that the cells of the next step can reach in registers that move with the
+band, so the live and matrix masks and the edge rules of the moves are compares of registers against
+constants. The range flags of a start band fill position are registered with the position, so the stream
+handshakes of a fill start at a flop. Absolute scores, Z-drop and
 rejection bounds are 32-bit quantities in pipeline stages of their own.

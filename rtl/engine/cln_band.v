@@ -208,6 +208,8 @@ module cln_band #(
   reg [FILL_W-1:0] fill_count_q;
   reg [POS_W-1:0] fill_i_q;
   reg [POS_W-1:0] fill_j_q;
+  reg fill_row_in_q;
+  reg fill_sym_in_q;
   reg [1:0] replay_q;
   reg [13:0] replay_kmax_q;
 
@@ -332,8 +334,13 @@ module cln_band #(
   wire shadow_sym_want = nj_kept && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
 
   // start band fill of a recompute, one row and one symbol per cycle whether in range or not
-  wire fill_row_in = !fill_i_q[POS_W-1] && (fill_i_q < {3'd0, cj_qlen_q});
-  wire fill_sym_in = !fill_j_q[POS_W-1] && (fill_j_q < {3'd0, cj_tlen_q});
+  // the range flags of a fill position are registered with it, so the stream handshakes start at a flop
+  wire fill_row_in = fill_row_in_q;
+  wire fill_sym_in = fill_sym_in_q;
+  wire [POS_W-1:0] fill_i_start = ckpt_i0;
+  wire [POS_W-1:0] fill_j_start = {1'b0, load_step} - ckpt_i0 - CELLS_POS;
+  wire [POS_W-1:0] fill_i_inc = fill_i_q + 1'b1;
+  wire [POS_W-1:0] fill_j_inc = fill_j_q + 1'b1;
   wire fill_ok = (!fill_row_in || lane_qrow_valid) && (!fill_sym_in || lane_tsym_valid);
   assign arr_fill = bwd_fill && fill_ok;
   wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
@@ -910,13 +917,17 @@ module cln_band #(
     end
     if (arr_restore) begin
       fill_count_q <= {FILL_W{1'b0}};
-      fill_i_q <= ckpt_i0;
-      fill_j_q <= {1'b0, load_step} - ckpt_i0 - CELLS_POS;
+      fill_i_q <= fill_i_start;
+      fill_j_q <= fill_j_start;
+      fill_row_in_q <= !fill_i_start[POS_W-1] && (fill_i_start < {3'd0, cj_qlen_q});
+      fill_sym_in_q <= !fill_j_start[POS_W-1] && (fill_j_start < {3'd0, cj_tlen_q});
       replay_kmax_q <= ckpt_kmax;
     end else if (arr_fill) begin
       fill_count_q <= fill_count_q + 1'b1;
-      fill_i_q <= fill_i_q + 1'b1;
-      fill_j_q <= fill_j_q + 1'b1;
+      fill_i_q <= fill_i_inc;
+      fill_j_q <= fill_j_inc;
+      fill_row_in_q <= !fill_i_inc[POS_W-1] && (fill_i_inc < {3'd0, cj_qlen_q});
+      fill_sym_in_q <= !fill_j_inc[POS_W-1] && (fill_j_inc < {3'd0, cj_tlen_q});
     end else if (arr_adv) begin
       replay_kmax_q <= {7'd0, replay_kmax_q[13:7]};
     end

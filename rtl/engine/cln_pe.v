@@ -63,35 +63,33 @@ module cln_pe #(
 
   localparam SUB_SEL_W = 5;
 
-  reg  [            8:0] pe_i_q;
-  reg                    pe_iv_q;
-  reg  [            8:0] pe_d_q;
-  reg                    pe_dv_q;
-  reg  [            8:0] pe_diag_q;
-  reg                    pe_diag_v_q;
-  reg                    pe_diag_small_q;
-  reg  [      ROW_W-1:0] pe_shadow_row_q;
-  reg  [            4:0] pe_shadow_sym_q;
-  reg  [            8:0] pe_src_h_q;
-  reg  [ CELL_REL_W-1:0] pe_src_rel_q;
-  reg  [CELL_REL_W-10:0] pe_src_up_q;
-  reg  [CELL_REL_W-10:0] pe_src_down_q;
-  reg                    pe_src_low_q;
-  reg                    pe_src_near_q;
+  reg  [           8:0] pe_i_q;
+  reg                   pe_iv_q;
+  reg  [           8:0] pe_d_q;
+  reg                   pe_dv_q;
+  reg  [           8:0] pe_diag_q;
+  reg                   pe_diag_v_q;
+  reg                   pe_diag_small_q;
+  reg  [     ROW_W-1:0] pe_shadow_row_q;
+  reg  [           4:0] pe_shadow_sym_q;
+  reg  [           8:0] pe_src_h_q;
+  reg  [CELL_REL_W-1:0] pe_src_rel_q;
+  reg                   pe_src_low_q;
+  reg                   pe_src_near_q;
 
-  wire                   ckpt_src_near;
-  wire                   ckpt_src_low;
-  wire [ CELL_REL_W-1:0] ckpt_src_rel;
-  wire [            8:0] ckpt_src_h;
-  wire                   ckpt_diag_small;
-  wire                   ckpt_diag_v;
-  wire [            8:0] ckpt_diag;
-  wire                   ckpt_dv;
-  wire [            8:0] ckpt_d;
-  wire                   ckpt_iv;
-  wire [            8:0] ckpt_i;
-  wire                   ckpt_hv;
-  wire [            8:0] ckpt_h;
+  wire                  ckpt_src_near;
+  wire                  ckpt_src_low;
+  wire [CELL_REL_W-1:0] ckpt_src_rel;
+  wire [           8:0] ckpt_src_h;
+  wire                  ckpt_diag_small;
+  wire                  ckpt_diag_v;
+  wire [           8:0] ckpt_diag;
+  wire                  ckpt_dv;
+  wire [           8:0] ckpt_d;
+  wire                  ckpt_iv;
+  wire [           8:0] ckpt_i;
+  wire                  ckpt_hv;
+  wire [           8:0] ckpt_h;
   assign {ckpt_src_near, ckpt_src_low, ckpt_src_rel, ckpt_src_h, ckpt_diag_small, ckpt_diag_v, ckpt_diag,
           ckpt_dv, ckpt_d, ckpt_iv, ckpt_i, ckpt_hv, ckpt_h} = pe_ckpt_in;
 
@@ -319,15 +317,7 @@ module cln_pe #(
   wire [CELL_REL_W-1:0] src_rel_next = pe_first ? {{(CELL_REL_W - 9) {src_h_next[8]}}, src_h_next} :
       (view_hv ? pe_rel_d : other_rel);
 
-  // the residue adds the 9-bit step to the low bits and picks the upper bits, one up, one down or as they
-  // are, from copies formed with the source, which keeps the wide carry off the band maximum
-  wire [9:0] rel_low = {1'b0, pe_src_rel_q[8:0]} + {1'b0, rel_step};
-  wire rel_carry = rel_low[9];
-  wire rel_down = rel_step[8];
-  wire [CELL_REL_W-10:0] rel_high = (rel_carry == rel_down) ? pe_src_rel_q[CELL_REL_W-1:9] :
-      (rel_carry ? pe_src_up_q : pe_src_down_q);
-
-  assign pe_rel_d = {rel_high, rel_low[8:0]};
+  assign pe_rel_d = pe_src_rel_q + {{(CELL_REL_W - 9) {rel_step[8]}}, rel_step};
 
   // source class for the zero floor, 0 to 128 or 0 to 383
   wire src_low = (src_rel_next[CELL_REL_W-1:8] == {(CELL_REL_W - 8) {1'b0}}) &&
@@ -339,15 +329,11 @@ module cln_pe #(
     if (pe_restore) begin
       pe_src_h_q    <= ckpt_src_h;
       pe_src_rel_q  <= ckpt_src_rel;
-      pe_src_up_q   <= ckpt_src_rel[CELL_REL_W-1:9] + 1'b1;
-      pe_src_down_q <= ckpt_src_rel[CELL_REL_W-1:9] - 1'b1;
       pe_src_low_q  <= ckpt_src_low;
       pe_src_near_q <= ckpt_src_near;
     end else if (pe_adv) begin
       pe_src_h_q    <= src_h_next;
       pe_src_rel_q  <= src_rel_next;
-      pe_src_up_q   <= src_rel_next[CELL_REL_W-1:9] + 1'b1;
-      pe_src_down_q <= src_rel_next[CELL_REL_W-1:9] - 1'b1;
       pe_src_low_q  <= src_low;
       pe_src_near_q <= src_near;
     end
