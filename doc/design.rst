@@ -847,9 +847,8 @@ Timing
 ------
 
 The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
-formed a cycle ahead, because both depend only on values of the step before. Each cell looks up the entry
-for both possible moves and the move then picks one. The 24-bit residue is updated one cycle behind the
-loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
+formed a cycle ahead, because both depend only on values of the step before. The 24-bit residue is updated
+one cycle behind the loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
 loop finds that from two flags registered with the residue's source (source at most 128, source at most 383)
 and the sign of the 9-bit step from the source. The band maximum is a pipelined tree, and the move that depends on it comes
 ``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. The band keeps the last query row

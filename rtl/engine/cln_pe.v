@@ -233,11 +233,8 @@ module cln_pe #(
     end
   endfunction
 
-  // both moves look up their entry before the move picks one, and the load picks between two finished
-  // terms, so the broadcast move, load and step controls stay off the row select and the sum
-  wire [CLN_SUB_W-1:0] sub_down = sub_pick(next_row, pe_sym_q);
-  wire [CLN_SUB_W-1:0] sub_right = sub_pick(pe_row_q, prev_sym);
-  wire [CLN_SUB_W-1:0] sub_run = row_step ? sub_down : sub_right;
+  // the load picks between two finished terms, so the broadcast load and step enables stay off the sum
+  wire [CLN_SUB_W-1:0] sub_run = sub_pick(row_run, sym_run);
   wire [CLN_SUB_W-1:0] sub_load = sub_pick(pe_shadow_row_q, pe_shadow_sym_q);
 
   // diagonal term of the next step
