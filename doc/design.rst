@@ -417,9 +417,11 @@ the job's last step, so a global job uses every symbol.
 The band and the array hold one copy of each step control for every group of ``CLN_STEP_COPY_CELLS`` (8)
 cells. These are the moves into the current and the next step, the first-step flag, the local flag, the gap
 terms and the start flags of step 0. Every copy is loaded on the same edge as the band's own register, so
-the cells see the same values in the same cycles as with a single register. The step and load enables of
-a group are formed in the band from the group's own copies of the running and the waiting job's valid bits,
-and only the late terms (stream valid, store stall, stop, store end free) are shared between the groups. The engine registers
+the cells see the same values in the same cycles as with a single register. The step, load, restore and fill
+enables of a group are formed in the band from the group's own copies of the running and the waiting job's
+valid bits and of the checkpoint read and fill states. Only the late terms (stream valid, store stall, stop,
+store end free, checkpoint read done) are shared between the groups, and the array checker asserts that
+every copy equals the band's own enable. The engine registers
 ``disp_park`` before the band and the lane see it, so a job that the band starts in the cycle the park bit
 reaches the engine still runs there.
 
