@@ -121,11 +121,11 @@ default build (four engines of 64 cells).
 | mutants of the rows run at the top level | killed or waived | 15 killed, 4 proved equivalent with eqy, 2 waived, 2 survived | `dv/mutants/run.py` on each row |
 | synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
-| cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 1,968,255 instances, 233,930 of them flip-flops | `make synth` |
-| area of the full top before placement | | 325,851 µm², of which 73,675 µm² is macros | `make synth` |
-| memory macros of the full top | | 205 (16 `fakeram7_64x256`, 132 `fakeregfile_128x64` and 57 `fakeregfile_64x64`) | `make synth` |
-| worst setup slack (WC) of the full top before placement at 2,080 ps, reset release left out | 0 ps or more | -1,810.7 ps, 40,972 of 253,509 endpoints failing (known issue) | `make synth` |
-| worst setup slack (WC) of the reset release paths before placement | | -57,612.5 ps on one unbuffered net of 10,650 loads (known issue) | `make synth` |
+| cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 2,197,251 instances, 258,494 of them flip-flops | `make synth` |
+| area of the full top before placement | | 390,473 µm², of which 106,697 µm² is macros | `make synth` |
+| memory macros of the full top | | 217 (12 `fakeram7_256x256`, 16 `fakeram7_64x256`, 132 `fakeregfile_128x64` and 57 `fakeregfile_64x64`) | `make synth` |
+| worst setup slack (WC) of the full top before placement at 2,080 ps, reset release left out | 0 ps or more | +54.4 ps, none of 280,753 endpoints failing | `make synth` |
+| worst setup slack (WC) of the reset release paths before placement | | -60,486.2 ps on one unbuffered net of 11,166 loads (known issue) | `make synth` |
 
 ### Synthesized top
 
@@ -142,26 +142,26 @@ cell suffix.
 
 | start unit | end unit | endpoints | start point | end point | slack (ps) |
 | --- | --- | --- | --- | --- | --- |
-| u_band | u_array/u_pe | 136,720 | `u_band/arr_gap_open[0]` | `u_array/g_cell[0].u_pe/pe_h_q[0]` | -1,810.7 |
-| u_array | u_array/u_pe | 17,392 | `u_array/arr_first_q` | `u_array/g_cell[0].u_pe/pe_d_q[3]` | -1,499.6 |
-| u_array | u_array | 4 | `u_array/arr_first_q` | `u_array/arr_first_q` | -264.4 |
-| u_band | u_band | 1,936 | `u_band/arr_move_cur` | `u_band/arr_move_cur` | -96.3 |
-| u_disp/u_job_fifo | u_disp/u_tag_table | 256 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_tag_table/g_macro.g_tail.tail_array[12][0]` | +84.3 |
-| u_band | u_tb | 5,140 | `u_band/tb_row_first` | `u_tb/store_move_q[1015]` | +176.9 |
-| u_disp/u_job_fifo | u_wr | 154 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_wr/wr_flags_s1[0]` | +264.5 |
-| u_term | u_band | 156 | `u_term/t1_node_q[358]` | `u_band/cj_next_j0_q[2]` | +295.6 |
-| u_disp/u_job_fifo | u_disp/u_tag_table/u_regfile | 210 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[4]` | +313.5 |
-| u_unpack | u_band | 744 | `u_unpack/present_ptr_q` | `u_band/nj_bound_q[20]` | +364.8 |
-| u_disp/u_job_fifo | u_disp/u_bad_fifo | 22 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_bad_fifo.fifo_array[0][9]` | +409.4 |
-| u_disp/u_job_fifo | u_disp/u_job_fifo | 3 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_job_fifo.fifo_rd_ptr` | +429.0 |
-| u_disp/u_job_fifo | u_disp | 196 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/disp_chk_valid_q` | +462.2 |
-| u_wr/u_lane | u_wr | 580 | `u_wr/g_lane[1].u_lane/lane_out_tag[0]` | `u_wr/wr_pend_q[24]` | +623.7 |
-| u_disp/u_job_fifo | u_tb | 4 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_tb/eng_res_valid` | +655.8 |
-| u_disp/u_job_fifo | u_unpack | 1,524 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_unpack/ctx_mode_q[0][0]` | +672.6 |
-| u_band | u_tb/u_ram/u_regfile | 896 | `u_band/tb_row_first` | `u_tb/g_bank[0].u_ram/g_macro.g_tile[0].g_128.u_regfile/waddr_in[6]` | +677.8 |
-| u_band | u_term | 1,020 | `u_band/cj_rows_left_q[0]` | `u_term/s1_valid_q` | +712.5 |
-| u_disp/u_job_fifo | u_prof | 96 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_prof/prof_pins[83]` | +713.8 |
-| u_array/u_pe | u_term | 1,596 | `u_array/g_cell[52].u_pe/pe_h_q[0]` | `u_term/t1_node_q[361]` | +738.0 |
+| u_disp/u_job_fifo | u_disp/u_tag_table | 256 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_tag_table/g_macro.g_tail.tail_array[16][0]` | +54.4 |
+| u_term | u_band | 340 | `u_term/t1_node_q[64]` | `u_band/cj_next_i0_q[1]` | +108.5 |
+| u_band | u_tb | 5,136 | `u_band/tb_row_first` | `u_tb/store_move_q[1019]` | +158.6 |
+| u_disp/u_job_fifo | u_disp/u_tag_table/u_regfile | 210 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[4]` | +283.0 |
+| u_disp/u_job_fifo | u_wr | 154 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_wr/wr_flags_s1[0]` | +302.7 |
+| u_disp/u_job_fifo | u_disp/u_job_fifo | 3 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_job_fifo.count[1]` | +349.2 |
+| u_disp/u_job_fifo | u_disp/u_bad_fifo | 22 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/u_bad_fifo.fifo_array[0][9]` | +357.9 |
+| u_unpack | u_band | 752 | `u_unpack/present_ptr_q` | `u_band/nj_bound_q[21]` | +398.3 |
+| u_disp/u_job_fifo | u_disp | 196 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_disp/disp_chk_valid_q` | +407.8 |
+| u_term | u_ckpt | 56 | `u_term/t1_node_q[279]` | `u_ckpt/stage_q[5098]` | +425.8 |
+| u_disp/u_job_fifo | u_tb | 4 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_tb/eng_res_valid` | +526.1 |
+| u_term | u_term | 4,480 | `u_term/best_h_q[0]` | `u_term/p3_margin_q[32]` | +567.0 |
+| u_disp/u_job_fifo | u_unpack | 1,731 | `u_disp/u_job_fifo.fifo_rd_ptr` | `g_engine[3].u_engine.u_unpack/ctx_t_done_q[1]` | +579.8 |
+| u_band | u_unpack | 205 | `u_band/cj_rows_left_q[0]` | `u_unpack/ctx_q_first_q[1][12]` | +630.9 |
+| u_array | u_array/u_pe | 10,876 | `u_array/g_copy[1].first_q` | `u_array/g_cell[10].u_pe/pe_h_q[3]` | +634.5 |
+| u_disp | u_wr | 575 | `u_disp/disp_tag_squash[5]` | `u_wr/g_tag[16].wr_count[4]` | +637.1 |
+| u_band | u_tb/u_ram/u_regfile | 9,088 | `u_band/tb_row_first` | `u_tb/g_bank[0].u_ram/g_macro.g_tile[0].g_128.u_regfile/waddr_in[6]` | +660.1 |
+| u_disp/u_job_fifo | u_prof | 96 | `u_disp/u_job_fifo.fifo_rd_ptr` | `u_prof/prof_pins[83]` | +676.3 |
+| u_band | u_band | 2,264 | `u_band/cj_rows_left_q[0]` | `u_band/cj_step_q[17]` | +707.8 |
+| u_term | u_term/u_res_fifo | 1,504 | `u_term/p4_mode_q[0]` | `u_term/u_res_fifo.fifo_array[1][21]` | +722.0 |
 
 ## Known issues
 
@@ -183,15 +183,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   state this limit.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
   dropped there.
-- The synthesized full top misses 2,080 ps before placement in the band and the array of every engine.
-  Band to array cell fails by 1,810.7 ps, array to array cell by 1,499.6 ps, array to array by 264.4 ps and
-  band to band by 96.3 ps, and 40,972 endpoints fail in all. Each of these worst paths passes through a
-  net of 448 to 450 loads that fans out to the 64 cells with no buffer, because ABC maps the band, the
-  array and each cell as separate modules. That net alone takes 1.6 to 1.9 ns, and the band-to-cell path
-  also starts at a register of 514 loads. The flow builds buffer trees only at placement, so whether the
-  engine meets 480 MHz is open until the full top is placed.
-- The synchronized reset is one net of 10,650 loads in the synthesized top, so its release paths fail by
-  57.6 ns before placement. They are left out of the path figures.
+- The synthesized full top meets 2,080 ps before placement, with an ideal clock and no wire parasitics.
+  Its closest engine paths are the band maximum to the band's next move (+108.5 ps) and the band's
+  pointer rows to the walker's row store (+158.6 ps). Whether the engine meets 480 MHz is open until the
+  full top is placed.
+- The synchronized reset is one net of 11,166 loads in the synthesized top, so its release paths fail by
+  60.5 ns before placement. They are left out of the path figures.
 - The layout figure above comes from the engine RTL before the traceback unit and the 24-bit residue were
   added, and its routing had not finished.
 - Two of the 22 mutant rows run at the top level survive (m16 and m32). Row m16 loads 1 instead of 0 into the
