@@ -414,6 +414,17 @@ step 0. The band uses the
 query symbols below N up to i0(T) + NUM_CELLS − 1 and the target symbols below M up to j0(T), where T is
 the job's last step, so a global job uses every symbol.
 
+The band and the array hold one copy of each step control for every group of ``CLN_STEP_COPY_CELLS`` (8)
+cells. These are the moves into the current and the next step, the first-step flag, the local flag, the gap
+terms and the start flags of step 0. Every copy is loaded on the same edge as the band's own register, so
+the cells see the same values in the same cycles as with a single register. The step, load, restore and fill
+enables of a group are formed in the band from the group's own copies of the running and the waiting job's
+valid bits and of the checkpoint read and fill states. Only the late terms (stream valid, store stall, stop,
+store end free, checkpoint read done) are shared between the groups, and the array checker asserts that
+every copy equals the band's own enable. The engine registers
+``disp_park`` before the band and the lane see it, so a job that the band starts in the cycle the park bit
+reaches the engine still runs there.
+
 Lane
 ~~~~
 
@@ -861,5 +872,9 @@ formed a cycle ahead, because both depend only on values of the step before. The
 one cycle behind the loop. The zero floor needs to know whether a neighbour's H is 128 or less, and the
 loop finds that from two flags registered with the residue's source (source at most 128, source at most 383)
 and the sign of the 9-bit step from the source. The band maximum is a pipelined tree, and the move that depends on it comes
-``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. Absolute scores, Z-drop and
+``CLN_STEER_LAG`` steps later, so the tree never sits in the move loop. The band keeps the last query row
+and the first target column that the cells of the next step can reach in registers that move with the
+band, so the live and matrix masks and the edge rules of the moves are compares of registers against
+constants. The range flags of a start band fill position are registered with the position, so the stream
+handshakes of a fill start at a flop. Absolute scores, Z-drop and
 rejection bounds are 32-bit quantities in pipeline stages of their own.
