@@ -57,8 +57,9 @@ module cln_unpack_checker #(
     input logic [      4:0] band_back_tag,
     input logic             band_back_held,
     input logic             lane_back,
+    input logic             present_kill,
     input logic             present_ptr_q,
-    input logic [      4:0] ctx_tag_q         [2]
+    input logic [      4:0] ctx_tag_q         [  2]
 );
 
   logic [6:0] tbl_outstanding;
@@ -84,10 +85,10 @@ module cln_unpack_checker #(
       {eng_tbl_req_slot, eng_tbl_req_copy, eng_tbl_req_row}
   ));
 
-  // only a park withdraws a job offered to the band
+  // only a park or a kill withdraws a job offered to the band
   job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_job_valid && !band_job_ready |=> disp_park ||
+      lane_job_valid && !band_job_ready |=> disp_park || present_kill ||
       lane_job_valid && $stable(
       {lane_job_tag, lane_job_header, lane_job_status}
   ));
@@ -97,7 +98,7 @@ module cln_unpack_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) disp_park |-> !lane_job_valid);
 
   lane_back_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_back |-> disp_park && !band_back);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_back |-> (disp_park || present_kill) && !band_back);
 
   band_back_own_job :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -62,6 +62,7 @@ module cln_unpack #(
     input  wire             band_flush,
     output wire             lane_busy,
     input  wire             disp_park,
+    input  wire [     31:0] eng_tag_kill,
     input  wire             band_back,
     input  wire [      4:0] band_back_tag,
     output wire             eng_handback_valid,
@@ -143,6 +144,7 @@ module cln_unpack #(
   reg [FIELD_W-1:0] ctx_q_first_byte_q[0:1];
   reg [FIELD_W-1:0] ctx_t_first_byte_q[0:1];
   reg [1:0] ctx_tiled_q;
+  reg [1:0] ctx_kill_q;
 
   reg accept_ptr_q;
   reg head_ptr_q;
@@ -183,7 +185,9 @@ module cln_unpack #(
   wire t_take;
 
   // a park hands back the band's next job first, then the jobs the band has not taken, oldest first
-  wire lane_back = disp_park && !band_back && ctx_held_q[present_ptr_q] && !ctx_presented_q[present_ptr_q];
+  wire present_kill = ctx_kill_q[present_ptr_q];
+  wire lane_back = (disp_park || present_kill) && !band_back && ctx_held_q[present_ptr_q] &&
+      !ctx_presented_q[present_ptr_q];
   wire band_back_held = band_back && ctx_held_q[!present_ptr_q] && ctx_presented_q[!present_ptr_q];
 
   assign eng_handback_valid = band_back || lane_back;
@@ -304,6 +308,15 @@ module cln_unpack #(
         ctx_t_first_byte_q[ctx] <= ctx_t_first_field_q[ctx] >> t_shift;
       end
 
+      // kill mark of the job's tag, ignored in the cycle after a binding because it still holds the old tag
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ctx_kill_q[ctx] <= 1'b0;
+        end else begin
+          ctx_kill_q[ctx] <= ctx_held_q[ctx] && !accept_this && eng_tag_kill[ctx_tag_q[ctx]];
+        end
+      end
+
       // life cycle
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -386,8 +399,8 @@ module cln_unpack #(
   end
 
   // job to the band
-  assign lane_job_valid   = !disp_park && ctx_held_q[present_ptr_q] && !ctx_presented_q[present_ptr_q] &&
-      ctx_hdr_done_q[present_ptr_q];
+  assign lane_job_valid   = !disp_park && !present_kill && ctx_held_q[present_ptr_q] &&
+      !ctx_presented_q[present_ptr_q] && ctx_hdr_done_q[present_ptr_q];
   assign lane_job_tag = ctx_tag_q[present_ptr_q];
   assign lane_job_mode = ctx_mode_q[present_ptr_q];
   assign lane_job_cigar = ctx_cigar_q[present_ptr_q];
@@ -809,10 +822,11 @@ module cln_unpack #(
       .count    (t_out_count)
   );
 
-  assign lane_qrow_valid = q_out_valid && !q_drop && !q_clear_q;
+  // items of a job not yet offered to the band stay hidden, so a hand-back never withdraws one
+  assign lane_qrow_valid = q_out_valid && !q_drop && !q_clear_q && ctx_presented_q[q_ptr_q];
   assign lane_qrow_data  = q_out_entry[ROW_W-1:0];
   assign lane_qrow_error = q_out_entry[ROW_W];
-  assign lane_tsym_valid = t_out_valid && !t_drop && !t_clear_q;
+  assign lane_tsym_valid = t_out_valid && !t_drop && !t_clear_q && ctx_presented_q[t_ptr_q];
   assign lane_tsym_data  = t_out_entry[4:0];
   assign lane_tsym_error = t_out_entry[5];
 

@@ -312,7 +312,7 @@ class BandModel:
 async def reset(dut):
     for name in ("disp_job_valid", "prof_tbl_req_ready", "prof_tbl_rsp_valid", "rdma_req_ready",
                  "rdma_rsp_valid", "band_job_ready", "band_qrow_ready", "band_tsym_ready", "band_flush",
-                 "band_rewind_valid", "disp_park", "band_back"):
+                 "band_rewind_valid", "disp_park", "eng_tag_kill", "band_back"):
         getattr(dut, name).value = 0
     for name in ("disp_job_tag", "disp_job_mode", "disp_job_protein", "disp_job_cigar", "disp_job_qrc",
                  "disp_job_qenc", "disp_job_tenc", "disp_job_qoff", "disp_job_toff", "disp_job_qaddr",
