@@ -284,6 +284,7 @@ module cln_engine #(
       .band_flush        (band_flush),
       .lane_busy         (lane_busy),
       .disp_park         (disp_park),
+      .eng_tag_kill      (eng_tag_kill_q),
       .band_back         (band_back),
       .band_back_tag     (band_back_tag),
       .eng_handback_valid(eng_handback_valid),
