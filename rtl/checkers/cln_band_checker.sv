@@ -34,6 +34,7 @@ module cln_band_checker #(
     input logic [                   17:0] cj_step_q,
     input logic [                   17:0] cj_last_q,
     input logic                           nj_valid_q,
+    input logic                           nj_kill_q,
     input logic                           nj_refuse_q,
     input logic [                    6:0] nj_width_q,
     input logic                           start_run,
@@ -70,25 +71,25 @@ module cln_band_checker #(
   wire rewind = band_rewind_valid && lane_rewind_ready;
 
   // lane handshakes hold
-  // only a park withdraws an offered job
+  // only a park or a kill withdraws an offered job
   job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_job_valid && !band_job_ready |=> disp_park ||
+      lane_job_valid && !band_job_ready && !eng_tag_kill[lane_job_tag] |=> disp_park ||
       lane_job_valid && $stable(
       {lane_job_tag, lane_job_qlen, lane_job_tlen, lane_job_header, lane_job_status}
   ));
 
-  // a park may withdraw the items of a job it hands back
+  // a park or a kill may withdraw the items of a job it hands back
   row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid && !band_qrow_ready && !band_flush && !disp_park && !rewind |=>
+      lane_qrow_valid && !band_qrow_ready && !band_flush && !disp_park && !band_back && !rewind |=>
       lane_qrow_valid && $stable(
       {lane_qrow_data, lane_qrow_error}
   ));
 
   sym_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid && !band_tsym_ready && !band_flush && !disp_park && !rewind |=>
+      lane_tsym_valid && !band_tsym_ready && !band_flush && !disp_park && !band_back && !rewind |=>
       lane_tsym_valid && $stable(
       {lane_tsym_data, lane_tsym_error}
   ));
@@ -126,7 +127,7 @@ module cln_band_checker #(
       disp_park |-> !job_start && !shadow_row_want && !shadow_sym_want);
 
   back_next_job :
-  assert property (@(posedge clk) disable iff (!rst_n) band_back |-> nj_valid_q && disp_park);
+  assert property (@(posedge clk) disable iff (!rst_n) band_back |-> nj_valid_q && (disp_park || nj_kill_q));
 
   back_empties_slot :
   assert property (@(posedge clk) disable iff (!rst_n) band_back |=> !nj_valid_q);

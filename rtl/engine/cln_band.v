@@ -140,6 +140,7 @@ module cln_band #(
 
   // next job
   reg nj_valid_q;
+  reg nj_kill_q;
   reg nj_refuse_q;
   reg nj_items_q;
   reg [1:0] nj_seq_q;
@@ -249,10 +250,10 @@ module cln_band #(
 
   assign band_job_ready = !nj_valid_q;
 
-  // a park hands the next job back before its step 0
-  wire nj_kept = nj_valid_q && !disp_park;
+  // a park or a kill hands the next job back before its step 0
+  wire nj_kept = nj_valid_q && !disp_park && !nj_kill_q;
 
-  assign band_back = disp_park && nj_valid_q;
+  assign band_back = (disp_park || nj_kill_q) && nj_valid_q;
   assign band_back_tag = nj_tag_q;
 
   wire bwd_idle = bwd_state_q == BWD_IDLE;
@@ -424,6 +425,7 @@ module cln_band #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nj_valid_q <= 1'b0;
+      nj_kill_q <= 1'b0;
       nj_refuse_q <= 1'b0;
       nj_items_q <= 1'b0;
       nj_rows_need_q <= {CELL_W{1'b0}};
@@ -435,6 +437,8 @@ module cln_band #(
       nj_width_q <= {CELL_W{1'b0}};
       band_seq_q <= 2'd0;
     end else begin
+      // the sampled bit belongs to the job before for one cycle after a take
+      nj_kill_q <= nj_valid_q && !job_take && eng_tag_kill[nj_tag_q];
       if (job_take) begin
         nj_valid_q <= 1'b1;
         nj_refuse_q <= !job_lane_ok || job_unbuilt;
