@@ -140,9 +140,10 @@ module cln_tag_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           handed_back[tag] |-> life_q[tag] == TAG_BOUND && !back_wrong_engine[tag]);
 
+      // a handed-back job of an aborted or reset queue completes without a second binding
       cpl_fetched :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cpl_taken[tag] |-> life_q[tag] == TAG_FETCHED);
+          cpl_taken[tag] |-> life_q[tag] == TAG_FETCHED || life_q[tag] == TAG_BACK);
 
       result_bound :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -576,7 +576,11 @@ module cln_disp #(
   wire disp_head_cpl_take;
   wire [NUM_ENGINES-1:0] disp_eng_free = eng_job_ready & ~regs_eng_park;
   wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
-  wire disp_ret_bind = disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
+  // a handed-back job of an aborted or reset queue completes here instead of being bound again
+  wire [TAG_W-1:0] disp_ret_tag = disp_ret_job[JOB_TAG_LSB+:TAG_W];
+  wire disp_ret_cpl = disp_ret_valid_q && (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
+  wire disp_ret_cpl_take;
+  wire disp_ret_bind = disp_ret_valid_q && !disp_ret_cpl && |disp_eng_free && !disp_head_cpl_offered;
   wire disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q;
   wire disp_bind = disp_ret_bind || disp_new_bind;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -631,7 +635,7 @@ module cln_disp #(
     end
   end
 
-  wire disp_ret_load = |disp_tag_back_q && (!disp_ret_valid_q || disp_ret_bind);
+  wire disp_ret_load = |disp_tag_back_q && (!disp_ret_valid_q || disp_ret_bind || disp_ret_cpl_take);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,7 +643,7 @@ module cln_disp #(
     end else begin
       if (disp_ret_load) begin
         disp_ret_valid_q <= 1'b1;
-      end else if (disp_ret_bind) begin
+      end else if (disp_ret_bind || disp_ret_cpl_take) begin
         disp_ret_valid_q <= 1'b0;
       end
     end
@@ -662,25 +666,30 @@ module cln_disp #(
   // completions without an engine, the source is held while wr_cpl_ready is low
   reg  disp_cpl_hold_q;
   reg  disp_cpl_from_bad_q;
+  reg  disp_cpl_from_ret_q;
   wire disp_cpl_from_bad = disp_cpl_hold_q ? disp_cpl_from_bad_q : disp_bad_valid;
+  wire disp_cpl_from_ret = disp_cpl_hold_q ? disp_cpl_from_ret_q : disp_ret_cpl;
   wire disp_cpl_take = disp_cpl_valid && wr_cpl_ready;
 
-  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_head_cpl;
-  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_head_tag;
+  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl : disp_head_cpl;
+  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag : disp_head_tag;
   assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
   assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
+  assign disp_ret_cpl_take = disp_cpl_take && !disp_cpl_from_bad && disp_cpl_from_ret;
   // a rebinding waits for an offered completion, which takes the tag table port when accepted
-  assign disp_head_cpl_offered = disp_head_cpl && !disp_cpl_from_bad;
-  assign disp_head_cpl_take = disp_cpl_take && !disp_cpl_from_bad;
+  assign disp_head_cpl_offered = disp_head_cpl && !disp_cpl_from_bad && !disp_cpl_from_ret;
+  assign disp_head_cpl_take = disp_cpl_take && !disp_cpl_from_bad && !disp_cpl_from_ret;
   assign disp_head_pop = disp_new_bind || disp_head_cpl_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_cpl_hold_q <= 1'b0;
       disp_cpl_from_bad_q <= 1'b0;
+      disp_cpl_from_ret_q <= 1'b0;
     end else begin
       disp_cpl_hold_q <= disp_cpl_valid && !wr_cpl_ready;
       disp_cpl_from_bad_q <= disp_cpl_from_bad;
+      disp_cpl_from_ret_q <= disp_cpl_from_ret;
     end
   end
 
