@@ -11,6 +11,7 @@ rtl/host/cln_wr.v
 rtl/prof/cln_prof.v
 rtl/engine/cln_unpack_fetch.v
 rtl/engine/cln_unpack_window.v
+rtl/engine/cln_unpack_start.v
 rtl/engine/cln_unpack.v
 rtl/engine/cln_pe.v
 rtl/engine/cln_array.v

@@ -48,6 +48,24 @@ module cln_unpack_checker #(
     input logic             t_run_q,
     input logic [     15:0] q_left_q,
     input logic [     15:0] t_left_q,
+    input logic             q_lead_turn,
+    input logic             q_main_valid,
+    input logic             t_main_valid,
+    input logic             t_lead_turn,
+    input logic             qs_run_q,
+    input logic             ts_run_q,
+    input logic [      6:0] qs_left_q,
+    input logic [      6:0] ts_left_q,
+    input logic [      6:0] qs_lead_q,
+    input logic [      6:0] ts_lead_q,
+    input logic             lane_qstart_valid,
+    input logic             lane_tstart_valid,
+    input logic             qs_tbl_valid_q,
+    input logic             qs_in_ready,
+    input logic             ts_sym_valid,
+    input logic             ts_in_ready,
+    input logic             q_sym_valid,
+    input logic             qs_sym_valid,
     input logic             q_tbl_valid_q,
     input logic             q_in_ready,
     input logic             t_sym_valid,
@@ -157,20 +175,28 @@ module cln_unpack_checker #(
 
   clear_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (q_clear_q |-> !lane_qrow_valid && !q_start) and (t_clear_q |-> !lane_tsym_valid && !t_start));
+      (q_clear_q |-> !q_main_valid && !q_start) and (t_clear_q |-> !t_main_valid && !t_start));
 
   // every flush finds a job with items outstanding
   flush_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) band_flush |-> flush_open);
 
-  // stream counts
+  // stream counts, the lead items of the start band count there
   qrow_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_qrow_valid |-> q_run_q && q_left_q != 16'd0);
+      lane_qrow_valid |-> q_lead_turn ? qs_run_q && qs_left_q != 7'd0 : q_run_q && q_left_q != 16'd0);
 
   tsym_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_tsym_valid |-> t_run_q && t_left_q != 16'd0);
+      lane_tsym_valid |-> t_lead_turn ? ts_run_q && ts_left_q != 7'd0 : t_run_q && t_left_q != 16'd0);
+
+  qstart_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_qstart_valid |-> qs_run_q && qs_left_q > qs_lead_q);
+
+  tstart_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_tstart_valid |-> ts_run_q && ts_left_q > ts_lead_q);
 
   // table bookkeeping
   table_response_expected :
@@ -189,5 +215,15 @@ module cln_unpack_checker #(
 
   tsym_room :
   assert property (@(posedge clk) disable iff (!rst_n) t_sym_valid |-> t_in_ready);
+
+  qstart_room :
+  assert property (@(posedge clk) disable iff (!rst_n) qs_tbl_valid_q |-> qs_in_ready);
+
+  tstart_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_sym_valid |-> ts_in_ready);
+
+  // the main stream and the start band never read the table in the same cycle
+  table_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(q_sym_valid && qs_sym_valid));
 
 endmodule

@@ -1,6 +1,7 @@
 module cln_unpack #(
-    parameter ROW_W  = 256,
-    parameter REWIND = 1
+    parameter NUM_CELLS = 64,
+    parameter ROW_W     = 256,
+    parameter REWIND    = 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -59,6 +60,14 @@ module cln_unpack #(
     input  wire             band_tsym_ready,
     output wire [      4:0] lane_tsym_data,
     output wire             lane_tsym_error,
+    output wire             lane_qstart_valid,
+    input  wire             band_qstart_ready,
+    output wire [ROW_W-1:0] lane_qstart_data,
+    output wire             lane_qstart_error,
+    output wire             lane_tstart_valid,
+    input  wire             band_tstart_ready,
+    output wire [      4:0] lane_tstart_data,
+    output wire             lane_tstart_error,
     input  wire             band_flush,
     output wire             lane_busy,
     input  wire             disp_park,
@@ -105,6 +114,8 @@ module cln_unpack #(
   localparam [16:0] TILE_SPAN = CLN_TILE_STEPS + 1;
   localparam [2:0] SETUP_START = 3'b000;
   localparam [2:0] SETUP_INIT = 3'b011;
+  localparam [6:0] CELLS_CNT = NUM_CELLS;
+  localparam [6:0] LEAD = 7'd8;
 
   // job contexts
   reg [1:0] ctx_held_q;
@@ -145,6 +156,10 @@ module cln_unpack #(
   reg [FIELD_W-1:0] ctx_t_first_byte_q[0:1];
   reg [1:0] ctx_tiled_q;
   reg [1:0] ctx_kill_q;
+  reg [1:0] ctx_qs_done_q;
+  reg [1:0] ctx_ts_done_q;
+
+  reg [RSP_W-1:0] tbl_rsp_data_q;
 
   reg accept_ptr_q;
   reg head_ptr_q;
@@ -164,6 +179,10 @@ module cln_unpack #(
   wire [1:0] ctx_wait;
   wire [1:0] ctx_init;
   wire [1:0] ctx_settled;
+  wire [6:0] ctx_qs_count[0:1];
+  wire [6:0] ctx_ts_count[0:1];
+  wire [6:0] ctx_qs_total[0:1];
+  wire [6:0] ctx_ts_total[0:1];
 
   wire job_accept = disp_job_valid && eng_job_ready;
   wire rewind = band_rewind_valid && lane_rewind_ready;
@@ -183,6 +202,16 @@ module cln_unpack #(
   reg [15:0] t_left_q;
   wire q_take;
   wire t_take;
+  reg qs_ptr_q;
+  reg ts_ptr_q;
+  wire qs_pass;
+  wire ts_pass;
+
+  // the start band goes to the band on its own streams, and the next few items follow it on the main
+  // streams, so a job can start while the streams still drop the items of a stopped job
+  wire [5:0] hdr_center = tbl_rsp_data_q[CLN_PROF_WIDTH_LSB+1+:6];
+  wire [6:0] hdr_rows_lead = CELLS_CNT - {1'b0, hdr_center} + LEAD;
+  wire [6:0] hdr_syms_lead = {1'b0, hdr_center} + 7'd1 + LEAD;
 
   // a park hands back the band's next job first, then the jobs the band has not taken, oldest first
   wire present_kill = ctx_kill_q[present_ptr_q];
@@ -197,7 +226,6 @@ module cln_unpack #(
   reg [IDX_W-1:0] tbl_req_index_q;
   reg [IDX_W-1:0] tbl_rsp_index_q;
   reg tbl_rsp_valid_q;
-  reg [RSP_W-1:0] tbl_rsp_data_q;
 
   wire [IDX_W-1:0] tbl_reads = (ctx_protein_q[copy_ptr_q] && HAS_PROTEIN) ? TBL_READS_PROT : TBL_READS_DNA;
   wire tbl_active = ctx_held_q[copy_ptr_q] && !ctx_tbl_done_q[copy_ptr_q];
@@ -236,6 +264,19 @@ module cln_unpack #(
       assign ctx_wait[ctx] = ctx_held_q[ctx] && !ctx_known[ctx];
       assign ctx_settled[ctx] = ctx_setup_q[ctx][2];
 
+      // start band counts, as the band takes them
+      wire [5:0] center = ctx_header_q[ctx][CLN_PROF_WIDTH_LSB+1+:6];
+      wire [6:0] rows_room = CELLS_CNT - {1'b0, center};
+      wire [6:0] syms_room = {1'b0, center} + 7'd1;
+      wire header_this = tbl_rsp_header && copy_ptr_q == THIS_CTX;
+
+      assign ctx_qs_count[ctx] = (ctx_qlen_q[ctx] < {9'd0, rows_room}) ? ctx_qlen_q[ctx][6:0] : rows_room;
+      assign ctx_ts_count[ctx] = (ctx_tlen_q[ctx] < {9'd0, syms_room}) ? ctx_tlen_q[ctx][6:0] : syms_room;
+      assign ctx_qs_total[ctx] = (ctx_qlen_q[ctx] < {9'd0, rows_room + LEAD}) ? ctx_qlen_q[ctx][6:0] :
+          rows_room + LEAD;
+      assign ctx_ts_total[ctx] = (ctx_tlen_q[ctx] < {9'd0, syms_room + LEAD}) ? ctx_tlen_q[ctx][6:0] :
+          syms_room + LEAD;
+
       // the fetch takes one context per cycle, so context 0 waits while context 1 starts
       wire init_due = ctx_setup_q[ctx] == SETUP_INIT;
       wire init_wait = !THIS_CTX && ctx_setup_q[1] == SETUP_INIT;
@@ -271,12 +312,18 @@ module cln_unpack #(
         end
       end
 
-      // first items of the streams
+      // first items of the streams, which follow the start band
       always @(posedge clk) begin
         if (accept_this) begin
           ctx_q_first_q[ctx] <= 16'd0;
           ctx_t_first_q[ctx] <= 16'd0;
         end else begin
+          if (header_this) begin
+            ctx_q_first_q[ctx] <= (ctx_qlen_q[ctx] < {9'd0, hdr_rows_lead}) ? ctx_qlen_q[ctx] :
+                {9'd0, hdr_rows_lead};
+            ctx_t_first_q[ctx] <= (ctx_tlen_q[ctx] < {9'd0, hdr_syms_lead}) ? ctx_tlen_q[ctx] :
+                {9'd0, hdr_syms_lead};
+          end
           if (rewind_run) begin
             ctx_q_first_q[ctx] <= band_rewind_qrow;
             ctx_t_first_q[ctx] <= band_rewind_tsym;
@@ -328,6 +375,8 @@ module cln_unpack #(
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
           ctx_setup_q[ctx]     <= 3'b111;
+          ctx_qs_done_q[ctx]   <= 1'b0;
+          ctx_ts_done_q[ctx]   <= 1'b0;
         end else if (accept_this) begin
           ctx_held_q[ctx]      <= 1'b1;
           ctx_presented_q[ctx] <= 1'b0;
@@ -337,8 +386,10 @@ module cln_unpack #(
           ctx_q_done_q[ctx]    <= 1'b0;
           ctx_t_done_q[ctx]    <= 1'b0;
           ctx_setup_q[ctx]     <= SETUP_START;
+          ctx_qs_done_q[ctx]   <= 1'b0;
+          ctx_ts_done_q[ctx]   <= 1'b0;
         end else begin
-          if (rewind_run || rewind_other) begin
+          if (rewind_run || rewind_other || header_this) begin
             ctx_setup_q[ctx] <= SETUP_START;
           end else if (!(init_due && init_wait)) begin
             ctx_setup_q[ctx] <= {ctx_setup_q[ctx][1:0], 1'b1};
@@ -363,6 +414,12 @@ module cln_unpack #(
           end
           if (t_pass && t_ptr_q == THIS_CTX) begin
             ctx_t_done_q[ctx] <= 1'b1;
+          end
+          if (qs_pass && qs_ptr_q == THIS_CTX) begin
+            ctx_qs_done_q[ctx] <= 1'b1;
+          end
+          if (ts_pass && ts_ptr_q == THIS_CTX) begin
+            ctx_ts_done_q[ctx] <= 1'b1;
           end
 
           // hand-back, the streams drop what was fetched for the job
@@ -450,6 +507,9 @@ module cln_unpack #(
   // a DNA-only build addresses rows by the low symbol bits
   wire             q_sym_valid;
   wire [      4:0] q_sym_data;
+  wire             qs_sym_valid;
+  wire [      4:0] qs_sym_data;
+  wire             qs_sym_error;
   wire             q_sym_error;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_W-1:0] tbl_rd_data;
@@ -459,12 +519,12 @@ module cln_unpack #(
       .DEPTH (1 << TBL_AW),
       .ADDR_W(TBL_AW)
   ) u_table (
-      .clk    (clk),
-      .wr_en  (tbl_rsp_row),
+      .clk(clk),
+      .wr_en(tbl_rsp_row),
       .wr_addr({copy_ptr_q, tbl_rsp_row_index}),
       .wr_data(tbl_rsp_data_q[ROW_W-1:0]),
-      .rd_en  (q_sym_valid),
-      .rd_addr({q_ptr_q, q_sym_data[TBL_ROW_AW-1:0]}),
+      .rd_en(q_sym_valid || qs_sym_valid),
+      .rd_addr(q_sym_valid ? {q_ptr_q, q_sym_data[TBL_ROW_AW-1:0]} : {qs_ptr_q, qs_sym_data[TBL_ROW_AW-1:0]}),
       .rd_data(tbl_rd_data)
   );
 
@@ -504,8 +564,6 @@ module cln_unpack #(
   wire q_out_valid;
   wire t_out_valid;
 
-  assign q_take = lane_qrow_valid && band_qrow_ready;
-  assign t_take = lane_tsym_valid && band_tsym_ready;
   wire        q_drained = q_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
                           q_out_count == {OUT_COUNT_W{1'b0}};
   wire t_drained = t_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
@@ -517,8 +575,8 @@ module cln_unpack #(
 
   // the band flushes the oldest job it holds that still has items to take or may still rewind
   wire head_open = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_ok[head_ptr_q] &&
-      !ctx_flush_q[head_ptr_q] &&
-      (!(ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q]) || ctx_tiled_q[head_ptr_q]);
+      !ctx_flush_q[head_ptr_q] && (!(ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q] &&
+      ctx_qs_done_q[head_ptr_q] && ctx_ts_done_q[head_ptr_q]) || ctx_tiled_q[head_ptr_q]);
   wire young_open = ctx_held_q[!head_ptr_q] && ctx_presented_q[!head_ptr_q] &&
       ctx_ok[!head_ptr_q] && !ctx_flush_q[!head_ptr_q];
 
@@ -528,6 +586,7 @@ module cln_unpack #(
   // a job that may rewind is kept until the band flushes it
   assign head_retire = ctx_held_q[head_ptr_q] && ctx_presented_q[head_ptr_q] && ctx_tbl_done_q[head_ptr_q] &&
                        ctx_q_done_q[head_ptr_q] && ctx_t_done_q[head_ptr_q] &&
+                       ctx_qs_done_q[head_ptr_q] && ctx_ts_done_q[head_ptr_q] &&
                        (ctx_flush_q[head_ptr_q] || !ctx_tiled_q[head_ptr_q] || !ctx_ok[head_ptr_q]);
 
   // rewind of the running job, taken while no earlier rewind is still clearing
@@ -616,7 +675,142 @@ module cln_unpack #(
     end
   end
 
+  // start band streams, one job at a time in binding order
+  reg [6:0] qs_left_q;
+  reg [6:0] ts_left_q;
+  reg [6:0] qs_lead_q;
+  reg [6:0] ts_lead_q;
+  reg qs_run_q;
+  reg ts_run_q;
+  reg qs_cut_q;
+  reg ts_cut_q;
+  wire qs_unit_done;
+  wire ts_unit_done;
+  wire ts_sym_valid;
+  reg qs_tbl_valid_q;
+  wire [OUT_COUNT_W-1:0] qs_out_count;
+  wire [OUT_COUNT_W-1:0] ts_out_count;
+  wire qs_take;
+  wire ts_take;
+  wire qs_drop = ctx_flush_q[qs_ptr_q] || qs_cut_q;
+  wire ts_drop = ctx_flush_q[ts_ptr_q] || ts_cut_q;
+  wire qs_lead = qs_run_q && qs_left_q <= qs_lead_q;
+  wire ts_lead = ts_run_q && ts_left_q <= ts_lead_q;
+  // a rewind of the job drops the lead items it has not taken
+  wire qs_cut = rewind && qs_run_q && qs_ptr_q == run_ctx;
+  wire ts_cut = rewind && ts_run_q && ts_ptr_q == run_ctx;
+  wire qs_ctx_ready = ctx_held_q[qs_ptr_q] && ctx_hdr_done_q[qs_ptr_q] && !ctx_qs_done_q[qs_ptr_q];
+  wire ts_ctx_ready = ctx_held_q[ts_ptr_q] && ctx_hdr_done_q[ts_ptr_q] && !ctx_ts_done_q[ts_ptr_q];
+  wire qs_ok = ctx_ok[qs_ptr_q] && !qs_drop && ctx_qs_count[qs_ptr_q] != 7'd0;
+  wire ts_ok = ctx_ok[ts_ptr_q] && !ts_drop && ctx_ts_count[ts_ptr_q] != 7'd0;
+  wire qs_load = !qs_run_q && qs_ctx_ready && qs_ok;
+  wire ts_load = !ts_run_q && ts_ctx_ready && ts_ok;
+  wire qs_skip = !qs_run_q && qs_ctx_ready && !qs_ok;
+  wire ts_skip = !ts_run_q && ts_ctx_ready && !ts_ok;
+  wire qs_drained = qs_drop && qs_unit_done && !qs_sym_valid && !qs_tbl_valid_q &&
+      qs_out_count == {OUT_COUNT_W{1'b0}};
+  wire ts_drained = ts_drop && ts_unit_done && !ts_sym_valid && ts_out_count == {OUT_COUNT_W{1'b0}};
+  wire qs_finish = qs_run_q && ((qs_take && qs_left_q == 7'd1) || qs_drained);
+  wire ts_finish = ts_run_q && ((ts_take && ts_left_q == 7'd1) || ts_drained);
+
+  assign qs_pass = qs_finish || qs_skip;
+  assign ts_pass = ts_finish || ts_skip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qs_ptr_q  <= 1'b0;
+      qs_run_q  <= 1'b0;
+      qs_left_q <= 7'd0;
+      qs_lead_q <= 7'd0;
+      qs_cut_q  <= 1'b0;
+    end else begin
+      if (qs_load) begin
+        qs_run_q  <= 1'b1;
+        qs_left_q <= ctx_qs_total[qs_ptr_q];
+        qs_lead_q <= ctx_qs_total[qs_ptr_q] - ctx_qs_count[qs_ptr_q];
+      end
+      if (qs_pass) begin
+        qs_cut_q <= 1'b0;
+      end else if (qs_cut) begin
+        qs_cut_q <= 1'b1;
+      end
+      if (qs_take) begin
+        qs_left_q <= qs_left_q - 1'b1;
+      end
+      if (qs_finish) begin
+        qs_run_q <= 1'b0;
+      end
+      if (qs_pass) begin
+        qs_ptr_q <= !qs_ptr_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_ptr_q  <= 1'b0;
+      ts_run_q  <= 1'b0;
+      ts_left_q <= 7'd0;
+      ts_lead_q <= 7'd0;
+      ts_cut_q  <= 1'b0;
+    end else begin
+      if (ts_load) begin
+        ts_run_q  <= 1'b1;
+        ts_left_q <= ctx_ts_total[ts_ptr_q];
+        ts_lead_q <= ctx_ts_total[ts_ptr_q] - ctx_ts_count[ts_ptr_q];
+      end
+      if (ts_pass) begin
+        ts_cut_q <= 1'b0;
+      end else if (ts_cut) begin
+        ts_cut_q <= 1'b1;
+      end
+      if (ts_take) begin
+        ts_left_q <= ts_left_q - 1'b1;
+      end
+      if (ts_finish) begin
+        ts_run_q <= 1'b0;
+      end
+      if (ts_pass) begin
+        ts_ptr_q <= !ts_ptr_q;
+      end
+    end
+  end
+
+  // the main streams of an older job keep the main outputs until they have sent or dropped its items, and
+  // otherwise the lead items of the start band job go first
+  wire q_older = q_ptr_q != qs_ptr_q && q_ptr_q == head_ptr_q && ctx_held_q[q_ptr_q] &&
+      !ctx_q_done_q[q_ptr_q] && !ctx_flush_q[q_ptr_q];
+  wire t_older = t_ptr_q != ts_ptr_q && t_ptr_q == head_ptr_q && ctx_held_q[t_ptr_q] &&
+      !ctx_t_done_q[t_ptr_q] && !ctx_flush_q[t_ptr_q];
+  wire q_lead_turn = qs_lead && !q_older;
+  wire t_lead_turn = ts_lead && !t_older;
+  wire q_main_hold = !ctx_qs_done_q[q_ptr_q];
+  wire t_main_hold = !ctx_ts_done_q[t_ptr_q];
+  wire q_main_valid;
+  wire t_main_valid;
+  wire qs_out_valid;
+  wire ts_out_valid;
+  wire qs_avail = qs_out_valid && !qs_drop && ctx_presented_q[qs_ptr_q];
+  wire ts_avail = ts_out_valid && !ts_drop && ctx_presented_q[ts_ptr_q];
+
+  assign q_take = q_main_valid && band_qrow_ready && !q_lead_turn;
+  assign t_take = t_main_valid && band_tsym_ready && !t_lead_turn;
+  assign qs_take = qs_avail && ((qs_run_q && !qs_lead && band_qstart_ready) || (q_lead_turn && band_qrow_ready));
+  assign ts_take = ts_avail && ((ts_run_q && !ts_lead && band_tstart_ready) || (t_lead_turn && band_tsym_ready));
+
   // sequence fetch
+  wire                  qs_req_valid;
+  wire [          63:0] qs_req_addr;
+  wire [           6:0] qs_req_len;
+  wire                  qs_win_slot;
+  wire                  qs_req_take;
+  wire                  ts_req_valid;
+  wire [          63:0] ts_req_addr;
+  wire [           6:0] ts_req_len;
+  wire                  ts_win_slot;
+  wire                  ts_req_take;
+  wire                  fetch_qs_wr_valid;
+  wire                  fetch_ts_wr_valid;
   wire                  init_ctx = ctx_init[1];
   wire                  q_win_free;
   wire                  t_win_free;
@@ -665,8 +859,20 @@ module cln_unpack #(
       .t_win_free        (t_win_free),
       .t_win_slot        (t_win_slot),
       .t_win_alloc       (t_win_alloc),
+      .qs_req_valid      (qs_req_valid),
+      .qs_req_addr       (qs_req_addr),
+      .qs_req_len        (qs_req_len),
+      .qs_win_slot       (qs_win_slot),
+      .qs_req_take       (qs_req_take),
+      .ts_req_valid      (ts_req_valid),
+      .ts_req_addr       (ts_req_addr),
+      .ts_req_len        (ts_req_len),
+      .ts_win_slot       (ts_win_slot),
+      .ts_req_take       (ts_req_take),
       .fetch_q_wr_valid  (fetch_q_wr_valid),
       .fetch_t_wr_valid  (fetch_t_wr_valid),
+      .fetch_qs_wr_valid (fetch_qs_wr_valid),
+      .fetch_ts_wr_valid (fetch_ts_wr_valid),
       .fetch_wr_slot     (fetch_wr_slot),
       .fetch_wr_beat     (fetch_wr_beat),
       .fetch_wr_data     (fetch_wr_data),
@@ -692,6 +898,17 @@ module cln_unpack #(
   wire               q_credit = {1'b0, q_out_count} + {3'b000, q_sym_valid} + {3'b000, q_tbl_valid_q} <
                                 {1'b0, OUT_FULL};
   wire t_credit = {1'b0, t_out_count} + {3'b000, t_sym_valid} < {1'b0, OUT_FULL};
+  wire q_sym_want;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the target needs no table, so its start band does not wait for the main stream
+  wire t_sym_want;
+  wire qs_sym_want;
+  wire ts_sym_want;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the start band reads the table once it is copied, in cycles the main stream leaves free
+  wire qs_credit = {1'b0, qs_out_count} + {3'b000, qs_sym_valid} + {3'b000, qs_tbl_valid_q} <
+      {1'b0, OUT_FULL} && ctx_tbl_done_q[qs_ptr_q] && !(q_sym_want && q_credit);
+  wire ts_credit = {1'b0, ts_out_count} + {3'b000, ts_sym_valid} < {1'b0, OUT_FULL};
 
   cln_unpack_window #(
       .SLOTS      (SLOTS),
@@ -722,6 +939,7 @@ module cln_unpack #(
       .job_drop       (q_stream_drop),
       .job_issued     (head_q_issued),
       .sym_credit     (q_credit),
+      .win_sym_want   (q_sym_want),
       .win_sym_valid  (q_sym_valid),
       .win_sym_data   (q_sym_data),
       .win_sym_error  (q_sym_error),
@@ -759,6 +977,7 @@ module cln_unpack #(
       .job_drop       (t_stream_drop),
       .job_issued     (head_t_issued),
       .sym_credit     (t_credit),
+      .win_sym_want   (t_sym_want),
       .win_sym_valid  (t_sym_valid),
       .win_sym_data   (t_sym_data),
       .win_sym_error  (t_sym_error),
@@ -766,12 +985,80 @@ module cln_unpack #(
       .win_clear_done (t_win_clear_done)
   );
 
-  // query-profile rows
+  // start band units
+  wire [4:0] ts_sym_data;
+  wire       ts_sym_error;
+
+  cln_unpack_start u_qstart (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_load       (qs_load),
+      .job_addr       (ctx_qaddr_q[qs_ptr_q]),
+      .job_len        (ctx_qlen_q[qs_ptr_q]),
+      .job_count      (ctx_qs_total[qs_ptr_q]),
+      .job_off        (ctx_q_off[qs_ptr_q]),
+      .job_width      (ctx_q_width[qs_ptr_q]),
+      .job_reverse    (ctx_q_reverse[qs_ptr_q]),
+      .job_drop       (qs_drop && qs_run_q),
+      .start_req_valid(qs_req_valid),
+      .start_req_take (qs_req_take),
+      .start_req_addr (qs_req_addr),
+      .start_req_len  (qs_req_len),
+      .start_win_slot (qs_win_slot),
+      .fetch_wr_valid (fetch_qs_wr_valid),
+      .fetch_wr_slot  (fetch_wr_slot[0]),
+      .fetch_wr_beat  (fetch_wr_beat[1:0]),
+      .fetch_wr_data  (fetch_wr_data),
+      .fetch_wr_error (fetch_wr_error),
+      .fetch_wr_last  (fetch_wr_last),
+      .sym_credit     (qs_credit),
+      .start_sym_want (qs_sym_want),
+      .start_sym_valid(qs_sym_valid),
+      .start_sym_data (qs_sym_data),
+      .start_sym_error(qs_sym_error),
+      .start_done     (qs_unit_done)
+  );
+
+  cln_unpack_start u_tstart (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_load       (ts_load),
+      .job_addr       (ctx_taddr_q[ts_ptr_q]),
+      .job_len        (ctx_tlen_q[ts_ptr_q]),
+      .job_count      (ctx_ts_total[ts_ptr_q]),
+      .job_off        (ctx_t_off[ts_ptr_q]),
+      .job_width      (ctx_t_width[ts_ptr_q]),
+      .job_reverse    (1'b0),
+      .job_drop       (ts_drop && ts_run_q),
+      .start_req_valid(ts_req_valid),
+      .start_req_take (ts_req_take),
+      .start_req_addr (ts_req_addr),
+      .start_req_len  (ts_req_len),
+      .start_win_slot (ts_win_slot),
+      .fetch_wr_valid (fetch_ts_wr_valid),
+      .fetch_wr_slot  (fetch_wr_slot[0]),
+      .fetch_wr_beat  (fetch_wr_beat[1:0]),
+      .fetch_wr_data  (fetch_wr_data),
+      .fetch_wr_error (fetch_wr_error),
+      .fetch_wr_last  (fetch_wr_last),
+      .sym_credit     (ts_credit),
+      .start_sym_want (ts_sym_want),
+      .start_sym_valid(ts_sym_valid),
+      .start_sym_data (ts_sym_data),
+      .start_sym_error(ts_sym_error),
+      .start_done     (ts_unit_done)
+  );
+
+  // query-profile rows, the main stream and the start band share the table port
+  reg qs_tbl_error_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_tbl_valid_q <= 1'b0;
+      q_tbl_valid_q  <= 1'b0;
+      qs_tbl_valid_q <= 1'b0;
     end else begin
-      q_tbl_valid_q <= q_sym_valid;
+      q_tbl_valid_q  <= q_sym_valid;
+      qs_tbl_valid_q <= qs_sym_valid;
     end
   end
 
@@ -779,11 +1066,14 @@ module cln_unpack #(
     if (q_sym_valid) begin
       q_tbl_error_q <= q_sym_error;
     end
+    if (qs_sym_valid) begin
+      qs_tbl_error_q <= qs_sym_error;
+    end
   end
 
   // output buffers
-  wire           q_out_ready = band_qrow_ready || q_drop || q_clear_q;
-  wire           t_out_ready = band_tsym_ready || t_drop || t_clear_q;
+  wire           q_out_ready = q_take || q_drop || q_clear_q;
+  wire           t_out_ready = t_take || t_drop || t_clear_q;
   // read by the checker only, the credit keeps both buffers from filling
   /* verilator lint_off UNUSEDSIGNAL */
   wire           q_in_ready;
@@ -823,11 +1113,59 @@ module cln_unpack #(
   );
 
   // items of a job not yet offered to the band stay hidden, so a hand-back never withdraws one
-  assign lane_qrow_valid = q_out_valid && !q_drop && !q_clear_q && ctx_presented_q[q_ptr_q];
-  assign lane_qrow_data  = q_out_entry[ROW_W-1:0];
-  assign lane_qrow_error = q_out_entry[ROW_W];
-  assign lane_tsym_valid = t_out_valid && !t_drop && !t_clear_q && ctx_presented_q[t_ptr_q];
-  assign lane_tsym_data  = t_out_entry[4:0];
-  assign lane_tsym_error = t_out_entry[5];
+  assign q_main_valid = q_out_valid && !q_drop && !q_clear_q && ctx_presented_q[q_ptr_q] && !q_main_hold;
+  assign t_main_valid = t_out_valid && !t_drop && !t_clear_q && ctx_presented_q[t_ptr_q] && !t_main_hold;
+
+  // start band buffers
+  wire [ROW_W:0] qs_out_entry;
+  wire [    5:0] ts_out_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire           qs_in_ready;
+  wire           ts_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cln_fifo #(
+      .DATA_W(ROW_W + 1),
+      .DEPTH (OUT_DEPTH)
+  ) u_qsout (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (qs_tbl_valid_q),
+      .in_ready (qs_in_ready),
+      .in_data  ({qs_tbl_error_q, tbl_rd_data}),
+      .out_valid(qs_out_valid),
+      .out_ready(qs_take || qs_drop),
+      .out_data (qs_out_entry),
+      .count    (qs_out_count)
+  );
+
+  cln_fifo #(
+      .DATA_W(6),
+      .DEPTH (OUT_DEPTH)
+  ) u_tsout (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ts_sym_valid),
+      .in_ready (ts_in_ready),
+      .in_data  ({ts_sym_error, ts_sym_data}),
+      .out_valid(ts_out_valid),
+      .out_ready(ts_take || ts_drop),
+      .out_data (ts_out_entry),
+      .count    (ts_out_count)
+  );
+
+  assign lane_qstart_valid = qs_avail && qs_run_q && !qs_lead;
+  assign lane_qstart_data  = qs_out_entry[ROW_W-1:0];
+  assign lane_qstart_error = qs_out_entry[ROW_W];
+  assign lane_tstart_valid = ts_avail && ts_run_q && !ts_lead;
+  assign lane_tstart_data  = ts_out_entry[4:0];
+  assign lane_tstart_error = ts_out_entry[5];
+
+  assign lane_qrow_valid   = q_lead_turn ? qs_avail : q_main_valid;
+  assign lane_qrow_data    = q_lead_turn ? qs_out_entry[ROW_W-1:0] : q_out_entry[ROW_W-1:0];
+  assign lane_qrow_error   = q_lead_turn ? qs_out_entry[ROW_W] : q_out_entry[ROW_W];
+  assign lane_tsym_valid   = t_lead_turn ? ts_avail : t_main_valid;
+  assign lane_tsym_data    = t_lead_turn ? ts_out_entry[4:0] : t_out_entry[4:0];
+  assign lane_tsym_error   = t_lead_turn ? ts_out_entry[5] : t_out_entry[5];
 
 endmodule

@@ -29,8 +29,20 @@ module cln_unpack_fetch #(
     input  wire                  t_win_free,
     input  wire [    SLOT_W-1:0] t_win_slot,
     output wire                  t_win_alloc,
+    input  wire                  qs_req_valid,
+    input  wire [          63:0] qs_req_addr,
+    input  wire [           6:0] qs_req_len,
+    input  wire                  qs_win_slot,
+    output wire                  qs_req_take,
+    input  wire                  ts_req_valid,
+    input  wire [          63:0] ts_req_addr,
+    input  wire [           6:0] ts_req_len,
+    input  wire                  ts_win_slot,
+    output wire                  ts_req_take,
     output reg                   fetch_q_wr_valid,
     output reg                   fetch_t_wr_valid,
+    output reg                   fetch_qs_wr_valid,
+    output reg                   fetch_ts_wr_valid,
     output reg  [    SLOT_W-1:0] fetch_wr_slot,
     output reg  [BEAT_SEL_W-1:0] fetch_wr_beat,
     output reg  [         255:0] fetch_wr_data,
@@ -54,7 +66,7 @@ module cln_unpack_fetch #(
   localparam STREAMS = 4;
   localparam HI_W = 56;
   localparam CHUNK_W = 9;
-  localparam BOOK_W = SLOT_W + 1;
+  localparam BOOK_W = SLOT_W + 2;
   localparam BOOK_DEPTH = 2 * SLOTS;
   localparam [19:0] CHUNK_BYTES = 20'd256;
   localparam [CHUNK_W-1:0] START_CHUNKS = 2;
@@ -83,16 +95,19 @@ module cln_unpack_fetch #(
   wire q_ok = ctx_go[q_ctx] && !done_q[{q_ctx, 1'b0}] && q_start_band && q_win_free;
   wire t_ok = ctx_go[t_ctx] && !done_q[{t_ctx, 1'b1}] && t_start_band && t_win_free;
 
-  // reads of the running job go first, then the two streams take turns
+  // start band reads go first, then reads of the running job, then the two streams take turns
   reg prefer_t_q;
   wire book_ready;
   wire q_run = q_ctx == run_ctx;
   wire t_run = t_ctx == run_ctx;
   wire t_first = (q_run == t_run) ? prefer_t_q : t_run;
-  wire pick_t = t_ok && (!q_ok || t_first);
-  wire pick_q = q_ok && !pick_t;
+  wire pick_start = qs_req_valid || ts_req_valid;
+  wire pick_ts = ts_req_valid && !qs_req_valid;
+  wire pick_t = !pick_start && t_ok && (!q_ok || t_first);
+  wire pick_q = !pick_start && q_ok && !pick_t;
   wire req_free = !eng_rdma_req_valid || rdma_req_ready;
   wire issue = (pick_q || pick_t) && req_free && book_ready;
+  wire start_issue = pick_start && req_free && book_ready;
   wire [1:0] issue_index = pick_t ? {t_ctx, 1'b1} : {q_ctx, 1'b0};
 
   wire issue_final = issued_q[issue_index] == last_chunk_q[issue_index];
@@ -102,6 +117,8 @@ module cln_unpack_fetch #(
 
   assign q_win_alloc = issue && pick_q;
   assign t_win_alloc = issue && pick_t;
+  assign qs_req_take = start_issue && !pick_ts;
+  assign ts_req_take = start_issue && pick_ts;
 
   genvar stream;
   generate
@@ -157,7 +174,11 @@ module cln_unpack_fetch #(
       eng_rdma_req_len   <= 20'd0;
       prefer_t_q         <= 1'b0;
     end else begin
-      if (issue) begin
+      if (start_issue) begin
+        eng_rdma_req_valid <= 1'b1;
+        eng_rdma_req_addr  <= pick_ts ? ts_req_addr : qs_req_addr;
+        eng_rdma_req_len   <= {13'd0, pick_ts ? ts_req_len : qs_req_len};
+      end else if (issue) begin
         eng_rdma_req_valid <= 1'b1;
         eng_rdma_req_addr  <= {addr_hi_q[issue_index], addr_lo_q[issue_index]};
         eng_rdma_req_len   <= issue_len;
@@ -168,10 +189,13 @@ module cln_unpack_fetch #(
     end
   end
 
-  // request bookkeeping, one entry per chunk in flight
-  wire                            book_valid;
-  wire [              BOOK_W-1:0] book_head;
-  wire                            rsp_take = rdma_rsp_valid && eng_rdma_rsp_ready;
+  // request bookkeeping, one entry per read in flight, marked as start band read and target
+  wire [SLOT_W-1:0] start_slot = {{(SLOT_W - 1) {1'b0}}, pick_ts ? ts_win_slot : qs_win_slot};
+  wire [BOOK_W-1:0] book_in = pick_start ? {1'b1, pick_ts, start_slot} :
+      pick_t ? {2'b01, t_win_slot} : {2'b00, q_win_slot};
+  wire book_valid;
+  wire [BOOK_W-1:0] book_head;
+  wire rsp_take = rdma_rsp_valid && eng_rdma_rsp_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // occupancy is read by the checker only
   wire [$clog2(BOOK_DEPTH+1)-1:0] book_count;
@@ -183,9 +207,9 @@ module cln_unpack_fetch #(
   ) u_book (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue),
+      .in_valid (issue || start_issue),
       .in_ready (book_ready),
-      .in_data  (pick_t ? {1'b1, t_win_slot} : {1'b0, q_win_slot}),
+      .in_data  (book_in),
       .out_valid(book_valid),
       .out_ready(rsp_take && rdma_rsp_last),
       .out_data (book_head),
@@ -201,10 +225,14 @@ module cln_unpack_fetch #(
       rsp_beat_q         <= {BEAT_SEL_W{1'b0}};
       fetch_q_wr_valid   <= 1'b0;
       fetch_t_wr_valid   <= 1'b0;
+      fetch_qs_wr_valid  <= 1'b0;
+      fetch_ts_wr_valid  <= 1'b0;
     end else begin
       eng_rdma_rsp_ready <= 1'b1;
-      fetch_q_wr_valid   <= rsp_take && book_valid && !book_head[SLOT_W];
-      fetch_t_wr_valid   <= rsp_take && book_valid && book_head[SLOT_W];
+      fetch_q_wr_valid   <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b00;
+      fetch_t_wr_valid   <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b01;
+      fetch_qs_wr_valid  <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b10;
+      fetch_ts_wr_valid  <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b11;
       if (rsp_take) begin
         rsp_beat_q <= rdma_rsp_last ? {BEAT_SEL_W{1'b0}} : rsp_beat_q + 1'b1;
       end

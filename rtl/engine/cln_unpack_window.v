@@ -27,6 +27,7 @@ module cln_unpack_window #(
     input  wire                  job_drop,
     input  wire [           8:0] job_issued,
     input  wire                  sym_credit,
+    output wire                  win_sym_want,
     output reg                   win_sym_valid,
     output reg  [           4:0] win_sym_data,
     output reg                   win_sym_error,
@@ -109,16 +110,22 @@ module cln_unpack_window #(
   end
 
   // job parameters
-  reg [   CHUNK_W-1:0] last_chunk_q;
+  reg [CHUNK_W-1:0] last_chunk_q;
   reg [BEAT_SEL_W-1:0] last_sel_q;
-  reg [           1:0] width_q;
-  reg                  reverse_q;
-  reg                  complement_q;
+  reg [1:0] width_q;
+  reg reverse_q;
+  reg complement_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // short chunks leave the top bits clear
+  wire [LAST_W-1:0] job_first_chunk = job_first_beat >> BEAT_SEL_W;
+  wire [LAST_W-1:0] job_last_chunk = job_last_beat >> BEAT_SEL_W;
+  wire [LAST_W-1:0] job_chunks = job_reverse ? job_first_chunk : job_last_chunk - job_first_chunk;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (job_start) begin
-      last_chunk_q <= job_reverse ? job_first_beat[LAST_W-1:BEAT_SEL_W] :
-          job_last_beat[LAST_W-1:BEAT_SEL_W] - job_first_beat[LAST_W-1:BEAT_SEL_W];
+      last_chunk_q <= job_chunks[CHUNK_W-1:0];
       last_sel_q <= job_last_beat[BEAT_SEL_W-1:0];
       width_q <= job_width;
       reverse_q <= job_reverse;
@@ -226,7 +233,8 @@ module cln_unpack_window #(
 
   wire [BEAT_W-1:0] head_data = head_entry[BEAT_W-1:0];
   wire head_error = head_entry[BEAT_W];
-  wire ex_fire = ex_active_q && !job_drop && !win_clear && head_valid && sym_credit;
+  assign win_sym_want = ex_active_q && !job_drop && !win_clear && head_valid;
+  wire ex_fire = win_sym_want && sym_credit;
   wire ex_last = ex_left_q == COUNT_ONE;
   wire                ex_edge_up = (width_q == WIDTH_TWO) ? &ex_pos_q[6:0] :
                                    (width_q == WIDTH_FOUR) ? &ex_pos_q[5:0] : &ex_pos_q[4:0];

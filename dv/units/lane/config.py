@@ -3,6 +3,7 @@ FILELISTS = ["rtl/cln_common.f"]
 SOURCES = [
     "rtl/engine/cln_unpack_fetch.v",
     "rtl/engine/cln_unpack_window.v",
+    "rtl/engine/cln_unpack_start.v",
     "rtl/engine/cln_unpack.v",
     "rtl/checkers/cln_fifo_checker.sv",
     "rtl/checkers/cln_unpack_checker.sv",

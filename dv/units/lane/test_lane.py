@@ -16,6 +16,8 @@ ROW_BITS = 256
 HEADER_ROW = 32
 TABLE_LATENCY = 3
 TILE_SPAN = 1025
+NUM_CELLS = 64
+WIDTH_LSB = 16
 STALL_LIMIT = 50000
 SEED_OFFSET = int(os.environ.get("CLN_SEED_OFFSET", "0"))
 
@@ -171,8 +173,8 @@ class ReadDmaModel:
 
 
 class BandModel:
-    """Takes rows and symbols, checks each against the jobs in binding order, rewinds and ends the
-    jobs that may be rewound."""
+    """Takes the start band of each job it has been offered and then its other rows and symbols, checks each
+    against the jobs in binding order, rewinds and ends the jobs that may be rewound."""
 
     def __init__(self, dut, rng, jobs, tables, failed):
         self.dut = dut
@@ -183,16 +185,41 @@ class BandModel:
         self.presented = 0
         self.cur = [0, 0]
         self.pos = [[0] * len(jobs) for _ in range(2)]
+        self.start_cur = [0, 0]
+        self.start_pos = [[0] * len(jobs) for _ in range(2)]
+        self.start_len = [[0] * len(jobs) for _ in range(2)]
         self.ended = [False] * len(jobs)
         self.rewinds_left = [rng.randint(1, 6) if job.tiled else 0 for job in jobs]
         self.rewind = None
         self.rewinds = []
         self.moved_on = 0
         self.items = 0
+        self.start_items = 0
         self.errors = []
 
     def complete(self, index, stream):
+        if index >= self.presented:
+            return False
         return self.ended[index] or self.pos[stream][index] >= self.jobs[index].length(stream)
+
+    def start_complete(self, index, stream):
+        return index < self.presented and self.start_pos[stream][index] >= self.start_len[stream][index]
+
+    def present(self, index):
+        # the start band holds the rows below the cells above the centre and the symbols up to the centre
+        job = self.jobs[index]
+        header = self.tables.row(job.slot, job.copy, HEADER_ROW)
+        center = (header >> WIDTH_LSB + 1) & 0x3F
+        for stream, room in ((0, NUM_CELLS - center), (1, center + 1)):
+            count = min(job.length(stream), room)
+            self.start_len[stream][index] = count
+            self.pos[stream][index] = count
+            self.advance(stream)
+            self.advance_start(stream)
+
+    def advance_start(self, stream):
+        while self.start_cur[stream] < len(self.jobs) and self.start_complete(self.start_cur[stream], stream):
+            self.start_cur[stream] += 1
 
     def advance(self, stream):
         while self.cur[stream] < len(self.jobs) and self.complete(self.cur[stream], stream):
@@ -207,13 +234,16 @@ class BandModel:
             return index
         return None
 
-    def expect(self, stream, data, error):
-        index = self.cur[stream]
+    def expect(self, stream, data, error, start=False):
+        index = self.start_cur[stream] if start else self.cur[stream]
         if index >= len(self.jobs):
             self.errors.append(f"stream {stream} delivered an item after the last job")
             return
+        if index >= self.presented:
+            self.errors.append(f"stream {stream} delivered an item of job {index} before it was offered")
+            return
         job = self.jobs[index]
-        position = self.pos[stream][index]
+        position = self.start_pos[stream][index] if start else self.pos[stream][index]
         sequence = job.query if stream == 0 else job.target
         symbol = sequence.symbols[position]
         want = self.tables.row(job.slot, job.copy, symbol) if stream == 0 else symbol
@@ -226,9 +256,14 @@ class BandModel:
         may = any(line in self.failed for line in range((byte - 287) // BEAT, (byte + 31) // BEAT + 1))
         if (must and not error) or (error and not may):
             self.errors.append(f"job {index} stream {stream} item {position}: read-error mark {error}")
-        self.pos[stream][index] = position + 1
         self.items += 1
-        self.advance(stream)
+        if start:
+            self.start_items += 1
+            self.start_pos[stream][index] = position + 1
+            self.advance_start(stream)
+        else:
+            self.pos[stream][index] = position + 1
+            self.advance(stream)
 
     def cycle(self):
         dut = self.dut
@@ -238,7 +273,8 @@ class BandModel:
         flush = False
         running = self.running()
         accepted = None
-        if self.rewind is None and running is not None and running < self.presented:
+        started = running is not None and self.start_complete(running, 0) and self.start_complete(running, 1)
+        if self.rewind is None and started:
             job = self.jobs[running]
             if job.tiled and self.rewinds_left[running] and rng.random() < 0.004:
                 self.rewind = (running, self.pick(job.length(0), self.pos[0][running]),
@@ -264,6 +300,7 @@ class BandModel:
             if int(dut.lane_job_tag.value) != job.tag:
                 self.errors.append(f"job {self.presented} presented with tag {int(dut.lane_job_tag.value)}")
             self.presented += 1
+            self.present(self.presented - 1)
 
         # items
         q_ready = not flush and rng.random() < 0.7
@@ -274,6 +311,14 @@ class BandModel:
             self.expect(0, int(dut.lane_qrow_data.value), int(dut.lane_qrow_error.value))
         if t_ready and int(dut.lane_tsym_valid.value):
             self.expect(1, int(dut.lane_tsym_data.value), int(dut.lane_tsym_error.value))
+        qs_ready = rng.random() < 0.7
+        ts_ready = rng.random() < 0.7
+        dut.band_qstart_ready.value = int(qs_ready)
+        dut.band_tstart_ready.value = int(ts_ready)
+        if qs_ready and int(dut.lane_qstart_valid.value):
+            self.expect(0, int(dut.lane_qstart_data.value), int(dut.lane_qstart_error.value), start=True)
+        if ts_ready and int(dut.lane_tstart_valid.value):
+            self.expect(1, int(dut.lane_tstart_data.value), int(dut.lane_tstart_error.value), start=True)
 
         if accepted is not None:
             index, qrow, tsym = accepted
@@ -306,13 +351,15 @@ class BandModel:
         return rng.randint(0, length)
 
     def finished(self):
-        return self.running() is None and self.cur == [len(self.jobs)] * 2
+        return (self.running() is None and self.cur == [len(self.jobs)] * 2 and
+                self.start_cur == [len(self.jobs)] * 2)
 
 
 async def reset(dut):
     for name in ("disp_job_valid", "prof_tbl_req_ready", "prof_tbl_rsp_valid", "rdma_req_ready",
                  "rdma_rsp_valid", "band_job_ready", "band_qrow_ready", "band_tsym_ready", "band_flush",
-                 "band_rewind_valid", "disp_park", "eng_tag_kill", "band_back"):
+                 "band_rewind_valid", "disp_park", "eng_tag_kill", "band_back", "band_qstart_ready",
+                 "band_tstart_ready"):
         getattr(dut, name).value = 0
     for name in ("disp_job_tag", "disp_job_mode", "disp_job_protein", "disp_job_cigar", "disp_job_qrc",
                  "disp_job_qenc", "disp_job_tenc", "disp_job_qoff", "disp_job_toff", "disp_job_qaddr",
@@ -393,6 +440,7 @@ async def run_jobs(dut, seed, count, tiled_rate, error_rate):
             f"no item for {STALL_LIMIT} cycles: streams at jobs {band.cur}, running {band.running()}")
     await ClockCycles(dut.clk, 20)
     assert not int(dut.lane_qrow_valid.value) and not int(dut.lane_tsym_valid.value)
+    assert not int(dut.lane_qstart_valid.value) and not int(dut.lane_tstart_valid.value)
     return jobs, band, dma
 
 
@@ -400,8 +448,10 @@ def summary(dut, jobs, band):
     kinds = {}
     for kind, reverse, _, _ in band.rewinds:
         kinds[(kind, reverse)] = kinds.get((kind, reverse), 0) + 1
-    dut._log.info("%d jobs, %d items, %d rewinds %s, %d streams back from the next job", len(jobs),
-                  band.items, len(band.rewinds), sorted(kinds.items()), band.moved_on)
+    dut._log.info("%d jobs, %d items (%d of start bands), %d rewinds %s, %d streams back from the next job",
+                  len(jobs), band.items, band.start_items, len(band.rewinds), sorted(kinds.items()), band.moved_on)
+    want = sum(min(len(job.query), 1) + min(len(job.target), 1) for job in jobs)
+    assert band.start_items >= want, f"only {band.start_items} start band items for {len(jobs)} jobs"
     return kinds
 
 
