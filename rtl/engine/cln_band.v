@@ -24,6 +24,14 @@ module cln_band #(
     output wire                 band_tsym_ready,
     input  wire [          4:0] lane_tsym_data,
     input  wire                 lane_tsym_error,
+    input  wire                 lane_qstart_valid,
+    output wire                 band_qstart_ready,
+    input  wire [    ROW_W-1:0] lane_qstart_data,
+    input  wire                 lane_qstart_error,
+    input  wire                 lane_tstart_valid,
+    output wire                 band_tstart_ready,
+    input  wire [          4:0] lane_tstart_data,
+    input  wire                 lane_tstart_error,
     output wire                 band_flush,
     output wire                 band_rewind_valid,
     input  wire                 lane_rewind_ready,
@@ -311,10 +319,11 @@ module cln_band #(
   // forward pass leaves the streams alone for the rewinds
   assign band_flush = (stop_now && cj_items_left && !cj_tiled_q) || bwd_leave || (start_empty && nj_items_q);
 
-  // shadow intake, which pauses while a tiled job may still rewind the streams
+  // shadow intake from the start band streams, in cycles the running job takes nothing from the array
+  // input, and paused while a tiled job may still fill the array from the streams
   wire tiled_open = !bwd_idle || (cj_active_q && cj_tiled_q);
-  wire rows_free = !tiled_open && (!cj_active_q || (cj_rows_left_q == 17'd0));
-  wire syms_free = !tiled_open && (!cj_active_q || (cj_syms_left_q == 17'd0));
+  wire rows_free = !tiled_open && !row_need;
+  wire syms_free = !tiled_open && !sym_need;
   wire shadow_row_want = nj_kept && !nj_refuse_q && rows_free && (nj_rows_got_q != nj_rows_need_q);
   wire shadow_sym_want = nj_kept && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
 
@@ -324,15 +333,15 @@ module cln_band #(
   wire fill_ok = (!fill_row_in || lane_qrow_valid) && (!fill_sym_in || lane_tsym_valid);
   assign arr_fill = bwd_fill && fill_ok;
 
-  assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || shadow_row_want || (arr_fill && fill_row_in));
-  assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || shadow_sym_want || (arr_fill && fill_sym_in));
-  wire row_take = band_qrow_ready && lane_qrow_valid;
-  wire sym_take = band_tsym_ready && lane_tsym_valid;
-  wire shadow_row_take = row_take && shadow_row_want;
-  wire shadow_sym_take = sym_take && shadow_sym_want;
+  assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || (arr_fill && fill_row_in));
+  assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || (arr_fill && fill_sym_in));
+  assign band_qstart_ready = shadow_row_want;
+  assign band_tstart_ready = shadow_sym_want;
+  wire shadow_row_take = shadow_row_want && lane_qstart_valid;
+  wire shadow_sym_take = shadow_sym_want && lane_tstart_valid;
 
-  assign arr_row_data = lane_qrow_data;
-  assign arr_sym_data = lane_tsym_data;
+  assign arr_row_data = shadow_row_want ? lane_qstart_data : lane_qrow_data;
+  assign arr_sym_data = shadow_sym_want ? lane_tstart_data : lane_tsym_data;
   assign arr_shadow_row_we = shadow_row_take;
   assign arr_shadow_row_idx = nj_width_q[6:1] + nj_rows_got_q[5:0];
   assign arr_shadow_sym_we = shadow_sym_take;
@@ -469,7 +478,7 @@ module cln_band #(
         if (shadow_sym_take) begin
           nj_syms_got_q <= nj_syms_got_q + 7'd1;
         end
-        if ((shadow_row_take && lane_qrow_error) || (shadow_sym_take && lane_tsym_error)) begin
+        if ((shadow_row_take && lane_qstart_error) || (shadow_sym_take && lane_tstart_error)) begin
           nj_err_q <= 1'b1;
         end
       end
