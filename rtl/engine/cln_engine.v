@@ -104,6 +104,14 @@ module cln_engine #(
   wire                    band_tsym_ready;
   wire [             4:0] lane_tsym_data;
   wire                    lane_tsym_error;
+  wire                    lane_qstart_valid;
+  wire                    band_qstart_ready;
+  wire [       ROW_W-1:0] lane_qstart_data;
+  wire                    lane_qstart_error;
+  wire                    lane_tstart_valid;
+  wire                    band_tstart_ready;
+  wire [             4:0] lane_tstart_data;
+  wire                    lane_tstart_error;
   wire                    band_flush;
   wire                    lane_busy;
   wire                    band_back;
@@ -224,8 +232,9 @@ module cln_engine #(
   wire                    term_res_done;
 
   cln_unpack #(
-      .ROW_W (ROW_W),
-      .REWIND(1)
+      .NUM_CELLS(NUM_CELLS),
+      .ROW_W    (ROW_W),
+      .REWIND   (1)
   ) u_unpack (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -281,6 +290,14 @@ module cln_engine #(
       .band_tsym_ready   (band_tsym_ready),
       .lane_tsym_data    (lane_tsym_data),
       .lane_tsym_error   (lane_tsym_error),
+      .lane_qstart_valid (lane_qstart_valid),
+      .band_qstart_ready (band_qstart_ready),
+      .lane_qstart_data  (lane_qstart_data),
+      .lane_qstart_error (lane_qstart_error),
+      .lane_tstart_valid (lane_tstart_valid),
+      .band_tstart_ready (band_tstart_ready),
+      .lane_tstart_data  (lane_tstart_data),
+      .lane_tstart_error (lane_tstart_error),
       .band_flush        (band_flush),
       .lane_busy         (lane_busy),
       .disp_park         (disp_park),
@@ -321,6 +338,14 @@ module cln_engine #(
       .band_tsym_ready    (band_tsym_ready),
       .lane_tsym_data     (lane_tsym_data),
       .lane_tsym_error    (lane_tsym_error),
+      .lane_qstart_valid  (lane_qstart_valid),
+      .band_qstart_ready  (band_qstart_ready),
+      .lane_qstart_data   (lane_qstart_data),
+      .lane_qstart_error  (lane_qstart_error),
+      .lane_tstart_valid  (lane_tstart_valid),
+      .band_tstart_ready  (band_tstart_ready),
+      .lane_tstart_data   (lane_tstart_data),
+      .lane_tstart_error  (lane_tstart_error),
       .band_flush         (band_flush),
       .band_rewind_valid  (band_rewind_valid),
       .lane_rewind_ready  (lane_rewind_ready),
