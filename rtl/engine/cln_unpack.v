@@ -158,6 +158,10 @@ module cln_unpack #(
   reg [1:0] ctx_kill_q;
   reg [1:0] ctx_qs_done_q;
   reg [1:0] ctx_ts_done_q;
+  reg [1:0] ctx_qr_done_q;
+  reg [1:0] ctx_tr_done_q;
+  reg [1:0] ctx_qr_sent_q;
+  reg [1:0] ctx_tr_sent_q;
 
   reg [RSP_W-1:0] tbl_rsp_data_q;
 
@@ -204,8 +208,14 @@ module cln_unpack #(
   wire t_take;
   reg qs_ptr_q;
   reg ts_ptr_q;
+  reg qr_ptr_q;
+  reg tr_ptr_q;
   wire qs_pass;
   wire ts_pass;
+  wire qr_pass;
+  wire tr_pass;
+  wire qs_req_take;
+  wire ts_req_take;
 
   // the start band goes to the band on its own streams, and the next few items follow it on the main
   // streams, so a job can start while the streams still drop the items of a stopped job
@@ -377,6 +387,10 @@ module cln_unpack #(
           ctx_setup_q[ctx]     <= 3'b111;
           ctx_qs_done_q[ctx]   <= 1'b0;
           ctx_ts_done_q[ctx]   <= 1'b0;
+          ctx_qr_done_q[ctx]   <= 1'b0;
+          ctx_tr_done_q[ctx]   <= 1'b0;
+          ctx_qr_sent_q[ctx]   <= 1'b0;
+          ctx_tr_sent_q[ctx]   <= 1'b0;
         end else if (accept_this) begin
           ctx_held_q[ctx]      <= 1'b1;
           ctx_presented_q[ctx] <= 1'b0;
@@ -388,6 +402,10 @@ module cln_unpack #(
           ctx_setup_q[ctx]     <= SETUP_START;
           ctx_qs_done_q[ctx]   <= 1'b0;
           ctx_ts_done_q[ctx]   <= 1'b0;
+          ctx_qr_done_q[ctx]   <= 1'b0;
+          ctx_tr_done_q[ctx]   <= 1'b0;
+          ctx_qr_sent_q[ctx]   <= 1'b0;
+          ctx_tr_sent_q[ctx]   <= 1'b0;
         end else begin
           if (rewind_run || rewind_other || header_this) begin
             ctx_setup_q[ctx] <= SETUP_START;
@@ -420,6 +438,18 @@ module cln_unpack #(
           end
           if (ts_pass && ts_ptr_q == THIS_CTX) begin
             ctx_ts_done_q[ctx] <= 1'b1;
+          end
+          if (qr_pass && qr_ptr_q == THIS_CTX) begin
+            ctx_qr_done_q[ctx] <= 1'b1;
+          end
+          if (tr_pass && tr_ptr_q == THIS_CTX) begin
+            ctx_tr_done_q[ctx] <= 1'b1;
+          end
+          if (qs_req_take && qr_ptr_q == THIS_CTX) begin
+            ctx_qr_sent_q[ctx] <= 1'b1;
+          end
+          if (ts_req_take && tr_ptr_q == THIS_CTX) begin
+            ctx_tr_sent_q[ctx] <= 1'b1;
           end
 
           // hand-back, the streams drop what was fetched for the job
@@ -675,7 +705,48 @@ module cln_unpack #(
     end
   end
 
-  // start band streams, one job at a time in binding order
+  // start band reads, issued in binding order as soon as a job's header is known
+  reg  qr_run_q;
+  reg  tr_run_q;
+  wire qr_ctx_ready = ctx_held_q[qr_ptr_q] && ctx_hdr_done_q[qr_ptr_q] && !ctx_qr_done_q[qr_ptr_q];
+  wire tr_ctx_ready = ctx_held_q[tr_ptr_q] && ctx_hdr_done_q[tr_ptr_q] && !ctx_tr_done_q[tr_ptr_q];
+  wire qr_ok = ctx_ok[qr_ptr_q] && !ctx_flush_q[qr_ptr_q] && ctx_qs_count[qr_ptr_q] != 7'd0;
+  wire tr_ok = ctx_ok[tr_ptr_q] && !ctx_flush_q[tr_ptr_q] && ctx_ts_count[tr_ptr_q] != 7'd0;
+  wire qr_load = !qr_run_q && qr_ctx_ready && qr_ok;
+  wire tr_load = !tr_run_q && tr_ctx_ready && tr_ok;
+  wire qr_skip = !qr_run_q && qr_ctx_ready && !qr_ok;
+  wire tr_skip = !tr_run_q && tr_ctx_ready && !tr_ok;
+
+  assign qr_pass = qs_req_take || qr_skip;
+  assign tr_pass = ts_req_take || tr_skip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qr_ptr_q <= 1'b0;
+      qr_run_q <= 1'b0;
+      tr_ptr_q <= 1'b0;
+      tr_run_q <= 1'b0;
+    end else begin
+      if (qr_load) begin
+        qr_run_q <= 1'b1;
+      end else if (qs_req_take) begin
+        qr_run_q <= 1'b0;
+      end
+      if (qr_pass) begin
+        qr_ptr_q <= !qr_ptr_q;
+      end
+      if (tr_load) begin
+        tr_run_q <= 1'b1;
+      end else if (ts_req_take) begin
+        tr_run_q <= 1'b0;
+      end
+      if (tr_pass) begin
+        tr_ptr_q <= !tr_ptr_q;
+      end
+    end
+  end
+
+  // start band streams, one job at a time in binding order, draining the read of a dropped job
   reg [6:0] qs_left_q;
   reg [6:0] ts_left_q;
   reg [6:0] qs_lead_q;
@@ -699,10 +770,10 @@ module cln_unpack #(
   // a rewind of the job drops the lead items it has not taken
   wire qs_cut = rewind && qs_run_q && qs_ptr_q == run_ctx;
   wire ts_cut = rewind && ts_run_q && ts_ptr_q == run_ctx;
-  wire qs_ctx_ready = ctx_held_q[qs_ptr_q] && ctx_hdr_done_q[qs_ptr_q] && !ctx_qs_done_q[qs_ptr_q];
-  wire ts_ctx_ready = ctx_held_q[ts_ptr_q] && ctx_hdr_done_q[ts_ptr_q] && !ctx_ts_done_q[ts_ptr_q];
-  wire qs_ok = ctx_ok[qs_ptr_q] && !qs_drop && ctx_qs_count[qs_ptr_q] != 7'd0;
-  wire ts_ok = ctx_ok[ts_ptr_q] && !ts_drop && ctx_ts_count[ts_ptr_q] != 7'd0;
+  wire qs_ctx_ready = ctx_held_q[qs_ptr_q] && ctx_qr_done_q[qs_ptr_q] && !ctx_qs_done_q[qs_ptr_q];
+  wire ts_ctx_ready = ctx_held_q[ts_ptr_q] && ctx_tr_done_q[ts_ptr_q] && !ctx_ts_done_q[ts_ptr_q];
+  wire qs_ok = ctx_qr_sent_q[qs_ptr_q];
+  wire ts_ok = ctx_tr_sent_q[ts_ptr_q];
   wire qs_load = !qs_run_q && qs_ctx_ready && qs_ok;
   wire ts_load = !ts_run_q && ts_ctx_ready && ts_ok;
   wire qs_skip = !qs_run_q && qs_ctx_ready && !qs_ok;
@@ -803,12 +874,10 @@ module cln_unpack #(
   wire [          63:0] qs_req_addr;
   wire [           6:0] qs_req_len;
   wire                  qs_win_slot;
-  wire                  qs_req_take;
   wire                  ts_req_valid;
   wire [          63:0] ts_req_addr;
   wire [           6:0] ts_req_len;
   wire                  ts_win_slot;
-  wire                  ts_req_take;
   wire                  fetch_qs_wr_valid;
   wire                  fetch_ts_wr_valid;
   wire                  init_ctx = ctx_init[1];
@@ -992,19 +1061,25 @@ module cln_unpack #(
   cln_unpack_start u_qstart (
       .clk            (clk),
       .rst_n          (rst_n),
+      .read_load      (qr_load),
+      .read_addr      (ctx_qaddr_q[qr_ptr_q]),
+      .read_len       (ctx_qlen_q[qr_ptr_q]),
+      .read_count     (ctx_qs_total[qr_ptr_q]),
+      .read_off       (ctx_q_off[qr_ptr_q]),
+      .read_width     (ctx_q_width[qr_ptr_q]),
+      .read_reverse   (ctx_q_reverse[qr_ptr_q]),
+      .start_req_valid(qs_req_valid),
+      .start_req_take (qs_req_take),
+      .start_req_addr (qs_req_addr),
+      .start_req_len  (qs_req_len),
+      .start_win_slot (qs_win_slot),
       .job_load       (qs_load),
-      .job_addr       (ctx_qaddr_q[qs_ptr_q]),
       .job_len        (ctx_qlen_q[qs_ptr_q]),
       .job_count      (ctx_qs_total[qs_ptr_q]),
       .job_off        (ctx_q_off[qs_ptr_q]),
       .job_width      (ctx_q_width[qs_ptr_q]),
       .job_reverse    (ctx_q_reverse[qs_ptr_q]),
       .job_drop       (qs_drop && qs_run_q),
-      .start_req_valid(qs_req_valid),
-      .start_req_take (qs_req_take),
-      .start_req_addr (qs_req_addr),
-      .start_req_len  (qs_req_len),
-      .start_win_slot (qs_win_slot),
       .fetch_wr_valid (fetch_qs_wr_valid),
       .fetch_wr_slot  (fetch_wr_slot[0]),
       .fetch_wr_beat  (fetch_wr_beat[1:0]),
@@ -1022,19 +1097,25 @@ module cln_unpack #(
   cln_unpack_start u_tstart (
       .clk            (clk),
       .rst_n          (rst_n),
+      .read_load      (tr_load),
+      .read_addr      (ctx_taddr_q[tr_ptr_q]),
+      .read_len       (ctx_tlen_q[tr_ptr_q]),
+      .read_count     (ctx_ts_total[tr_ptr_q]),
+      .read_off       (ctx_t_off[tr_ptr_q]),
+      .read_width     (ctx_t_width[tr_ptr_q]),
+      .read_reverse   (1'b0),
+      .start_req_valid(ts_req_valid),
+      .start_req_take (ts_req_take),
+      .start_req_addr (ts_req_addr),
+      .start_req_len  (ts_req_len),
+      .start_win_slot (ts_win_slot),
       .job_load       (ts_load),
-      .job_addr       (ctx_taddr_q[ts_ptr_q]),
       .job_len        (ctx_tlen_q[ts_ptr_q]),
       .job_count      (ctx_ts_total[ts_ptr_q]),
       .job_off        (ctx_t_off[ts_ptr_q]),
       .job_width      (ctx_t_width[ts_ptr_q]),
       .job_reverse    (1'b0),
       .job_drop       (ts_drop && ts_run_q),
-      .start_req_valid(ts_req_valid),
-      .start_req_take (ts_req_take),
-      .start_req_addr (ts_req_addr),
-      .start_req_len  (ts_req_len),
-      .start_win_slot (ts_win_slot),
       .fetch_wr_valid (fetch_ts_wr_valid),
       .fetch_wr_slot  (fetch_wr_slot[0]),
       .fetch_wr_beat  (fetch_wr_beat[1:0]),
