@@ -19,7 +19,7 @@ module cln_unpack_fetch_checker #(
     input logic                         t_ctx,
     input logic                         book_ready,
     input logic                         book_valid,
-    input logic [$clog2(2*SLOTS+1)-1:0] book_count
+    input logic [$clog2(2*SLOTS+5)-1:0] book_count
 );
 
   // request handshake
@@ -57,9 +57,10 @@ module cln_unpack_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rdma_rsp_valid && eng_rdma_rsp_ready |-> book_valid);
 
+  // every chunk slot of both windows and both slots of each start band window
   outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) book_count <= ($clog2(
-      2 * SLOTS + 1
-  ))'(2 * SLOTS));
+      2 * SLOTS + 5
+  ))'(2 * SLOTS + 4));
 
 endmodule

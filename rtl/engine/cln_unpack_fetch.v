@@ -67,7 +67,7 @@ module cln_unpack_fetch #(
   localparam HI_W = 56;
   localparam CHUNK_W = 9;
   localparam BOOK_W = SLOT_W + 2;
-  localparam BOOK_DEPTH = 2 * SLOTS;
+  localparam BOOK_DEPTH = 2 * SLOTS + 4;
   localparam [19:0] CHUNK_BYTES = 20'd256;
   localparam [CHUNK_W-1:0] START_CHUNKS = 2;
 
