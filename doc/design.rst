@@ -179,8 +179,9 @@ its band's next-job slot and then, one per cycle in binding order, the jobs its 
 offered to the band. The dispatcher marks each tag it takes back, reads the lowest marked tag from the job
 table into a return register, and binds that job ahead of the job queue to the next engine that is ready
 and not parked. The rebinding takes no pin and keeps the copy and generation, and the tag table entry
-is rewritten with the new engine. An aborted or squashed job that was handed back is bound again, and the
-writer replaces or drops its result as for any running job.
+is rewritten with the new engine. A handed-back job whose tag is aborted or squashed is not bound again.
+It completes from the return register with ``ABORTED`` through the completion path without an engine, and
+the writer drops that completion for a squashed tag.
 
 A job handed back by the lane is marked as offered and flushed, and one handed back by the band has its
 lane context flushed, so both streams drop the job's reads as they return, in request order, before they
@@ -196,8 +197,13 @@ and ``band_tok_kill`` carries one last token to the termination unit without adv
 termination unit ends the job on that token unless an earlier step has already ended it, and reports
 ``ABORTED`` with zero score and spans. The job counts as holding an end of the pointer store only when it
 sent its step 0 row. The kill of a freshly loaded job is ignored for its first cycle, because the sampled
-bit still belongs to the job before it. A job that the band holds in its next-job slot is stopped at its
-step 0.
+bit still belongs to the job before it.
+
+A killed job that has not started leaves the engine as a parked one does. The band hands back a killed
+job from its next-job slot, and the lane hands back a killed job that it has not offered to the band. Each
+samples the kill bit of its own job one cycle after the engine's register and ignores it for the first
+cycle after the job arrives. The dispatcher then completes the job as described above, so a job bound
+behind a long job of another queue leaves within the bound of a waiting job.
 
 The walker samples the kill bit of its walk in the same way. A killed walk is cut in the next cycle, after
 at most one more move, pushes no further word, frees its end of the store and offers its result as
@@ -205,9 +211,10 @@ at most one more move, pushes no further word, frees its end of the store and of
 walk while its tag is killed is cut two cycles later.
 
 The abort or reset mark is set 2 cycles after the CTRL write handshake, and the kill vector adds two
-registers and the band or walker one more. A killed forward pass reaches the result queue of the
+registers and the band, walker or lane one more. A killed forward pass reaches the result queue of the
 termination unit 8 cycles after its last token, so an engine that holds nothing ahead of the job offers
-its result about 15 cycles after the request, well inside the 64 cycles of the specification.
+its result about 15 cycles after the request, well inside the 64 cycles of the specification. A job that
+has not started is handed back about 6 cycles after the request.
 
 Profile store
 ~~~~~~~~~~~~~
@@ -317,13 +324,22 @@ Results and completions
 Engine internals
 ~~~~~~~~~~~~~~~~
 
-The lane hands each job to the band controller with its profile header, then streams the job's query-profile
-rows and target symbols, exactly N rows and M symbols, in order. Each stream moves on to the next job as soon
-as the band has taken the last item of the current one, and the band places the next job's first rows and
-symbols in the shadow start band while the current job runs. When the lane holds the next job's data, a job
-that runs to its last step is followed by the next job's step 0 on the next cycle. After a stop the lane
-first drops the rest of the stopped job's streams, and the next job starts once its start band has been
-filled at one row and one symbol per cycle.
+The lane hands each job to the band controller with its profile header and then sends the job's
+query-profile rows and target symbols, exactly N rows and M symbols, in order. The rows and symbols of the
+start band come on the start band streams, and the band places them in the shadow start band while the job
+before runs. The rest come on the main streams. The band takes a start band item in a cycle in which the
+running job takes no item of that stream, and takes none while a tiled job may still fill the array from
+the main streams. Each main stream moves on to the next job as soon as the band has taken the last item
+of the current one.
+
+The first 8 items of each stream after the start band are the lead items. They are read with the start band
+and offered on the main streams as soon as the main streams of the job before have sent or dropped its items,
+so they do not wait for the lane to drop the rest of a stopped job. When the next job's start band is in the
+shadow, its step 0 follows the last step or the stop of the job before on the next cycle. Because the running
+job takes a row or a symbol in almost every cycle, the shadow takes about one item per cycle over both
+streams, and a start band of 32 rows and 33 symbols (band width 64) needs about 66 cycles of the running job
+after its read has returned. Whatever is missing at a stop is taken at one row and one symbol per cycle before
+step 0.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +375,18 @@ filled at one row and one symbol per cycle.
    * - ``lane_tsym_data[4:0]``, ``lane_tsym_error``
      - out
      - next target symbol and its read-error mark
+   * - ``lane_qstart_valid``, ``band_qstart_ready``
+     - out, in
+     - start band row handshake
+   * - ``lane_qstart_data[ROW_W-1:0]``, ``lane_qstart_error``
+     - out
+     - next table row of the start band, and its read-error mark
+   * - ``lane_tstart_valid``, ``band_tstart_ready``
+     - out, in
+     - start band symbol handshake
+   * - ``lane_tstart_data[4:0]``, ``lane_tstart_error``
+     - out
+     - next target symbol of the start band, and its read-error mark
    * - ``band_flush``
      - in
      - the job has stopped, so the lane drops the rest of its streams
@@ -372,11 +400,13 @@ filled at one row and one symbol per cycle.
      - in
      - the first query-profile row and the first target symbol that the restarted streams deliver
 
-After a rewind the lane drops what is left of the running job's streams and delivers its rows from
-``band_rewind_qrow`` and its symbols from ``band_rewind_tsym`` onward, in order, up to N and M or the next
-rewind or flush. The reads of a rewind belong to the running job and go ahead of any read for the next
-job. A bound job that has not started fetches only its start band, and a lane issues a read only when
-reorder-buffer and window space is reserved for its data.
+The start band holds min(N, NUM_CELLS − c) rows and min(M, c + 1) symbols, where c is half the band
+width rounded down, as the band counts them. After a rewind the lane drops what is left of the running
+job's streams, including lead items not yet taken, and delivers its rows from ``band_rewind_qrow`` and its
+symbols from ``band_rewind_tsym`` onward on the main streams, in order, up to N and M or the next rewind or
+flush. The reads of a rewind belong to the running job and go ahead of any main stream read for the next
+job. A bound job that has not started fetches its start band and at most two chunks of the rest of each
+stream, and a lane issues a read only when reorder-buffer and window space is reserved for its data.
 
 The band passes one token per step to the termination unit. The token has no ready, because the
 termination unit takes one per cycle.
@@ -418,12 +448,12 @@ Lane
 ~~~~
 
 ``cln_unpack`` holds two job contexts, the running job and the job bound behind it. A context takes the
-descriptor at binding, copies the header and the table rows of the pinned copy into its half of a local
-table, and then starts its sequence reads. A context is freed when the band holds the job and both of its
-streams have ended. A CIGAR job with N + M − 1 above 1,024 can still be rewound after that, so its context
-is kept until the band flushes it. The band must therefore flush every such job once when it ends, whether
-or not items remain, and it can rewind no other job. With the parameter ``REWIND`` at 0 the lane takes no
-rewind and keeps no context after its streams end.
+descriptor at binding, copies the header and the table rows of the pinned copy into its half of a local table,
+and then starts its sequence reads. A context is freed when the band holds the job and its streams and start
+band streams have ended. A CIGAR job with N + M − 1 above 1,024 can still be rewound after that, so its
+context is kept until the band flushes it. The band must therefore flush every such job once when it ends,
+whether or not items remain, and it can rewind no other job. With the parameter ``REWIND`` at 0 the lane takes
+no rewind and keeps no context after its streams end.
 
 .. list-table::
    :header-rows: 1
@@ -432,11 +462,14 @@ rewind and keeps no context after its streams end.
    * - module
      - contents
    * - ``cln_unpack``
-     - contexts, table copy, stream control, rewind, output queues of 4 items per stream
+     - contexts, table copy, stream control, rewind, lead items, output queues of 4 items per stream and
+       per start band stream
    * - ``cln_unpack_fetch``
-     - chunk state per context and stream, read order, request bookkeeping (8 chunks)
+     - chunk state per context and stream, read order, request bookkeeping (12 reads)
    * - ``cln_unpack_window``
      - one per stream: 4 chunk slots, beat reader, symbol extraction, complement
+   * - ``cln_unpack_start``
+     - one per stream: start band reads, and a window of 2 slots of 4 beats for them
 
 A sequence is read in chunks of 256 bytes counted from its start address, and the last chunk ends at the
 byte that holds the last symbol. A reversed query is read from its top chunk down, and its window reads
@@ -445,9 +478,16 @@ window is free, and the slot stays reserved until its last beat has been read ou
 response beat in every cycle, so it never stalls the read DMA and never leaves data waiting in the
 reorder buffer.
 
-The running job's reads go first, and otherwise the query and the target take turns. A job bound behind
-the running job reads at most the first two chunks that it needs of each stream, which hold its start band
-in every encoding, and reads the rest once it is the running job.
+Each stream's start band unit issues one read per job, in binding order, as soon as the job's header has
+arrived and a slot of its window is free. The read covers the bytes that hold the start band and the lead
+items, at most 72 items and so at most 3 beats, and ends at the last symbol for a reversed query. The unit
+then extracts the jobs one at a time in the same order, and a job dropped after its read was issued is
+still started so that its slot is released. Start band reads go first, then the running job's reads,
+and otherwise the query and the target take turns. A job bound behind the running job reads at most the
+first two chunks of the rest of each stream and reads the remainder once it is the running job. The main
+streams of a job begin after its lead items, and a main stream offers no item of a job until the start
+band unit has finished with that job. The start band rows are looked up in the table in cycles that the
+main query stream leaves free.
 
 A rewind is taken while no earlier rewind is still clearing, and the band never raises ``band_flush`` in
 the cycle of a rewind. Both windows and output queues are then cleared, and every chunk already asked for
