@@ -34,8 +34,8 @@ block is written in Verilog-2005 with SystemVerilog checkers.
   complement of the query.
 - Engines of 64 cells that keep H, I and D as 9-bit residues, with a 24-bit residue beside the loop, so
   every local score the interface accepts is exact, and 32-bit absolute scores rebuilt per step. Static and
-  adaptive steering with the edge clamps of the specification, and the next job's start band preloaded
-  while the current job runs.
+  adaptive steering with the edge clamps of the specification, and the next job's start band read on its
+  own and preloaded while the current job runs.
 - Global, semi-global extension and local modes with Z-drop, the minimum score and early rejection over two
   consecutive steps.
 - CIGAR output at any length: a two-ended pointer store of two 1R1W banks per engine, a walker that
@@ -104,18 +104,18 @@ default build (four engines of 64 cells).
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle memory latency | 500 cycles or fewer | 414 cycles | `make test` (`test_latency`) |
-| throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 88.0% (15,001,600 cell updates in 66,628 cycles) | `make test` (`test_throughput`) |
+| doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle memory latency | 500 cycles or fewer | 420 cycles | `make test` (`test_latency`) |
+| throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 87.7% (15,001,600 cell updates in 66,820 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
 | backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,348 cycles over 53 tiles (1,213 to 8,866, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
-| share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for sequence data, idle | | 97.4%, 1.1%, 0.4 to 0.5%, 0.4 to 0.5% on each engine | `make test` (`test_throughput`) |
-| job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 45 cycles on all 28 switches | `make test` (`test_job_switch_after_stop`, known issue) |
+| share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for main stream data, other (the start band among them), idle | | 97.1%, 1.0%, 0.0%, 1.1 to 1.4%, 0.4 to 0.7% on each engine | `make test` (`test_throughput`) |
+| job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 1 to 42 cycles, median 11.5, 8 of 28 switches in 1 cycle | `make test` (`test_job_switch_after_stop`, known issue) |
 | queue abort, request to the engine's result for its running job, in the forward pass of 20,000 x 20,000 score-only and 3,000 x 3,000 CIGAR jobs and in a held walk of 1,018 steps | 64 cycles | 14, 14 and 10 cycles (asserted) | `make test` (`test_abort_running`) |
 | queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 119 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
-| queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 4,036, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
+| queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,049, 25, 25, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 | mutants of the rows run at the top level | killed or waived | 15 killed, 4 proved equivalent with eqy, 2 waived, 2 survived | `dv/mutants/run.py` on each row |
@@ -173,15 +173,16 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   the rest goes was not measured.
 - No test parks an engine during a backward pass, so the bound of a park that meets one (the walk's
   remaining cycles plus 32) is not measured, and no test makes a park meet the lane rewind of a tiled job.
-- After a job that stops early (Z-drop or rejection), the next job's step 0 comes about 45 cycles after the
-  stop. The lane first drops the rest of the stopped job's streams and then fills the next job's start band
-  at one row and one symbol per cycle. `test_job_switch_after_stop` fails and is listed in `KNOWN_FAIL`.
+- After a job that stops early (Z-drop or rejection), the next job's step 0 comes 1 to 42 cycles after the
+  stop in `test_job_switch_after_stop` (median 11.5). The next job is bound only when the job before the
+  stopped one leaves the lane, and at a read latency of 200 its start band returns about 250 cycles later.
+  The shadow then takes about one item per cycle over both streams, because the array has one row input and
+  one symbol input for the running job and the shadow, so a job that stops within about 66 cycles of that
+  return leaves the rest of the start band to be taken after the stop. The test fails and is listed in
+  `KNOWN_FAIL`.
 - Between CIGAR jobs the next job's step 0 comes 9 cycles after the last step, because the band waits for
   the previous job's result to reach the traceback unit before it starts a job at the other store end
   (`tb_start_ok`). Score-only jobs switch in 1 cycle.
-- A job of an aborted or reset queue that is bound to an engine behind a job of another queue is stopped
-  only at its own step 0, so the abort or reset waits for the job ahead of it (4,036 cycles in the bound
-  stage of `test_queue_reset_every_stage`, behind a 2,000 x 2,000 job).
 - With every engine parked, one queue holds at most 19 jobs in flight, not 32. The specification does not
   state this limit.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
