@@ -1,0 +1,210 @@
+module cln_unpack_start (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         read_load,
+    input  wire [ 63:0] read_addr,
+    input  wire [ 15:0] read_len,
+    input  wire [  6:0] read_count,
+    input  wire [  1:0] read_off,
+    input  wire [  1:0] read_width,
+    input  wire         read_reverse,
+    output wire         start_req_valid,
+    input  wire         start_req_take,
+    output wire [ 63:0] start_req_addr,
+    output wire [  6:0] start_req_len,
+    output wire         start_win_slot,
+    input  wire         job_load,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the low bits place the span of a reversed query within its bytes
+    input  wire [ 15:0] job_len,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  6:0] job_count,
+    input  wire [  1:0] job_off,
+    input  wire [  1:0] job_width,
+    input  wire         job_reverse,
+    input  wire         job_drop,
+    input  wire         fetch_wr_valid,
+    input  wire         fetch_wr_slot,
+    input  wire [  1:0] fetch_wr_beat,
+    input  wire [255:0] fetch_wr_data,
+    input  wire         fetch_wr_error,
+    input  wire         fetch_wr_last,
+    input  wire         sym_credit,
+    output wire         start_sym_want,
+    output wire         start_sym_valid,
+    output wire [  4:0] start_sym_data,
+    output wire         start_sym_error,
+    output wire         start_done
+);
+
+  localparam [1:0] WIDTH_BYTE = 2'd2;
+
+  // a job's read is issued ahead of its extraction, so each side works out the span on its own
+
+  // read side, four stages
+  reg  [63:0] rd_addr_q;
+  reg  [15:0] rd_len_q;
+  reg  [ 6:0] rd_count_q;
+  reg  [ 1:0] rd_off_q;
+  reg  [ 1:0] rd_width_q;
+  reg         rd_reverse_q;
+  reg  [ 4:0] rd_setup_q;
+  reg  [16:0] rd_low_field_q;
+  reg  [ 6:0] rd_span_field_q;
+  reg  [15:0] rd_byte_lo_q;
+  reg  [32:0] rd_addr_low_q;
+  reg  [63:0] rd_req_addr_q;
+  reg  [ 6:0] rd_req_len_q;
+
+  wire [ 1:0] rd_shift = WIDTH_BYTE - rd_width_q;
+  wire [ 1:0] rd_mask = (rd_shift == 2'd2) ? 2'b11 : (rd_shift == 2'd1) ? 2'b01 : 2'b00;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a protein query is never reversed
+  wire [16:0] rd_low_byte = rd_low_field_q >> rd_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 6:0] rd_span_byte = rd_span_field_q >> rd_shift;
+
+  always @(posedge clk) begin
+    if (read_load) begin
+      rd_addr_q    <= read_addr;
+      rd_len_q     <= read_len;
+      rd_count_q   <= read_count;
+      rd_off_q     <= read_off;
+      rd_width_q   <= read_width;
+      rd_reverse_q <= read_reverse;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_setup_q <= 5'd0;
+    end else if (read_load) begin
+      rd_setup_q <= 5'b00001;
+    end else if (start_req_take) begin
+      rd_setup_q <= 5'd0;
+    end else if (!rd_setup_q[4]) begin
+      rd_setup_q <= {rd_setup_q[3:0], 1'b0};
+    end
+  end
+
+  // a reversed query starts at its last symbol, so the read ends there
+  always @(posedge clk) begin
+    if (rd_setup_q[0]) begin
+      rd_low_field_q <= {15'd0, rd_off_q} + {1'b0, rd_len_q} - {10'd0, rd_count_q};
+    end
+    if (rd_setup_q[1]) begin
+      rd_span_field_q <= rd_reverse_q ? rd_count_q - 1'b1 + {5'd0, rd_low_field_q[1:0] & rd_mask} :
+          {5'd0, rd_off_q} + rd_count_q - 1'b1;
+      rd_byte_lo_q <= rd_reverse_q ? rd_low_byte[15:0] : 16'd0;
+    end
+    if (rd_setup_q[2]) begin
+      rd_addr_low_q <= {1'b0, rd_addr_q[31:0]} + {17'd0, rd_byte_lo_q};
+      rd_req_len_q  <= rd_span_byte + 1'b1;
+    end
+    if (rd_setup_q[3]) begin
+      rd_req_addr_q <= {rd_addr_q[63:32] + {31'd0, rd_addr_low_q[32]}, rd_addr_low_q[31:0]};
+    end
+  end
+
+  wire win_free;
+
+  assign start_req_valid = rd_setup_q[4] && win_free;
+  assign start_req_addr  = rd_req_addr_q;
+  assign start_req_len   = rd_req_len_q;
+
+  // extraction side, two stages
+  reg  [1:0] ex_len_q;
+  reg  [6:0] ex_count_q;
+  reg  [1:0] ex_off_q;
+  reg  [1:0] ex_width_q;
+  reg        ex_reverse_q;
+  reg  [1:0] ex_setup_q;
+  reg  [6:0] ex_span_field_q;
+
+  wire [1:0] ex_shift = WIDTH_BYTE - ex_width_q;
+  wire [1:0] ex_mask = (ex_shift == 2'd2) ? 2'b11 : (ex_shift == 2'd1) ? 2'b01 : 2'b00;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the beat of the span's last byte is needed
+  wire [6:0] ex_span_byte = ex_span_field_q >> ex_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the read is already out, so a dropped job still starts and its window releases the slot
+  wire       win_start = ex_setup_q[1];
+  wire [1:0] ex_low_field = ex_off_q + ex_len_q - ex_count_q[1:0];
+  wire       win_done;
+
+  always @(posedge clk) begin
+    if (job_load) begin
+      ex_len_q     <= job_len[1:0];
+      ex_count_q   <= job_count;
+      ex_off_q     <= job_off;
+      ex_width_q   <= job_width;
+      ex_reverse_q <= job_reverse;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_setup_q <= 2'd0;
+    end else if (job_load) begin
+      ex_setup_q <= 2'b01;
+    end else begin
+      ex_setup_q <= {ex_setup_q[0], 1'b0};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex_setup_q[0]) begin
+      ex_span_field_q <= ex_reverse_q ? ex_count_q - 1'b1 + {5'd0, ex_low_field & ex_mask} :
+          {5'd0, ex_off_q} + ex_count_q - 1'b1;
+    end
+  end
+
+  wire [6:0] ex_first_field = ex_reverse_q ? ex_span_field_q : {5'd0, ex_off_q};
+  wire [1:0] ex_first_beat = ex_reverse_q ? ex_span_byte[6:5] : 2'd0;
+  wire [1:0] ex_last_beat = ex_reverse_q ? 2'd0 : ex_span_byte[6:5];
+
+  assign start_done = !(|ex_setup_q) && win_done;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the start window is never cleared
+  wire win_clear_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cln_unpack_window #(
+      .SLOTS      (2),
+      .SLOT_W     (1),
+      .CHUNK_BEATS(4),
+      .BEAT_SEL_W (2)
+  ) u_win (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .win_free       (win_free),
+      .win_alloc_slot (start_win_slot),
+      .fetch_alloc    (start_req_take),
+      .fetch_wr_valid (fetch_wr_valid),
+      .fetch_wr_slot  (fetch_wr_slot),
+      .fetch_wr_beat  (fetch_wr_beat),
+      .fetch_wr_data  (fetch_wr_data),
+      .fetch_wr_error (fetch_wr_error),
+      .fetch_wr_last  (fetch_wr_last),
+      .win_clear      (1'b0),
+      .job_start      (win_start),
+      .job_first_beat ({10'd0, ex_first_beat}),
+      .job_last_beat  ({10'd0, ex_last_beat}),
+      .job_first_field(ex_first_field),
+      .job_count      ({9'd0, ex_count_q}),
+      .job_width      (ex_width_q),
+      .job_reverse    (ex_reverse_q),
+      .job_complement (ex_reverse_q),
+      .job_drop       (job_drop),
+      .job_issued     (9'd1),
+      .sym_credit     (sym_credit),
+      .win_sym_want   (start_sym_want),
+      .win_sym_valid  (start_sym_valid),
+      .win_sym_data   (start_sym_data),
+      .win_sym_error  (start_sym_error),
+      .win_done       (win_done),
+      .win_clear_done (win_clear_done)
+  );
+
+endmodule
