@@ -61,8 +61,8 @@ about seven minutes, and no task takes more than about two. The runs are kept in
        chunk, and is 256 bytes long except the last one of the sequence. A request holds its address and
        length until taken. A read of the job behind the running one is issued only while the running job
        has no read ready, and only for the first two chunks of the stream. Every read reserves a free
-       slot of its own stream's window. Every response beat is taken and belongs to one of at most 8
-       chunks in flight.
+       slot of its own stream's window. Every response beat is taken and belongs to one of at most 12
+       reads in flight. The start band reads of the lane's start windows are tied off and must stay idle.
      - k-induction (``smtbmc bitwuzla``, depth 3), unbounded
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.

@@ -287,6 +287,19 @@ module cln_disp_formal (
   assign release_watch = wr_release_valid && wr_release_tag == watch_q;
   assign back_watch = back[watch_q];
 
+  // a handed-back job completed by the dispatcher keeps its pin until its release, off every engine
+  logic ret_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_done_q <= 1'b0;
+    end else if (cpl_watch && life_q == TAG_BACK) begin
+      ret_done_q <= 1'b1;
+    end else if (release_watch) begin
+      ret_done_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       life_q     <= TAG_FREE;
@@ -316,7 +329,11 @@ module cln_disp_formal (
       if (bind_watch && life_q != TAG_BACK) begin
         assert (life_q == TAG_FETCHED && !pinned_q && disp_pin_valid);
       end
-      if (cpl_watch) assert (life_q == TAG_FETCHED);
+      // a handed-back job of an aborted or reset queue completes from the dispatcher
+      if (cpl_watch) begin
+        assert (life_q == TAG_FETCHED || (life_q == TAG_BACK &&
+                (u_disp.disp_tag_abort_q[watch_q] || u_disp.disp_tag_squash_q[watch_q])));
+      end
       assert (!(bind_watch && cpl_watch));
       assert (u_disp.disp_tag_busy_q[watch_q] == (life_q != TAG_FREE));
     end
@@ -505,7 +522,8 @@ module cln_disp_formal (
         assert (pin_copy_q == {watch_entry[JOB_SLOT_LSB+:3], watch_entry[JOB_W]} &&
                 pin_gen_q == watch_entry[JOB_W+1+:16]);
       end
-      if (life_q == TAG_HANDED) assert (on_engine_q[watch_q] == pinned_q);
+      if (life_q == TAG_HANDED) assert (on_engine_q[watch_q] == (pinned_q && !ret_done_q));
+      if (ret_done_q) assert (life_q == TAG_HANDED && pinned_q);
       if (life_q == TAG_BACK) assert (pinned_q);
       assert (!(u_disp.disp_tag_back_q[watch_q] && u_disp.disp_ret_valid_q && ret_tag_q == watch_q));
       assert ((life_q == TAG_BACK) ==

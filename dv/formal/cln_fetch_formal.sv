@@ -47,6 +47,24 @@ module cln_fetch_formal (
   logic [ 19:0] eng_rdma_req_len;
   logic         eng_rdma_rsp_ready;
 
+  // the start band reads of the lane's start windows are left out, so their ports stay idle
+  logic         qs_req_take;
+  logic         ts_req_take;
+  logic         fetch_qs_wr_valid;
+  logic         fetch_ts_wr_valid;
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!qs_req_take && !ts_req_take && !fetch_qs_wr_valid && !fetch_ts_wr_valid);
+      for (int entry = 0; entry < 12; entry++) begin
+        if (5'((entry >= u_fetch.u_book.fifo_rd_ptr) ? entry - u_fetch.u_book.fifo_rd_ptr :
+                entry + 12 - u_fetch.u_book.fifo_rd_ptr) < 5'(u_fetch.book_count)) begin
+          assert (!u_fetch.u_book.fifo_array[entry][3]);
+        end
+      end
+    end
+  end
+
   cln_unpack_fetch #(
       .SLOTS     (4),
       .SLOT_W    (2),
@@ -78,8 +96,20 @@ module cln_fetch_formal (
       .t_win_free        (t_win_free),
       .t_win_slot        (t_win_slot),
       .t_win_alloc       (t_win_alloc),
+      .qs_req_valid      (1'b0),
+      .qs_req_addr       (64'd0),
+      .qs_req_len        (7'd0),
+      .qs_win_slot       (1'b0),
+      .qs_req_take       (qs_req_take),
+      .ts_req_valid      (1'b0),
+      .ts_req_addr       (64'd0),
+      .ts_req_len        (7'd0),
+      .ts_win_slot       (1'b0),
+      .ts_req_take       (ts_req_take),
       .fetch_q_wr_valid  (fetch_q_wr_valid),
       .fetch_t_wr_valid  (fetch_t_wr_valid),
+      .fetch_qs_wr_valid (fetch_qs_wr_valid),
+      .fetch_ts_wr_valid (fetch_ts_wr_valid),
       .fetch_wr_slot     (fetch_wr_slot),
       .fetch_wr_beat     (fetch_wr_beat),
       .fetch_wr_data     (fetch_wr_data),
@@ -280,11 +310,14 @@ module cln_fetch_formal (
     if (rst_n) begin
       assert (eng_rdma_rsp_ready == run_q);
       if (rdma_rsp_valid && eng_rdma_rsp_ready) assert (u_fetch.book_valid);
-      assert (u_fetch.book_count <= 4'd8);
+      assert (u_fetch.book_count <= 4'd12);
       assert (6'(open_q) + 6'(eng_rdma_req_valid) == 6'(u_fetch.book_count));
-      assert (u_fetch.book_count ==
-              4'(3'(u_fetch.u_book.fifo_wr_ptr - u_fetch.u_book.fifo_rd_ptr)) ||
-              (u_fetch.book_count == 4'd8 && u_fetch.u_book.fifo_wr_ptr == u_fetch.u_book.fifo_rd_ptr));
+      // the bookkeeping queue holds 12 entries, so its pointers wrap at 12
+      assert (u_fetch.book_count == ((u_fetch.u_book.fifo_wr_ptr >= u_fetch.u_book.fifo_rd_ptr) ?
+              4'(u_fetch.u_book.fifo_wr_ptr - u_fetch.u_book.fifo_rd_ptr) :
+              4'(u_fetch.u_book.fifo_wr_ptr + 4'd12 - u_fetch.u_book.fifo_rd_ptr)) ||
+              (u_fetch.book_count == 4'd12 && u_fetch.u_book.fifo_wr_ptr == u_fetch.u_book.fifo_rd_ptr));
+      assert (u_fetch.u_book.fifo_wr_ptr < 4'd12 && u_fetch.u_book.fifo_rd_ptr < 4'd12);
     end
   end
 

@@ -231,4 +231,5 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - The proofs of `make formal` leave the engines out and check the dispatcher, the writer and the sequence
   fetch each on its own. The writer's cover task fixes the data fields that no assertion reads, and it shows
   an intake after a payload write and a release after an entry write in separate traces, because one trace of
-  both (18 cycles) does not finish within the 300 s limit.
+  both (18 cycles) does not finish within the 300 s limit. The sequence fetch proof ties off the start band
+  read ports, so the start band reads are checked only by simulation.
