@@ -326,7 +326,7 @@ module cln_band #(
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
   // a cigar job waits for its end of the store, and for the first row of the cigar job before it
   wire store_ok = !nj_cigar_q || nj_tiled_q || (tb_start_ok && !tb_pend_q);
-  wire load_gate = !disp_park && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
+  wire load_gate = !disp_park && !nj_kill_q && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
   wire start_run = nj_valid_q && load_gate;
   wire start_empty = nj_kept && nj_refuse_q && credit_ok && !cj_active_q && bwd_idle;
   wire job_start = start_run || start_empty;
@@ -357,8 +357,8 @@ module cln_band #(
   assign arr_fill = bwd_fill && fill_ok;
   wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
 
-  assign band_qrow_ready = !band_flush && ((arr_adv && row_need) || (arr_fill && fill_row_in));
-  assign band_tsym_ready = !band_flush && ((arr_adv && sym_need) || (arr_fill && fill_sym_in));
+  assign band_qrow_ready   = !band_flush && ((arr_adv && row_need) || (arr_fill && fill_row_in));
+  assign band_tsym_ready   = !band_flush && ((arr_adv && sym_need) || (arr_fill && fill_sym_in));
   assign band_qstart_ready = shadow_row_want;
   assign band_tstart_ready = shadow_sym_want;
   wire shadow_row_take = shadow_row_want && lane_qstart_valid;
