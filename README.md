@@ -114,7 +114,7 @@ default build (four engines of 64 cells).
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 87.7% (15,001,600 cell updates in 66,820 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
-| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,336 cycles over 53 tiles (1,205 to 8,831, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
+| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,332 cycles over 53 tiles (1,207 to 8,856, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
 | share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for main stream data, other (the start band among them), idle | | 97.1%, 1.0%, 0.0%, 1.1 to 1.4%, 0.4 to 0.7% on each engine | `make test` (`test_throughput`) |
@@ -128,7 +128,7 @@ default build (four engines of 64 cells).
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 | mutants of the rows run at the top level | killed or waived | 15 killed, 5 proved equivalent with eqy, 2 waived, 1 survived | `dv/mutants/run.py` on each row |
-| synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
+| synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, run on the RTL before the step-control copies and the start band streams | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 | worst setup slack (WC) after placement and after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the single-tile traceback unit | 0 ps or more | -524.2 ps after detailed placement (input `disp_park` into a cell register), +0.08 ps after the repair in clock tree synthesis, which then stopped when detailed placement failed (DPL-0036) after 17,229 hold buffers were inserted | `make pnr`, placement and CTS stages |
 | cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 2,197,251 instances, 258,494 of them flip-flops | `make synth` |
@@ -177,7 +177,7 @@ cell suffix.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The backward pass takes a median of 1,336 cycles per tile of 1,024 steps at a read latency of 100
+- The backward pass takes a median of 1,332 cycles per tile of 1,024 steps at a read latency of 100
   cycles. Besides the 1,024 steps, 64 cycles of fill and 3 of load, restore and rewind, about 250 cycles go
   to the lane's refetch of the tile's start band. The first chunks arrive about 150 cycles after the
   rewind. When the start band spans two chunks of each stream, as at most tiles of `test_tiled_cigar`, the
