@@ -595,9 +595,9 @@ The job then leaves its engine with its result marked ``ABORTED``, behind at mos
 ahead of it on the same engine. An aborted job gets its one ``ABORTED`` completion, and a job of a reset
 queue is released without a write. In a backward pass the recompute ends once the checkpoint load or the
 refetch of a start band in progress is complete, and the reads of that refetch count as reads already
-issued. A job of the queue that is bound to an engine but has not started is
-stopped at its step 0, so it waits for the job ahead of it on that engine. Jobs of other queues on the
-engine are not affected.
+issued. A job of the queue that is bound to an engine but has not started is handed back by the engine
+within the same 64 cycles and completes from the dispatcher, so it does not wait for the job ahead of it.
+Jobs of other queues on the engine are not affected.
 
 A completion entry whose write returns an error sets the queue's fatal bit and ``IRQ_STATUS[10]``. The
 tail still moves past that entry, and ``COUNT`` and coalescing do not count it. A fatal
