@@ -98,10 +98,12 @@ the flops that have no reset starting at zero.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
-A local run of `.ci/run` from a clean clone, on 8 cores with an empty home directory and a layout running
-beside it, passed every stage (lint, elab, formal, the model self-tests, the unit testbenches, the top-level
-suite, the reduced builds' tests and the mutant rows of the read DMA and array) in 2,681 seconds, about 45
-minutes.
+A local run of `.ci/run` from a clean clone, on 8 cores with an empty home directory, passed every stage
+(lint, elab, formal, the model self-tests, the unit testbenches, the top-level suite, the reduced builds'
+tests and the mutant rows of the read DMA and array) in 3,386 seconds, about 56 minutes, with a layout and a
+second full test run beside it. That run was made on the main line just before the lane's start band streams
+were merged. For the merge itself, `make lint`, `make elab`, `make formal` and every suite of `dv/run.py` were
+run separately and passed.
 
 ## Measured results
 
