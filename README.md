@@ -132,7 +132,7 @@ default build (four engines of 64 cells).
 | mutants of the rows run at the top level | killed or waived | 15 killed, 5 proved equivalent with eqy, 2 waived, 1 survived | `dv/mutants/run.py` on each row |
 | synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, run on the RTL before the step-control copies and the start band streams | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
-| worst setup slack (WC) after placement and after clock tree synthesis, and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the multi-tile traceback unit before the step-control copies and the registered park | 0 ps or more | -311.15 ps after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps setup and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data) | `make pnr`, placement and CTS stages |
+| worst setup slack (WC) after placement and after clock tree synthesis, and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the multi-tile traceback unit before the step-control copies and the registered park | 0 ps or more | -311.15 ps after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps setup and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data), +0.54 ps setup and 0 ps total negative slack after global routing (period 2,079.5 ps) | `make pnr`, placement, CTS and global route stages |
 | cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 2,197,251 instances, 258,494 of them flip-flops | `make synth` |
 | area of the full top before placement | | 390,473 µm², of which 106,697 µm² is macros | `make synth` |
 | memory macros of the full top | | 217 (12 `fakeram7_256x256`, 16 `fakeram7_64x256`, 132 `fakeregfile_128x64` and 57 `fakeregfile_64x64`) | `make synth` |
@@ -213,7 +213,7 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - `make pnr` has not produced a routed engine. Its last run, on the engine with the multi-tile traceback unit
   and before the step-control copies and the registered park, met setup and hold after clock tree synthesis
   but failed setup by 311.15 ps after detailed placement, on the path from the input `disp_park` into a cell
-  register. Routing had not finished when this landed. The engine with the step-control copies has not been
+  register. After global routing setup was met by 0.54 ps. Detailed routing had not finished when this landed. The engine with the step-control copies has not been
   laid out. The run leaves hold at the engine's ports to the top (`syn/pnr/constraint.sdc`).
 - One of the 22 mutant rows run at the top level survives (m32). Row m32 flips a lane's preference between its
   query and target reads, which moves the tests' timing by a few cycles only, and the interface does not
