@@ -77,7 +77,7 @@ write that are accepted in the same cycle are ordered read first. Fields not lis
    * - 0x000
      - ``VERSION``
      - RO
-     - 0x00010000
+     - [31:16] major release, [15:0] minor release, 0x00010000 for release 1.0
    * - 0x004
      - ``BUILD``
      - RO

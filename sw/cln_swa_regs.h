@@ -35,6 +35,11 @@
 #define CLN_QREG_COAL          0x2Cu
 #define CLN_QREG_COUNT         0x30u
 
+/* version */
+#define CLN_VERSION_MAJOR(v)   (((v) >> 16) & 0xFFFFu)
+#define CLN_VERSION_MINOR(v)   ((v) & 0xFFFFu)
+#define CLN_VERSION_1_0        0x00010000u
+
 /* build */
 #define CLN_BUILD_TRACEBACK    (1u << 0)
 #define CLN_BUILD_PROTEIN      (1u << 1)

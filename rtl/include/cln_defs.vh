@@ -15,6 +15,7 @@ localparam CLN_HAS_ADAPTIVE = 0;
 localparam CLN_HAS_ADAPTIVE = 1;
 `endif
 
+// release 1.0
 localparam CLN_VERSION = 32'h0001_0000;
 
 // block sizes
