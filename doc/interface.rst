@@ -172,7 +172,7 @@ Queue q has its registers at 0x100 + 0x40·q.
    * - 0x18
      - ``SQ_HEAD``
      - RO
-     - [15:0] index of the next descriptor whose data has not yet arrived
+     - [15:0] index of the next descriptor whose data the dispatcher has not yet taken
    * - 0x1C
      - ``CQ_HEAD``
      - RW
@@ -210,7 +210,8 @@ Rings
 A submission ring holds 2^n descriptors of 64 bytes. The host writes descriptors at the tail and then
 writes ``SQ_TAIL``. The ring is empty when ``SQ_HEAD`` equals ``SQ_TAIL`` and holds at most 2^n − 1
 descriptors. A descriptor slot may be reused once ``SQ_HEAD`` has passed it, because ``SQ_HEAD`` advances
-only when the descriptor's data has arrived in the block.
+only when the dispatcher takes the descriptor's data. This can be well after the data has crossed the read
+data channel, because the read DMA keeps it in its reorder buffer while the dispatcher has no room.
 
 A completion ring holds 2^m entries of 32 bytes. The block writes an entry at ``CQ_TAIL`` and advances
 ``CQ_TAIL`` when the entry's write response returns. Bit 255 of an entry is its phase. The phase is 1 on
@@ -607,8 +608,9 @@ Parking
 -------
 
 Setting ``ENG_PARK[n]`` stops engine n from taking new jobs. Every job bound to the engine that has not
-reached its step 0 is handed back to the dispatcher and runs on another engine, with the tag, pin, copy and
-generation of its first binding, and reads its sequences again there. Its completion entry names the
+reached its step 0 is handed back to the dispatcher and is bound again to an engine that is not parked
+(the same engine, once it is unparked), with the tag, pin, copy and generation of its first binding, and
+reads its sequences again there. Its completion entry names the
 engine that ran it. A handed-back job waits while every engine is parked. ``ENG_STATUS[n]`` sets when the
 engine holds no job, within the remaining cycles of its running job plus 32. Clearing the bit unparks the
 engine.
