@@ -6,7 +6,7 @@ SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
 TEST_MODULE = ("test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,"
-               "test_park_tiles,test_coverage_gaps")
+               "test_park_tiles,test_coverage_gaps,test_handback")
 TIMEOUT_S = 5400
 # the top tests run in this many simulator processes side by side
 SHARDS = 8
@@ -20,4 +20,5 @@ KNOWN_FAIL = [
     "test_job_switch_after_stop",
     "test_abort_at_rewind",
     "test_reset_at_rewind",
+    "test_parked_queue_in_flight",
 ]
