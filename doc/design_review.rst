@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the plan.
 Each row below is a case that broke the plan, the fix now in the design or the reason for none, and the test
-or run that covers it. A cover marked planned is specified in the test plan but does not pass yet. The
+or run that covers it. Every test named runs in ``make test`` and passes. A name that starts with ``tb.`` is
+a test of the traceback unit's testbench. The proofs named run in ``make formal``, which ``make ci`` runs
+beside ``make test``. A cover marked planned is specified in the test plan but does not pass yet, and the
 known-issues list in the README carries every such row.
 
 .. list-table::
@@ -29,7 +31,7 @@ known-issues list in the README carries every such row.
      - high
      - Banks are 1R1W, 256 words of 512 bits, two rows per word, alternating between banks. Move bits sit in
        a separate 1,024-entry register array.
-     - ``test_throughput`` (88% of peak), ``tb.test_walker_rate`` (at least 1.9 moves per cycle)
+     - ``test_throughput`` (87.7% of peak), ``tb.test_walker_rate`` (at least 1.9 moves per cycle)
    * - R3
      - A job handed back by a park is bound to another engine and pins the slot's new copy, so the old copy
        never drains or the job runs under the wrong generation.
@@ -37,10 +39,10 @@ known-issues list in the README carries every such row.
      - A job pins once, at its first binding, and keeps pin, copy and generation when handed back.
      - ``test_park_handback_keeps_pin`` (a job bound behind a long one, its copy swapped to the shadow by a
        commit, is handed back and completes on another engine under generation 1),
-       ``test_reconfiguration`` (every park within its bound, but a known failure on its commit mix),
-       ``cln_tag_checker`` (a handed-back tag is bound again without a pin), and ``cln_disp_tags`` and
-       ``cln_prof_pins`` of ``make formal`` (one pin per issue, released on the copy it took, counts
-       conserved)
+       ``test_reconfiguration`` (50 parks of random engines during 200 commits, every park within its
+       bound and no pin left at the end), ``cln_tag_checker`` in every top-level test (a handed-back tag is
+       bound again without a pin), and ``cln_disp_tags`` and ``cln_prof_pins`` of ``make formal`` (one pin
+       per issue, released on the copy it took, counts conserved)
    * - R4
      - A queue reset is acknowledged while a job and a descriptor read of the queue are in flight, which
        later write into the new ring or leak a tag and a pin.
@@ -85,7 +87,7 @@ known-issues list in the README carries every such row.
      - high
      - The band slides along the last query row, and the next job's start band is preloaded so a switch
        costs no fill cycles.
-     - ``test_throughput`` (88% of peak), ``test_job_switch``
+     - ``test_throughput`` (87.7% of peak), ``test_job_switch``
    * - R10
      - A tiled CIGAR job whose optimal path misses a restart cell scores lower than the unbanded optimum
        although the band covered that path.

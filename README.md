@@ -200,10 +200,17 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - Between CIGAR jobs the next job's step 0 comes 9 cycles after the last step, because the band waits for
   the previous job's result to reach the traceback unit before it starts a job at the other store end
   (`tb_start_ok`). Score-only jobs switch in 1 cycle.
-- With every engine parked, one queue holds at most 19 jobs in flight, not 32. The specification does not
-  state this limit.
+- With every engine parked, one queue holds at most 19 jobs in flight, not the 32 of the specification's
+  shared job tags, and the specification states no other limit. `test_parked_queue_in_flight` fails on it
+  and is listed in `KNOWN_FAIL`. In that state `SQ_HEAD` stays at 3, although the descriptor reads of 13
+  descriptors have been answered on `m_axi`.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
-  dropped there.
+  dropped there, so the job's sequences are read twice. `test_park_handback_reads_in_flight` (200-cycle read
+  latency, 10% backpressure) shows that they never reach a later job on that engine. Of its 30 parks, 15 met
+  reads in flight, in 4 of them another job on the parked engine began reading before the last of those reads
+  was answered, and every job matched the model. When the park is cleared at once, a handed-back job can be
+  bound again to the engine that handed it back, although the specification says that it runs on another
+  engine.
 - The synthesized full top meets 2,080 ps before placement, with an ideal clock and no wire parasitics.
   Its closest engine paths are the band maximum to the band's next move (+108.5 ps) and the band's
   pointer rows to the walker's row store (+158.6 ps). Whether the engine meets 480 MHz is open until the
