@@ -99,7 +99,8 @@ def park_round(env, reads, engine, other, request, unpark, ahead, bound, waiting
     env.check(again or not unstarted, f"the job bound to engine {engine} had not started at the park at cycle "
               f"{request}, but its sequences were not read again")
     after = [job for job in waiting if job.entry["engine"] == engine]
-    stale = [read.answered for read in flying if read.answered > unpark] if after else []
+    answers = [env.cycle if read.answered is None else read.answered for read in flying]
+    stale = [cycle for cycle in answers if cycle > unpark] if after else []
     firsts = [reads.first(job, request) for job in after]
     next_read = min((cycle for cycle in firsts if cycle is not None), default=None)
     return {"flying": len(flying), "again": again, "stale": len(stale),
