@@ -5,8 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the r
 Each row below is a case that broke the plan, the fix now in the design or the reason for none, and the test
 or run that covers it. Every test named runs in ``make test`` and passes. A name that starts with ``tb.`` is
 a test of the traceback unit's testbench. The proofs named run in ``make formal`` and pass, and ``make ci``
-runs that target beside ``make test``. A cover marked planned is specified in the test plan but does not pass yet, and the
-known-issues list in the README carries every such row.
+runs that target beside ``make test``. A cover marked planned is specified in the test plan but does not
+pass yet, and the known-issues list in the README carries every such row.
 
 .. list-table::
    :header-rows: 1
