@@ -7,6 +7,81 @@ job-tag and pin bookkeeping and of the lane's sequence reads. The proofs cover w
 least often: a tag or a pin lost or counted twice, a profile copy changed while a job holds it, a payload
 write still in flight when its job completes, and a read issued out of turn.
 
+Top-level testbench
+-------------------
+
+The top-level tests in ``dv/tests`` run ``cln_top`` from its two AXI ports. ``env.py`` holds the clock,
+the reset, the register master, host memory and the memory port, and ``driver.py`` holds the host
+(``Host``), which writes descriptors, rings doorbells, consumes the completion rings and compares every
+completion and CIGAR buffer with the reference model.
+
+Host memory is a ``MemoryRegion`` of cocotbext-axi of 16 MiB, registered at 0x4_FF80_0000 in an
+``AddressSpace`` of 64-bit addresses and filled with random bytes drawn from the test's seed. The
+testbench decides from the address space whether an access lies inside host memory. Buffers are placed by
+the testbench's own allocator (``Memory.alloc``), which leaves 64 guard bytes before each buffer and can
+start it at any byte, because the tests place sequences at every byte offset and alignment. The buddy
+allocator of cocotbext-axi would round every buffer up to an aligned power of two.
+
+The register port ``s_axil`` is driven by ``AxiLiteMaster`` of cocotbext-axi. ``test_lite_split_write``
+holds one of its write channels with the channel's pause so that the address and data arrive apart, and
+``test_lite_response_backpressure`` stretches its B and R channels with pause generators. ``LiteWatch`` only
+samples the handshakes to time them.
+
+Memory port
+~~~~~~~~~~~
+
+The memory port ``m_axi`` is answered by the testbench's own front end (``MemoryPort``), which reads and
+writes the memory region above. Its settings are arguments of ``testcase``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - setting
+     - default
+     - behaviour
+   * - ``read_latency``
+     - 100 cycles
+     - First beat of a read burst no earlier than this many cycles after its address handshake.
+   * - ``jitter``
+     - 16 cycles
+     - Random extra read latency, from 0 up to this value, drawn per burst.
+   * - ``reorder``
+     - on
+     - A random burst among those whose latency has passed sends the next beat. Off, the oldest one does.
+   * - ``interleave``
+     - off
+     - Beats of different bursts may alternate. Off, a burst that has started sends all its beats first.
+   * - ``write_latency``
+     - 100 cycles
+     - Write response this many cycles after the last beat of the burst, in address order.
+   * - ``backpressure``
+     - 0.1
+     - Probability that ``arready``, ``awready`` or ``wready`` is held low, or that a read beat or write
+       response is held back, in any cycle.
+   * - ``read_errors``, ``write_errors``
+     - none
+     - Address ranges whose read beats answer ``SLVERR``, and whose write bursts answer ``SLVERR`` and
+       are not stored.
+
+Up to 32 reads are accepted in flight, one per ARID. The front end fails the test when a burst has other
+attributes than 32-byte beats, INCR, normal access, cache 3 and protection 0, when a write ID is not 0, when
+a read burst has more than four beats or crosses 128 bytes, when a write burst crosses 4 KB, when an ARID
+is reused while its burst is open, when a payload changes or its valid drops before the handshake, when
+``wlast`` is on the wrong beat, or when an access leaves host memory or reads data that a test marked
+forbidden. The host's write monitor (``Host.on_write``) also fails a write that lands outside every
+completion ring and open result buffer, a completion entry written out of slot order or with the wrong
+phase, a result write of partial words, and a completion written before the CIGAR writes of its job have
+been answered.
+
+The front end is not cocotbext-axi's ``AxiRam``. Its read and write models serve one burst at a time, in
+the order of the address handshakes and without latency, so they cannot keep 32 reads open, return them out
+of order or interleave their beats. They answer ``SLVERR`` only when the storage raises an exception. Of
+the rules above they check only the 4 KB boundary and the position of ``wlast``, and they do not check
+which addresses a write may touch. The cycle figures that the tests measure (``test_latency``,
+``test_throughput``, the abort and park figures) come from the timing of the front end and not from the
+storage.
+
 Formal proofs
 -------------
 

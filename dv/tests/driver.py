@@ -484,8 +484,8 @@ class Host:
                desc.qrc, desc.qenc, desc.tenc, desc.qoff & (1 if desc.qenc else 3),
                desc.toff & (1 if desc.tenc else 3), desc.raddr % 4, desc.rsize // 4 if desc.cigar else 0, gen)
         if errors or key not in self.model_cache:
-            query = self.memory.read(desc.qaddr, model_host.stored_bytes(desc, "query"))
-            target = self.memory.read(desc.taddr, model_host.stored_bytes(desc, "target"))
+            query = self.stored(desc.qaddr, model_host.stored_bytes(desc, "query"))
+            target = self.stored(desc.taddr, model_host.stored_bytes(desc, "target"))
             profile = self.profiles.get((job.slot, gen))
             generation = list(self.active_gen) if gen is None else gen
             outcome = model_host.expected_job(desc, profile, generation, 0, 0, query, target,
@@ -501,6 +501,10 @@ class Host:
                 return self.personalize(outcome, job)
             self.model_cache[key] = outcome
         return self.personalize(self.model_cache[key], job)
+
+    def stored(self, addr, length):
+        # a rejected descriptor may point outside host memory, and the model reads no sequence for it
+        return self.memory.read(addr, length) if self.memory.contains(addr, length) else b""
 
     def check_twin_model(self, job, traced, plain):
         # a CIGAR job reports what the job without CIGAR reports, except the start of a local job

@@ -14,7 +14,7 @@ import cocotb
 import config
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+from cocotbext.axi import AddressSpace, AxiLiteBus, AxiLiteMaster, MemoryRegion
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -95,11 +95,30 @@ def unpack_entry(data):
 class Memory:
     def __init__(self, rng, base=MEMORY_BASE, size=MEMORY_SIZE):
         self.base = base
-        self.data = bytearray(rng.randbytes(size))
+        self.space = AddressSpace(1 << 64)
+        self.region = MemoryRegion(size, mem=bytearray(rng.randbytes(size)))
+        self.space.register_region(self.region, base)
         self.next = base + 4096
 
+    @property
+    def data(self):
+        return self.region.mem
+
     def contains(self, addr, length):
-        return self.base <= addr and addr + length <= self.base + len(self.data)
+        try:
+            regions = self.space.find_regions(addr, length)
+        except ValueError:
+            return False
+        return any(start <= addr and addr + length <= start + size for start, size, _, _ in regions)
+
+    def offset(self, addr, length):
+        offset = addr - self.base
+        try:
+            self.region.check_range(offset, length)
+        except ValueError:
+            raise TestFailure(f"host memory access of {length} bytes at {addr:#x} outside "
+                              f"{self.base:#x}..{self.base + self.region.size:#x}") from None
+        return offset
 
     def alloc(self, length, align=32, skew=0, guard=64):
         addr = -(-(self.next + guard) // align) * align + skew
@@ -109,12 +128,12 @@ class Memory:
         return addr
 
     def read(self, addr, length):
-        offset = addr - self.base
-        return bytes(self.data[offset:offset + length])
+        offset = self.offset(addr, length)
+        return bytes(self.region[offset:offset + length])
 
     def write(self, addr, data):
-        offset = addr - self.base
-        self.data[offset:offset + len(data)] = data
+        offset = self.offset(addr, len(data))
+        self.region[offset:offset + len(data)] = data
 
     def fill(self, addr, length, value=0):
         self.write(addr, bytes([value]) * length)
@@ -407,12 +426,9 @@ class MemoryPort:
         if self.write_hook:
             self.write_hook(burst)
         if not burst.resp:
-            for beat, (data, strobe) in enumerate(burst.data):
-                raw = data.to_bytes(BEAT_BYTES, "little")
-                base = first + BEAT_BYTES * beat
-                for lane in range(BEAT_BYTES):
-                    if strobe >> lane & 1:
-                        self.memory.data[base + lane - self.memory.base] = raw[lane]
+            raw = b"".join(data.to_bytes(BEAT_BYTES, "little") for data, _ in burst.data)
+            for lo, hi in ranges:
+                self.memory.write(lo, raw[lo - first:hi - first])
         burst.ready = cycle + self.write_latency
         self.writes.append(burst)
 
