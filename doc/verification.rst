@@ -10,12 +10,12 @@ write still in flight when its job completes, and a read issued out of turn.
 Top-level testbench
 -------------------
 
-The top-level tests in ``dv/tests`` run ``cln_top`` from its two AXI ports. ``env.py`` holds the clock,
+The top-level tests in ``dv/tests`` drive ``cln_top`` through its two AXI ports. ``env.py`` holds the clock,
 the reset, the register master, host memory and the memory port, and ``driver.py`` holds the host
 (``Host``), which writes descriptors, rings doorbells, consumes the completion rings and compares every
 completion and CIGAR buffer with the reference model.
 
-Host memory is a ``MemoryRegion`` of cocotbext-axi of 16 MiB, registered at 0x4_FF80_0000 in an
+Host memory is a 16 MiB ``MemoryRegion`` of cocotbext-axi, registered at 0x4_FF80_0000 in an
 ``AddressSpace`` of 64-bit addresses and filled with random bytes drawn from the test's seed. The
 testbench decides from the address space whether an access lies inside host memory. Buffers are placed by
 the testbench's own allocator (``Memory.alloc``), which leaves 64 guard bytes before each buffer and can
