@@ -485,9 +485,12 @@ no rewind and keeps no context after its streams end.
 A sequence is read in chunks of 256 bytes counted from its start address, and the last chunk ends at the
 byte that holds the last symbol. A reversed query is read from its top chunk down, and its window reads
 every chunk from the top beat down and complements the symbols. A read is issued only when a slot of its
-window is free, and the slot stays reserved until its last beat has been read out. The lane takes a
-response beat in every cycle, so it never stalls the read DMA and never leaves data waiting in the
-reorder buffer.
+window is free, and the slot stays reserved until its last beat has been read out. A read is also issued
+only when its bursts fit beside the bursts of the lane's reads in flight within the 8 that the read DMA
+holds for a client, counting 3 for a chunk and 2 for a start band read until the read's last response beat.
+Every read the lane makes therefore goes out without waiting in the read DMA's queues for the lane's own
+earlier reads. The lane takes a response beat in every cycle, so it never stalls the read DMA and never
+leaves data waiting in the reorder buffer.
 
 Each stream's start band unit issues one read per job, in binding order, as soon as the job's header has
 arrived and a slot of its window is free. The read covers the bytes that hold the start band and the lead
@@ -507,6 +510,17 @@ is discarded when it arrives. The running job is read again from the chunk that 
 job later continues from its first item that the band has not taken, read again after the running job. A
 rewind to N or M delivers nothing on that stream. Read-error marks of the symbols read again come from
 the new reads.
+
+A job stops reading once the kill bit of its tag is set or the writer takes the engine's result for its tag
+(``eng_res_valid``, ``wr_res_ready`` and ``eng_res_tag``, which the lane also receives). From the next cycle
+its context asks for no chunk, and a start band read of the job that has not been issued is withdrawn, as it
+is for a job that is handed back or flushed. The windows drop the job's chunks as they return. The band may
+meet the stop in the fill of a start band refetch, which needs an item for every row and column inside the
+matrix. Each main stream of a stopped job therefore offers filler items (undefined data without a read-error
+mark) once none of the job's items is left between its window and its output queue, until the band flushes
+the job. A stopped stream moves on to the next job only at that flush, after its window has released every
+chunk it asked for, so the fill ends without new reads and the job's last reads are those issued before the
+stop.
 
 Traceback unit
 ~~~~~~~~~~~~~~

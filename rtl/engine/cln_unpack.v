@@ -76,6 +76,9 @@ module cln_unpack #(
     input  wire [      4:0] band_back_tag,
     output wire             eng_handback_valid,
     output wire [      4:0] eng_handback_tag,
+    input  wire             eng_res_valid,
+    input  wire             wr_res_ready,
+    input  wire [      4:0] eng_res_tag,
     input  wire             band_rewind_valid,
     output wire             lane_rewind_ready,
     input  wire [     15:0] band_rewind_qrow,
@@ -156,6 +159,7 @@ module cln_unpack #(
   reg [FIELD_W-1:0] ctx_t_first_byte_q[0:1];
   reg [1:0] ctx_tiled_q;
   reg [1:0] ctx_kill_q;
+  reg [1:0] ctx_stop_q;
   reg [1:0] ctx_qs_done_q;
   reg [1:0] ctx_ts_done_q;
   reg [1:0] ctx_qr_done_q;
@@ -183,6 +187,7 @@ module cln_unpack #(
   wire [1:0] ctx_wait;
   wire [1:0] ctx_init;
   wire [1:0] ctx_settled;
+  wire [1:0] ctx_stopped;
   wire [6:0] ctx_qs_count[0:1];
   wire [6:0] ctx_ts_count[0:1];
   wire [6:0] ctx_qs_total[0:1];
@@ -270,7 +275,7 @@ module cln_unpack #(
       assign ctx_q_reverse[ctx] = ctx_qrc_q[ctx] && !ctx_protein_q[ctx];
       assign ctx_ok[ctx] = ctx_hdr_done_q[ctx] && !unsupported;
       assign ctx_known[ctx] = ctx_held_q[ctx] && ctx_hdr_done_q[ctx] && ctx_setup_q[ctx][2];
-      assign ctx_go[ctx] = ctx_known[ctx] && ctx_ok[ctx] && !ctx_flush_q[ctx];
+      assign ctx_go[ctx] = ctx_known[ctx] && ctx_ok[ctx] && !ctx_flush_q[ctx] && !ctx_stopped[ctx];
       assign ctx_wait[ctx] = ctx_held_q[ctx] && !ctx_known[ctx];
       assign ctx_settled[ctx] = ctx_setup_q[ctx][2];
 
@@ -371,6 +376,21 @@ module cln_unpack #(
           ctx_kill_q[ctx] <= 1'b0;
         end else begin
           ctx_kill_q[ctx] <= ctx_held_q[ctx] && !accept_this && eng_tag_kill[ctx_tag_q[ctx]];
+        end
+      end
+
+      // a killed job, or one whose result has left the engine, issues no further read
+      wire result_this = eng_res_valid && wr_res_ready && eng_res_tag == ctx_tag_q[ctx];
+
+      assign ctx_stopped[ctx] = ctx_kill_q[ctx] || ctx_stop_q[ctx];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ctx_stop_q[ctx] <= 1'b0;
+        end else if (accept_this) begin
+          ctx_stop_q[ctx] <= 1'b0;
+        end else if (ctx_held_q[ctx] && (ctx_kill_q[ctx] || result_this)) begin
+          ctx_stop_q[ctx] <= 1'b1;
         end
       end
 
@@ -577,9 +597,11 @@ module cln_unpack #(
   wire t_start = !t_run_q && t_ctx_ready && ctx_ok[t_ptr_q] && t_has_items && !rewind;
   wire q_skip = !q_run_q && q_ctx_ready && !(ctx_ok[q_ptr_q] && q_has_items);
   wire t_skip = !t_run_q && t_ctx_ready && !(ctx_ok[t_ptr_q] && t_has_items);
+  wire q_stop = ctx_stopped[q_ptr_q];
+  wire t_stop = ctx_stopped[t_ptr_q];
   // a flushed job waiting for the stream must not release the slots of the job before it
-  wire q_stream_drop = q_drop && q_run_q;
-  wire t_stream_drop = t_drop && t_run_q;
+  wire q_stream_drop = (q_drop || q_stop) && q_run_q;
+  wire t_stream_drop = (t_drop || t_stop) && t_run_q;
   wire q_win_done;
   wire t_win_done;
   wire q_win_clear_done;
@@ -597,8 +619,9 @@ module cln_unpack #(
   wire        q_drained = q_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
                           q_out_count == {OUT_COUNT_W{1'b0}};
   wire t_drained = t_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
-  wire q_finish = q_run_q && ((q_take && q_left_q == LEFT_ONE) || q_drained);
-  wire t_finish = t_run_q && ((t_take && t_left_q == LEFT_ONE) || t_drained);
+  // a stopped stream ends only at the flush, once its window has dropped every chunk asked for
+  wire q_finish = q_run_q && ((q_take && q_left_q == LEFT_ONE && !q_stop) || q_drained);
+  wire t_finish = t_run_q && ((t_take && t_left_q == LEFT_ONE && !t_stop) || t_drained);
 
   assign q_pass = (q_finish || q_skip) && !rewind;
   assign t_pass = (t_finish || t_skip) && !rewind;
@@ -710,15 +733,20 @@ module cln_unpack #(
   reg  tr_run_q;
   wire qr_ctx_ready = ctx_held_q[qr_ptr_q] && ctx_hdr_done_q[qr_ptr_q] && !ctx_qr_done_q[qr_ptr_q];
   wire tr_ctx_ready = ctx_held_q[tr_ptr_q] && ctx_hdr_done_q[tr_ptr_q] && !ctx_tr_done_q[tr_ptr_q];
-  wire qr_ok = ctx_ok[qr_ptr_q] && !ctx_flush_q[qr_ptr_q] && ctx_qs_count[qr_ptr_q] != 7'd0;
-  wire tr_ok = ctx_ok[tr_ptr_q] && !ctx_flush_q[tr_ptr_q] && ctx_ts_count[tr_ptr_q] != 7'd0;
+  wire qr_end = ctx_flush_q[qr_ptr_q] || ctx_stopped[qr_ptr_q];
+  wire tr_end = ctx_flush_q[tr_ptr_q] || ctx_stopped[tr_ptr_q];
+  wire qr_ok = ctx_ok[qr_ptr_q] && !qr_end && ctx_qs_count[qr_ptr_q] != 7'd0;
+  wire tr_ok = ctx_ok[tr_ptr_q] && !tr_end && ctx_ts_count[tr_ptr_q] != 7'd0;
   wire qr_load = !qr_run_q && qr_ctx_ready && qr_ok;
   wire tr_load = !tr_run_q && tr_ctx_ready && tr_ok;
   wire qr_skip = !qr_run_q && qr_ctx_ready && !qr_ok;
   wire tr_skip = !tr_run_q && tr_ctx_ready && !tr_ok;
+  // a read not yet issued is withdrawn when its job is handed back or stopped
+  wire qr_drop = qr_run_q && qr_end;
+  wire tr_drop = tr_run_q && tr_end;
 
-  assign qr_pass = qs_req_take || qr_skip;
-  assign tr_pass = ts_req_take || tr_skip;
+  assign qr_pass = qs_req_take || qr_skip || qr_drop;
+  assign tr_pass = ts_req_take || tr_skip || tr_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -729,7 +757,7 @@ module cln_unpack #(
     end else begin
       if (qr_load) begin
         qr_run_q <= 1'b1;
-      end else if (qs_req_take) begin
+      end else if (qs_req_take || qr_drop) begin
         qr_run_q <= 1'b0;
       end
       if (qr_pass) begin
@@ -737,7 +765,7 @@ module cln_unpack #(
       end
       if (tr_load) begin
         tr_run_q <= 1'b1;
-      end else if (ts_req_take) begin
+      end else if (ts_req_take || tr_drop) begin
         tr_run_q <= 1'b0;
       end
       if (tr_pass) begin
@@ -897,6 +925,56 @@ module cln_unpack #(
   wire                  fetch_wr_error;
   wire                  fetch_wr_last;
 
+  // bursts in flight, from the request to its last response beat
+  // the read DMA holds 8 bursts of a client and queues the rest, so a read is asked for only when all its
+  // bursts can go out at once, because a queued read would reach memory long after a kill stopped its job.
+  localparam [3:0] BURST_SLOTS = 4'd8;
+  localparam [3:0] CHUNK_BURSTS = 4'd3;
+  localparam [3:0] START_BURSTS = 4'd2;
+
+  reg [3:0] burst_count_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the line of the last byte counts
+  wire [8:0] req_end = {2'b00, eng_rdma_req_addr[6:0]} + eng_rdma_req_len[8:0] - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] req_bursts = req_end[8:7] + 1'b1;
+  wire req_take = eng_rdma_req_valid && rdma_req_ready;
+  wire rsp_end = rdma_rsp_valid && eng_rdma_rsp_ready && rdma_rsp_last;
+  wire [1:0] end_bursts;
+  wire [3:0] bursts_held = burst_count_q + (eng_rdma_req_valid ? {2'b00, req_bursts} : 4'd0);
+  wire chunk_room = bursts_held + CHUNK_BURSTS <= BURST_SLOTS;
+  wire start_room = bursts_held + START_BURSTS <= BURST_SLOTS;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the book in the fetch bounds the reads in flight, so the queue never fills
+  wire burst_in_ready;
+  wire burst_out_valid;
+  wire [3:0] burst_reads;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_count_q <= 4'd0;
+    end else begin
+      burst_count_q <= burst_count_q + (req_take ? {2'b00, req_bursts} : 4'd0) -
+          (rsp_end ? {2'b00, end_bursts} : 4'd0);
+    end
+  end
+
+  cln_fifo #(
+      .DATA_W(2),
+      .DEPTH (12)
+  ) u_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_take),
+      .in_ready (burst_in_ready),
+      .in_data  (req_bursts),
+      .out_valid(burst_out_valid),
+      .out_ready(rsp_end),
+      .out_data (end_bursts),
+      .count    (burst_reads)
+  );
+
   cln_unpack_fetch #(
       .SLOTS     (SLOTS),
       .SLOT_W    (SLOT_W),
@@ -922,18 +1000,18 @@ module cln_unpack #(
       .t_head_ctx        (t_ptr_q),
       .head_q_issued     (head_q_issued),
       .head_t_issued     (head_t_issued),
-      .q_win_free        (q_win_free),
+      .q_win_free        (q_win_free && chunk_room),
       .q_win_slot        (q_win_slot),
       .q_win_alloc       (q_win_alloc),
-      .t_win_free        (t_win_free),
+      .t_win_free        (t_win_free && chunk_room),
       .t_win_slot        (t_win_slot),
       .t_win_alloc       (t_win_alloc),
-      .qs_req_valid      (qs_req_valid),
+      .qs_req_valid      (qs_req_valid && start_room),
       .qs_req_addr       (qs_req_addr),
       .qs_req_len        (qs_req_len),
       .qs_win_slot       (qs_win_slot),
       .qs_req_take       (qs_req_take),
-      .ts_req_valid      (ts_req_valid),
+      .ts_req_valid      (ts_req_valid && start_room),
       .ts_req_addr       (ts_req_addr),
       .ts_req_len        (ts_req_len),
       .ts_win_slot       (ts_win_slot),
@@ -1068,6 +1146,7 @@ module cln_unpack #(
       .read_off       (ctx_q_off[qr_ptr_q]),
       .read_width     (ctx_q_width[qr_ptr_q]),
       .read_reverse   (ctx_q_reverse[qr_ptr_q]),
+      .read_drop      (qr_drop),
       .start_req_valid(qs_req_valid),
       .start_req_take (qs_req_take),
       .start_req_addr (qs_req_addr),
@@ -1104,6 +1183,7 @@ module cln_unpack #(
       .read_off       (ctx_t_off[tr_ptr_q]),
       .read_width     (ctx_t_width[tr_ptr_q]),
       .read_reverse   (1'b0),
+      .read_drop      (tr_drop),
       .start_req_valid(ts_req_valid),
       .start_req_take (ts_req_take),
       .start_req_addr (ts_req_addr),
@@ -1193,9 +1273,18 @@ module cln_unpack #(
       .count    (t_out_count)
   );
 
+  // a stopped job reads nothing more, so once its window is silent its streams offer filler items, which
+  // lets the band finish the fill of a start band refetch that the stop met
+  wire q_filler = q_stop && q_run_q && q_left_q != 16'd0 && !q_sym_valid && !q_tbl_valid_q &&
+      q_out_count == {OUT_COUNT_W{1'b0}};
+  wire t_filler = t_stop && t_run_q && t_left_q != 16'd0 && !t_sym_valid &&
+      t_out_count == {OUT_COUNT_W{1'b0}};
+
   // items of a job not yet offered to the band stay hidden, so a hand-back never withdraws one
-  assign q_main_valid = q_out_valid && !q_drop && !q_clear_q && ctx_presented_q[q_ptr_q] && !q_main_hold;
-  assign t_main_valid = t_out_valid && !t_drop && !t_clear_q && ctx_presented_q[t_ptr_q] && !t_main_hold;
+  assign q_main_valid = (q_out_valid || q_filler) && !q_drop && !q_clear_q && ctx_presented_q[q_ptr_q] &&
+      !q_main_hold;
+  assign t_main_valid = (t_out_valid || t_filler) && !t_drop && !t_clear_q && ctx_presented_q[t_ptr_q] &&
+      !t_main_hold;
 
   // start band buffers
   wire [ROW_W:0] qs_out_entry;
@@ -1244,9 +1333,9 @@ module cln_unpack #(
 
   assign lane_qrow_valid   = q_lead_turn ? qs_avail : q_main_valid;
   assign lane_qrow_data    = q_lead_turn ? qs_out_entry[ROW_W-1:0] : q_out_entry[ROW_W-1:0];
-  assign lane_qrow_error   = q_lead_turn ? qs_out_entry[ROW_W] : q_out_entry[ROW_W];
+  assign lane_qrow_error   = q_lead_turn ? qs_out_entry[ROW_W] : q_out_entry[ROW_W] && q_out_valid;
   assign lane_tsym_valid   = t_lead_turn ? ts_avail : t_main_valid;
   assign lane_tsym_data    = t_lead_turn ? ts_out_entry[4:0] : t_out_entry[4:0];
-  assign lane_tsym_error   = t_lead_turn ? ts_out_entry[5] : t_out_entry[5];
+  assign lane_tsym_error   = t_lead_turn ? ts_out_entry[5] : t_out_entry[5] && t_out_valid;
 
 endmodule

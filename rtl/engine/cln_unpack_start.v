@@ -8,6 +8,7 @@ module cln_unpack_start (
     input  wire [  1:0] read_off,
     input  wire [  1:0] read_width,
     input  wire         read_reverse,
+    input  wire         read_drop,
     output wire         start_req_valid,
     input  wire         start_req_take,
     output wire [ 63:0] start_req_addr,
@@ -80,7 +81,7 @@ module cln_unpack_start (
       rd_setup_q <= 5'd0;
     end else if (read_load) begin
       rd_setup_q <= 5'b00001;
-    end else if (start_req_take) begin
+    end else if (start_req_take || read_drop) begin
       rd_setup_q <= 5'd0;
     end else if (!rd_setup_q[4]) begin
       rd_setup_q <= {rd_setup_q[3:0], 1'b0};
@@ -108,7 +109,7 @@ module cln_unpack_start (
 
   wire win_free;
 
-  assign start_req_valid = rd_setup_q[4] && win_free;
+  assign start_req_valid = rd_setup_q[4] && win_free && !read_drop;
   assign start_req_addr  = rd_req_addr_q;
   assign start_req_len   = rd_req_len_q;
 

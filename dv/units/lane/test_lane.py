@@ -359,13 +359,13 @@ async def reset(dut):
     for name in ("disp_job_valid", "prof_tbl_req_ready", "prof_tbl_rsp_valid", "rdma_req_ready",
                  "rdma_rsp_valid", "band_job_ready", "band_qrow_ready", "band_tsym_ready", "band_flush",
                  "band_rewind_valid", "disp_park", "eng_tag_kill", "band_back", "band_qstart_ready",
-                 "band_tstart_ready"):
+                 "band_tstart_ready", "eng_res_valid", "wr_res_ready"):
         getattr(dut, name).value = 0
     for name in ("disp_job_tag", "disp_job_mode", "disp_job_protein", "disp_job_cigar", "disp_job_qrc",
                  "disp_job_qenc", "disp_job_tenc", "disp_job_qoff", "disp_job_toff", "disp_job_qaddr",
                  "disp_job_taddr", "disp_job_qlen", "disp_job_tlen", "disp_job_slot", "disp_job_copy",
                  "prof_tbl_rsp_data", "rdma_rsp_data", "rdma_rsp_bytes", "rdma_rsp_last", "rdma_rsp_error",
-                 "band_rewind_qrow", "band_rewind_tsym", "band_back_tag"):
+                 "band_rewind_qrow", "band_rewind_tsym", "band_back_tag", "eng_res_tag"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())

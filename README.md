@@ -116,17 +116,18 @@ default build (four engines of 64 cells).
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 87.7% (15,001,600 cell updates in 66,820 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
-| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,332 cycles over 53 tiles (1,207 to 8,856, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
+| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,351 cycles over 53 tiles (1,202 to 8,888, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
 | share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for main stream data, other (the start band among them), idle | | 97.1%, 1.0%, 0.0%, 1.1 to 1.4%, 0.4 to 0.7% on each engine | `make test` (`test_throughput`) |
 | job switch after a Z-drop stop, same jobs, stop to the next job's step 0 | a few cycles | 1 to 42 cycles, median 11.5, 8 of 28 switches in 1 cycle | `make test` (`test_job_switch_after_stop`, known issue) |
 | queue abort, request to the engine's result for its running job, in the forward pass of 20,000 x 20,000 score-only and 3,000 x 3,000 CIGAR jobs and in a held walk of 1,018 steps | 64 cycles | 14, 14 and 10 cycles (asserted) | `make test` (`test_abort_running`) |
-| queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 119 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
+| queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 120 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
 | queue abort and queue reset of a tiled CIGAR job in its forward pass, its backward pass and the group refill of a 33-tile job, request to the engine's result | 64 cycles | 14, 8 and 8 cycles for both (asserted) | `make test` (`test_abort_tiled`, `test_reset_tiled`) |
-| park in the backward pass of 3-tile CIGAR jobs (top tile, tile 1 and tile 0 recomputing) and in the group refill of a 33-tile job, running job's result taken to the end of the `ENG_STATUS` read that shows the park | 32 cycles | 13, 7, 11 and 20 cycles (asserted on the cycle each read was issued) | `make test` (`test_park_backward_pass`) |
-| park written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, before the first recomputed item, same figure | 32 cycles | 3 to 18 cycles (asserted) | `make test` (`test_park_at_rewind`) |
-| queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,049, 25, 25, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
+| park in the backward pass of 3-tile CIGAR jobs (top tile, tile 1 and tile 0 recomputing) and in the group refill of a 33-tile job, running job's result taken to the end of the `ENG_STATUS` read that shows the park | 32 cycles | 13, 20, 19 and 6 cycles (asserted on the cycle each read was issued) | `make test` (`test_park_backward_pass`) |
+| park written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, before the first recomputed item, same figure | 32 cycles | 3 to 20 cycles (asserted) | `make test` (`test_park_at_rewind`) |
+| queue abort and queue reset written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, request to the engine's result | 64 cycles | 8 or 9 cycles for both, with no read of the job's sequences later than 64 cycles after the request (asserted) | `make test` (`test_abort_at_rewind`, `test_reset_at_rewind`) |
+| queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 25, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
 | mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
 | mutants of the rows run at the top level | killed or waived | 15 killed, 5 proved equivalent with eqy, 2 waived, 1 survived | `dv/mutants/run.py` on each row |
@@ -179,17 +180,13 @@ cell suffix.
 
 Each line is a feature not yet built, a test that fails, a missed target or a weakness that is known.
 
-- The backward pass takes a median of 1,332 cycles per tile of 1,024 steps at a read latency of 100
+- The backward pass takes a median of 1,351 cycles per tile of 1,024 steps at a read latency of 100
   cycles. Besides the 1,024 steps, 64 cycles of fill and 3 of load, restore and rewind, about 250 cycles go
   to the lane's refetch of the tile's start band. The first chunks arrive about 150 cycles after the
   rewind. When the start band spans two chunks of each stream, as at most tiles of `test_tiled_cigar`, the
-  fourth chunk read waits for one of the 8 burst slots of the lane's read client, and the fill then waits
-  a median of 107 cycles more.
-- A queue abort or reset that reaches a tiled CIGAR job after its last forward step and before its first
-  recomputed item does not stop the lane's refetch for the job. When the first reads of the refetch return,
-  the lane reads the next part of the target, 118 to 143 cycles after the request and, for a queue reset,
-  after `STATUS[3]` has cleared. `test_abort_at_rewind` and `test_reset_at_rewind` fail and are listed in
-  `KNOWN_FAIL`.
+  fourth chunk read waits until the bursts of the lane's reads in flight leave room within the 8 burst slots
+  of its read client, and the fill waits for that read. Before the lane held such reads back itself, that
+  wait had a median of 107 cycles.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes 1 to 42 cycles after the
   stop in `test_job_switch_after_stop` (median 11.5). The next job is bound only when the job before the
   stopped one leaves the lane, and at a read latency of 200 its start band returns about 250 cycles later.
