@@ -153,6 +153,11 @@ no stop sent back to the band (``kill_finishes``), and ``cln_tb_checker`` that a
 two cycles and pushes no word after the cycle it is cut in (``kill_ends_walk``, ``no_word_after_kill``).
 The one end of every killed tag follows from ``result_bound``, ``write_once`` and ``release_ended``.
 
+``cln_unpack_read_checker`` is bound to every lane, in the top level and in the lane testbench, and marks a
+tag when its engine hands the job back or the writer takes the engine's result for it, until the tag is bound
+to that lane again. It asserts that the lane issues no chunk read and no start band read for a marked tag
+(``main_read_live``, ``query_start_read_live``, ``target_start_read_live``).
+
 Netlist simulation
 ------------------
 

@@ -15,6 +15,7 @@ rtl/checkers/cln_term_checker.sv
 rtl/checkers/cln_tile_checker.sv
 rtl/checkers/cln_unpack_checker.sv
 rtl/checkers/cln_unpack_fetch_checker.sv
+rtl/checkers/cln_unpack_read_checker.sv
 rtl/checkers/cln_unpack_window_checker.sv
 rtl/checkers/cln_wr_checker.sv
 rtl/checkers/cln_wr_lane_checker.sv

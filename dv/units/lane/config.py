@@ -8,6 +8,7 @@ SOURCES = [
     "rtl/checkers/cln_fifo_checker.sv",
     "rtl/checkers/cln_unpack_checker.sv",
     "rtl/checkers/cln_unpack_fetch_checker.sv",
+    "rtl/checkers/cln_unpack_read_checker.sv",
     "rtl/checkers/cln_unpack_window_checker.sv",
     "rtl/checkers/cln_bind_common.sv",
     "rtl/checkers/cln_bind_unpack.sv",
