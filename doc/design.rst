@@ -56,7 +56,9 @@ Units
      - ``rtl/engine/cln_engine.v``
      - one lane, band, array, termination and traceback
    * - ``cln_unpack``
-     - ``rtl/engine/cln_unpack.v``, ``rtl/engine/cln_unpack_fetch.v``, ``rtl/engine/cln_unpack_window.v``
+     - ``rtl/engine/cln_unpack.v``, ``rtl/engine/cln_unpack_ctx.v``, ``rtl/engine/cln_unpack_stream.v``,
+       ``rtl/engine/cln_unpack_lead.v``, ``rtl/engine/cln_unpack_fetch.v``, ``rtl/engine/cln_unpack_window.v``,
+       ``rtl/engine/cln_unpack_start.v``
      - job intake, table copy, sequence fetch, translation, query-profile rows, symbol streams
    * - ``cln_band``
      - ``rtl/engine/cln_band.v``
@@ -473,8 +475,15 @@ no rewind and keeps no context after its streams end.
    * - module
      - contents
    * - ``cln_unpack``
-     - contexts, table copy, stream control, rewind, lead items, output queues of 4 items per stream and
-       per start band stream
+     - the parts below, the local table and its read port, the main outputs shared by the main streams and
+       the lead items
+   * - ``cln_unpack_ctx``
+     - both contexts, binding order, table copy, job offer and hand-back, flush and retire, rewind handshake
+   * - ``cln_unpack_stream``
+     - control of both main streams, their windows and output queues of 4 items, filler items of a stopped
+       job
+   * - ``cln_unpack_lead``
+     - start band reads and streams, their units and output queues of 4 items, lead items, start band outputs
    * - ``cln_unpack_fetch``
      - chunk state per context and stream, read order, request bookkeeping (12 reads)
    * - ``cln_unpack_window``
@@ -521,6 +530,169 @@ mark) once none of the job's items is left between its window and its output que
 the job. A stopped stream moves on to the next job only at that flush, after its window has released every
 chunk it asked for, so the fill ends without new reads and the job's last reads are those issued before the
 stop.
+
+Parts of the lane
+^^^^^^^^^^^^^^^^^
+
+``cln_unpack`` instantiates the parts and connects them by name. Signals that carry a value for each context
+place context 0 in the low half (``ctx_qaddrs`` holds the query address of context 0 in [63:0]), and flag
+vectors such as ``ctx_held_q`` hold context n in bit n. The ports that ``cln_unpack`` shares with the band
+are listed under engine internals.
+
+``cln_unpack_ctx`` holds both job contexts and the binding order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``disp_job_*``, ``eng_job_ready``
+     - in, out
+     - binding, as at the engine
+   * - ``eng_tbl_req_*``, ``prof_tbl_*``
+     - out, in
+     - table copy from the profile store
+   * - ``lane_job_*``, ``band_job_ready``, ``band_flush``, ``lane_busy``
+     - out, in
+     - job offer to the band, flush and busy, as at ``cln_unpack``
+   * - ``disp_park``, ``eng_tag_kill[31:0]``, ``band_back``, ``band_back_tag[4:0]``
+     - in
+     - park, kill marks and the band's hand-back
+   * - ``eng_handback_valid``, ``eng_handback_tag[4:0]``
+     - out
+     - hand-back to the dispatcher
+   * - ``lane_back``, ``band_back_held``
+     - out
+     - a hand-back by the lane, and one by the band of a job the lane holds, read by the checkers only
+   * - ``eng_res_valid``, ``wr_res_ready``, ``eng_res_tag[4:0]``
+     - in
+     - the engine's result handshake, which stops the reads of the result's job
+   * - ``band_rewind_*``, ``lane_rewind_ready``
+     - in, out
+     - rewind handshake
+   * - ``rewind``, ``run_ctx``, ``head_ptr_q``
+     - out
+     - a rewind is taken, the running context, the oldest context
+   * - ``tbl_rsp_row``, ``copy_ptr_q``, ``tbl_rsp_index_q[5:0]``, ``tbl_rsp_row_data[ROW_W-1:0]``
+     - out
+     - table row write into the context's half of the local table
+   * - ``init_valid``, ``init_ctx``, ``init_*``
+     - out
+     - fetch setup of one context
+   * - ``ctx_go[1:0]``, ``ctx_wait[1:0]``
+     - out
+     - the context may issue chunk reads, or its setup is not known yet
+   * - ``ctx_held_q``, ``ctx_presented_q``, ``ctx_hdr_done_q``, ``ctx_tbl_done_q``, ``ctx_flush_q``, ``ctx_ok``,
+       ``ctx_settled``, ``ctx_stopped``, ``ctx_q_reverse`` (each [1:0])
+     - out
+     - context state
+   * - ``ctx_q_done_q``, ``ctx_t_done_q``, ``ctx_qs_done_q``, ``ctx_ts_done_q``, ``ctx_qr_done_q``,
+       ``ctx_tr_done_q``, ``ctx_qr_sent_q``, ``ctx_tr_sent_q`` (each [1:0])
+     - out
+     - the streams and start band reads that have passed the context's job, and the start band reads issued
+   * - ``ctx_qaddrs``, ``ctx_taddrs``, ``ctx_qlens``, ``ctx_tlens``, ``ctx_q_widths``, ``ctx_t_widths``,
+       ``ctx_q_offs``, ``ctx_t_offs``, ``ctx_tags``
+     - out
+     - descriptor fields of both contexts
+   * - ``ctx_q_counts``, ``ctx_t_counts``, ``ctx_q_bytes``, ``ctx_t_bytes``, ``ctx_q_first_bytes``,
+       ``ctx_t_first_bytes``, ``ctx_q_first_fields``, ``ctx_t_first_fields``, ``ctx_qs_counts``,
+       ``ctx_ts_counts``, ``ctx_qs_totals``, ``ctx_ts_totals``
+     - out
+     - items of the main streams, their last byte, first byte and first field, and the start band and lead
+       counts
+   * - ``q_ptr_q``, ``t_ptr_q``, ``q_run_q``, ``t_run_q``, ``q_left_q[15:0]``, ``t_left_q[15:0]``, ``q_take``,
+       ``t_take``, ``q_pass``, ``t_pass``, ``q_clear_q``, ``t_clear_q``
+     - in
+     - main stream state and events
+   * - ``qs_ptr_q``, ``ts_ptr_q``, ``qr_ptr_q``, ``tr_ptr_q``, ``qs_pass``, ``ts_pass``, ``qr_pass``, ``tr_pass``,
+       ``qs_req_take``, ``ts_req_take``
+     - in
+     - start band state and events
+
+``cln_unpack_stream`` runs the main query and target streams. Its parameters ``SLOTS``, ``SLOT_W``,
+``CHUNK_BEATS`` and ``BEAT_SEL_W`` size the windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - context flags and fields
+     - in
+     - from ``cln_unpack_ctx``, by the names above
+   * - ``rewind``, ``run_ctx``
+     - in
+     - a rewind is taken, and the running context
+   * - ``q_ptr_q``, ``t_ptr_q``, ``q_run_q``, ``t_run_q``, ``q_left_q[15:0]``, ``t_left_q[15:0]``,
+       ``q_clear_q``, ``t_clear_q``
+     - out
+     - context of each stream, whether it runs a job, items left, clearing after a rewind
+   * - ``q_pass``, ``t_pass``, ``q_take``, ``t_take``
+     - out
+     - the stream passes its job, the band takes a main stream item
+   * - ``q_lead_turn``, ``t_lead_turn``, ``band_qrow_ready``, ``band_tsym_ready``
+     - in
+     - the main outputs carry lead items, and the band's ready
+   * - ``q_win_*``, ``t_win_*``, ``head_q_issued[8:0]``, ``head_t_issued[8:0]``, ``fetch_q_wr_valid``,
+       ``fetch_t_wr_valid``, ``fetch_wr_*``
+     - in, out
+     - window slots, chunks issued for the stream's job, and the beats written
+   * - ``q_sym_valid``, ``q_sym_data[4:0]``, ``tbl_rd_data[ROW_W-1:0]``
+     - out, in
+     - query symbol looked up in the local table, and the row one cycle later
+   * - ``q_sym_want``, ``q_credit``
+     - out
+     - the query window has a symbol and room for it, so the start band leaves the table port free
+   * - ``q_main_valid``, ``q_out_valid``, ``q_out_entry[ROW_W:0]``, ``t_main_valid``, ``t_out_valid``,
+       ``t_out_entry[5:0]``
+     - out
+     - item offered on each main stream, head of its output queue, and the item with its read-error mark
+
+``cln_unpack_lead`` issues the start band reads and runs the start band streams with their lead items.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - context flags and fields
+     - in
+     - from ``cln_unpack_ctx``, by the names above
+   * - ``rewind``, ``run_ctx``, ``head_ptr_q``, ``q_ptr_q``, ``t_ptr_q``
+     - in
+     - a rewind, the running and the oldest context, and the context of each main stream
+   * - ``q_sym_want``, ``q_credit``
+     - in
+     - the main query stream's claim on the table port
+   * - ``qr_ptr_q``, ``tr_ptr_q``, ``qs_ptr_q``, ``ts_ptr_q``, ``qr_pass``, ``tr_pass``, ``qs_pass``,
+       ``ts_pass``
+     - out
+     - context of the start band reads and streams, and their passes
+   * - ``qs_req_*``, ``ts_req_*``, ``qs_win_slot``, ``ts_win_slot``
+     - out, in
+     - start band read request to the fetch, and its window slot
+   * - ``fetch_qs_wr_valid``, ``fetch_ts_wr_valid``, ``fetch_wr_slot``, ``fetch_wr_beat[1:0]``, ``fetch_wr_*``
+     - in
+     - start band beats written
+   * - ``qs_sym_valid``, ``qs_sym_data[4:0]``, ``tbl_rd_data[ROW_W-1:0]``
+     - out, in
+     - start band symbol looked up in the local table, and the row one cycle later
+   * - ``band_qrow_ready``, ``band_tsym_ready``
+     - in
+     - the band's ready on the main outputs, for lead items
+   * - ``q_lead_turn``, ``t_lead_turn``, ``qs_avail``, ``ts_avail``, ``qs_out_entry[ROW_W:0]``,
+       ``ts_out_entry[5:0]``
+     - out
+     - the main outputs carry lead items, and the start band item offered
+   * - ``lane_qstart_*``, ``band_qstart_ready``, ``lane_tstart_*``, ``band_tstart_ready``
+     - out, in
+     - start band outputs, as at ``cln_unpack``
 
 Traceback unit
 ~~~~~~~~~~~~~~

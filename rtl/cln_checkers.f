@@ -14,6 +14,9 @@ rtl/checkers/cln_tb_checker.sv
 rtl/checkers/cln_term_checker.sv
 rtl/checkers/cln_tile_checker.sv
 rtl/checkers/cln_unpack_checker.sv
+rtl/checkers/cln_unpack_ctx_checker.sv
+rtl/checkers/cln_unpack_stream_checker.sv
+rtl/checkers/cln_unpack_lead_checker.sv
 rtl/checkers/cln_unpack_fetch_checker.sv
 rtl/checkers/cln_unpack_read_checker.sv
 rtl/checkers/cln_unpack_window_checker.sv

@@ -12,6 +12,9 @@ rtl/prof/cln_prof.v
 rtl/engine/cln_unpack_fetch.v
 rtl/engine/cln_unpack_window.v
 rtl/engine/cln_unpack_start.v
+rtl/engine/cln_unpack_ctx.v
+rtl/engine/cln_unpack_stream.v
+rtl/engine/cln_unpack_lead.v
 rtl/engine/cln_unpack.v
 rtl/engine/cln_pe.v
 rtl/engine/cln_array.v
