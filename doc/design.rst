@@ -531,6 +531,12 @@ the job. A stopped stream moves on to the next job only at that flush, after its
 chunk it asked for, so the fill ends without new reads and the job's last reads are those issued before the
 stop.
 
+Reads of a job that is handed back or stopped are never taken by another job. A response goes to the window
+slot or start band slot that its read reserved, in request order, and a stream moves on from a dropped job
+only when its window has released every chunk issued for that job. A context is freed only when all four
+streams have passed its job, so a context is bound again only once every read of its previous job has
+returned. Tags route no data in the lane.
+
 Parts of the lane
 ^^^^^^^^^^^^^^^^^
 

@@ -156,7 +156,10 @@ The one end of every killed tag follows from ``result_bound``, ``write_once`` an
 ``cln_unpack_read_checker`` is bound to every lane, in the top level and in the lane testbench, and marks a
 tag when its engine hands the job back or the writer takes the engine's result for it, until the tag is bound
 to that lane again. It asserts that the lane issues no chunk read and no start band read for a marked tag
-(``main_read_live``, ``query_start_read_live``, ``target_start_read_live``).
+(``main_read_live``, ``query_start_read_live``, ``target_start_read_live``). It also keeps the context of
+every read in flight, in request order, and asserts that a context takes its next job only once every read
+of its previous job has returned (``context_drained_at_binding``), so no response of a handed-back or
+stopped job can reach the job bound after it.
 
 Netlist simulation
 ------------------

@@ -9,6 +9,9 @@ module cln_unpack_read_checker (
     input logic       eng_res_valid,
     input logic       wr_res_ready,
     input logic [4:0] eng_res_tag,
+    input logic       rdma_rsp_valid,
+    input logic       eng_rdma_rsp_ready,
+    input logic       rdma_rsp_last,
     input logic       fetch_issue,
     input logic       fetch_issue_ctx,
     input logic       qs_req_take,
@@ -35,6 +38,53 @@ module cln_unpack_read_checker (
       end
     end
   end
+
+  // context of every read in flight, in request order, as the responses return
+  localparam int DEPTH = 16;
+
+  logic [DEPTH-1:0] read_ctx_q;
+  logic [      3:0] read_wr_q;
+  logic [      3:0] read_rd_q;
+  logic [      4:0] outstanding_q[2];
+  logic             accept_ctx_q;
+  logic             read_issue;
+  logic             read_ctx;
+  logic             read_end;
+
+  assign read_issue = fetch_issue || qs_req_take || ts_req_take;
+  assign read_ctx   = fetch_issue ? fetch_issue_ctx : qs_req_take ? qr_ctx : tr_ctx;
+  assign read_end   = rdma_rsp_valid && eng_rdma_rsp_ready && rdma_rsp_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wr_q        <= '0;
+      read_rd_q        <= '0;
+      outstanding_q[0] <= '0;
+      outstanding_q[1] <= '0;
+      accept_ctx_q     <= 1'b0;
+    end else begin
+      if (read_issue) begin
+        read_ctx_q[read_wr_q] <= read_ctx;
+        read_wr_q             <= read_wr_q + 1'b1;
+      end
+      if (read_end) begin
+        read_rd_q <= read_rd_q + 1'b1;
+      end
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        outstanding_q[ctx] <= outstanding_q[ctx] + 5'(read_issue && read_ctx == 1'(ctx)) -
+            5'(read_end && read_ctx_q[read_rd_q] == 1'(ctx));
+      end
+      if (disp_job_valid && eng_job_ready) begin
+        accept_ctx_q <= !accept_ctx_q;
+      end
+    end
+  end
+
+  // a context takes its next job only once every read of its last job has returned, so no response of a
+  // handed-back or stopped job can reach the job bound after it
+  context_drained_at_binding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_job_valid && eng_job_ready |-> outstanding_q[accept_ctx_q] == 5'd0);
 
   // no read of a job after the engine has reported it gone
   main_read_live :
