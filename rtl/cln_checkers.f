@@ -3,6 +3,7 @@ rtl/checkers/cln_ckpt_checker.sv
 rtl/checkers/cln_axi_wr_checker.sv
 rtl/checkers/cln_axil_checker.sv
 rtl/checkers/cln_band_checker.sv
+rtl/checkers/cln_band_step_checker.sv
 rtl/checkers/cln_disp_checker.sv
 rtl/checkers/cln_engine_checker.sv
 rtl/checkers/cln_fifo_checker.sv

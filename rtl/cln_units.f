@@ -15,7 +15,11 @@ rtl/engine/cln_unpack_start.v
 rtl/engine/cln_unpack.v
 rtl/engine/cln_pe.v
 rtl/engine/cln_array.v
+rtl/engine/cln_band_step.v
+rtl/engine/cln_band_backward.v
 rtl/engine/cln_band.v
+rtl/engine/cln_term_tree.v
+rtl/engine/cln_term_decision.v
 rtl/engine/cln_term.v
 rtl/engine/cln_ckpt.v
 rtl/engine/cln_tb.v

@@ -23,16 +23,7 @@ module cln_band_checker #(
     input logic                           band_flush,
     input logic                           band_rewind_valid,
     input logic                           lane_rewind_ready,
-    input logic                           arr_adv,
     input logic                           arr_load,
-    input logic                           arr_pipe_adv,
-    input logic [          NUM_CELLS-1:0] arr_live,
-    input logic [          NUM_CELLS-1:0] band_tok_mat,
-    input logic                           band_tok_row,
-    input logic                           cj_active_q,
-    input logic                           cj_more,
-    input logic [                   17:0] cj_step_q,
-    input logic [                   17:0] cj_last_q,
     input logic                           nj_valid_q,
     input logic                           nj_kill_q,
     input logic                           nj_refuse_q,
@@ -41,10 +32,7 @@ module cln_band_checker #(
     input logic                           start_empty,
     input logic                           nj_cigar_q,
     input logic                           nj_tiled_q,
-    input logic                           bwd_run,
-    input logic                           cj_rows,
     input logic                           tb_start_ok,
-    input logic                           tb_row_stall,
     input logic                           tb_pend_q,
     input logic [$clog2(RES_DEPTH+1)-1:0] band_credit_q,
     input logic                           nj_ready,
@@ -55,17 +43,8 @@ module cln_band_checker #(
     input logic                           job_start,
     input logic                           shadow_row_want,
     input logic                           shadow_sym_want,
-    input logic [                   31:0] eng_tag_kill,
-    input logic [                    4:0] cj_tag_q,
-    input logic                           kill_now,
-    input logic                           stop_now,
-    input logic                           band_tok_valid,
-    input logic                           band_tok_kill
+    input logic [                   31:0] eng_tag_kill
 );
-
-  function automatic logic contiguous(input logic [NUM_CELLS-1:0] mask);
-    return (((mask | (mask - 1'b1)) + 1'b1) & mask) == '0;
-  endfunction
 
   // a rewind drops what the streams hold, as a flush does
   wire rewind = band_rewind_valid && lane_rewind_ready;
@@ -97,16 +76,6 @@ module cln_band_checker #(
   flush_takes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) band_flush |-> !band_qrow_ready && !band_tsym_ready);
 
-  // steps
-  step_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) cj_active_q |-> cj_step_q <= cj_last_q);
-
-  step_needs_job :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> (cj_active_q || bwd_run) && arr_pipe_adv);
-
-  end_cell_live :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv && !cj_more |-> band_tok_row);
-
   // job starts
   one_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(start_run && start_empty));
@@ -132,38 +101,10 @@ module cln_band_checker #(
   back_empties_slot :
   assert property (@(posedge clk) disable iff (!rst_n) band_back |=> !nj_valid_q);
 
-  // live and matrix intervals
-  live_interval :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> arr_live != '0 && contiguous(
-      arr_live
-  ));
-
-  matrix_inside_live :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv |-> contiguous(
-      band_tok_mat
-  ) && (band_tok_mat & ~arr_live) == '0);
-
   // pointer store
   cigar_start_on_free_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_run && nj_cigar_q && !nj_tiled_q |-> tb_start_ok && !tb_pend_q);
-
-  no_step_while_stalled :
-  assert property (@(posedge clk) disable iff (!rst_n) arr_adv && cj_rows |-> !tb_row_stall);
-
-  // a killed job stops on the cycle after the band samples its mark
-  kill_stops_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cj_active_q && eng_tag_kill[cj_tag_q] && !arr_load |=> !cj_active_q || kill_now || stop_now);
-
-  kill_token_without_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      kill_now |-> !arr_adv && !band_tok_valid && band_tok_kill && arr_pipe_adv);
-
-  kill_ends_job :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_now |=> !cj_active_q || $past(
-      arr_load
-  ));
 
   // test plan covers
   start_held_by_store :

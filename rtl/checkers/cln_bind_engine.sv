@@ -6,12 +6,14 @@ bind cln_band cln_band_checker #(
     .RES_DEPTH(RES_DEPTH)
 ) u_checker (.*);
 
+bind cln_band_step cln_band_step_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+
 bind cln_array cln_array_checker #(
     .NUM_CELLS(NUM_CELLS),
     .COPIES   (COPIES)
 ) u_checker (.*);
 
-bind cln_term cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+bind cln_term_decision cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 
 bind cln_tb cln_tb_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 

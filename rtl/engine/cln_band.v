@@ -53,14 +53,14 @@ module cln_band #(
     output wire                 arr_restore,
     output wire                 arr_restore_first,
     output wire                 arr_fill,
-    output reg                  arr_move_cur,
+    output wire                 arr_move_cur,
     output wire [   COPIES-1:0] arr_move_cur_copy,
     output wire [   COPIES-1:0] arr_move_next_copy,
     output wire                 arr_load_local,
     output wire [          7:0] arr_load_gap_open,
     output wire [          7:0] arr_load_gap_extend,
     output wire [          5:0] arr_load_center,
-    output reg  [NUM_CELLS-1:0] arr_live,
+    output wire [NUM_CELLS-1:0] arr_live,
     output wire [    ROW_W-1:0] arr_row_data,
     output wire [          4:0] arr_sym_data,
     output wire                 arr_shadow_row_we,
@@ -85,12 +85,12 @@ module cln_band #(
     output wire                 band_tok_err,
     output wire [         15:0] band_tok_step,
     output wire [         15:0] band_tok_i0,
-    output reg  [         18:0] band_tok_diag,
+    output wire [         18:0] band_tok_diag,
     output wire [          5:0] band_tok_kend,
     output wire                 band_tok_row,
-    output reg  [         24:0] band_tok_bound,
+    output wire [         24:0] band_tok_bound,
     output wire [          7:0] band_tok_gap_extend,
-    output reg  [NUM_CELLS-1:0] band_tok_mat,
+    output wire [NUM_CELLS-1:0] band_tok_mat,
     input  wire                 term_kmax_valid,
     input  wire [          5:0] term_kmax,
     input  wire                 term_kmax_has,
@@ -99,21 +99,21 @@ module cln_band #(
     input  wire                 term_res_done,
     input  wire                 tb_start_ok,
     input  wire                 tb_row_stall,
-    output reg                  tb_row_valid,
-    output reg                  tb_row_first,
-    output reg                  tb_row_move,
-    output reg                  tb_row_last,
+    output wire                 tb_row_valid,
+    output wire                 tb_row_first,
+    output wire                 tb_row_move,
+    output wire                 tb_row_last,
     input  wire                 tb_tile_ok,
     input  wire                 tb_bwd_valid,
     input  wire                 tb_bwd_walk,
     input  wire [         16:0] tb_bwd_step,
     input  wire                 tb_bwd_stop,
-    output reg                  band_bwd_err,
-    output reg                  band_bwd_end,
+    output wire                 band_bwd_err,
+    output wire                 band_bwd_end,
     output wire                 ckpt_save,
     output wire [          4:0] ckpt_save_idx,
     output wire [   CKPT_W-1:0] ckpt_band,
-    output reg                  ckpt_late,
+    output wire                 ckpt_late,
     output wire [          6:0] ckpt_late_data,
     output wire                 ckpt_load,
     output wire [          4:0] ckpt_load_idx,
@@ -135,23 +135,8 @@ module cln_band #(
   localparam [CREDIT_W-1:0] CREDIT_MAX = RES_DEPTH;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
   localparam [CELL_W-1:0] CELLS_CNT = NUM_CELLS;
-  localparam [STEP_W-1:0] ADAPT_FIRST = CLN_STEER_LAG - 2;
   localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
   localparam [16:0] GROUPED_SPAN = CLN_TILE_STEPS * CLN_CKPT_ENTRIES + 1;
-  localparam GROUP_W = $clog2(CLN_CKPT_GROUP);
-  localparam TILE_W = STEP_W - CLN_PTR_ROW_IDX_W;
-  localparam FILL_W = $clog2(NUM_CELLS);
-  localparam [FILL_W-1:0] FILL_LAST = {FILL_W{1'b1}};
-  localparam [POS_W-1:0] CELLS_POS = NUM_CELLS - 1;
-
-  localparam [2:0] BWD_IDLE = 3'd0;
-  localparam [2:0] BWD_HOLD = 3'd1;
-  localparam [2:0] BWD_LOAD = 3'd2;
-  localparam [2:0] BWD_READ = 3'd3;
-  localparam [2:0] BWD_REWIND = 3'd4;
-  localparam [2:0] BWD_FILL = 3'd5;
-  localparam [2:0] BWD_RUN = 3'd6;
-  localparam [2:0] BWD_END = 3'd7;
 
   // next job
   reg nj_valid_q;
@@ -181,55 +166,36 @@ module cln_band #(
   reg [CELL_W-1:0] nj_syms_got_q;
   reg nj_err_q;
   reg nj_geo_q;
-  reg nj_move_q;
-  reg [NUM_CELLS-1:0] nj_live_q;
-  reg [NUM_CELLS-1:0] nj_mat_q;
-
-  // current job
-  reg cj_active_q;
-  reg cj_kill_q;
-  reg [1:0] cj_seq_q;
-  reg [4:0] cj_tag_q;
-  reg [15:0] cj_qlen_q;
-  reg [15:0] cj_tlen_q;
-  reg [CELL_W-1:0] cj_width_q;
-  reg cj_adaptive_q;
-  reg cj_cigar_q;
-  reg cj_tiled_q;
-  reg cj_grouped_q;
-  reg tb_pend_q;
-  reg [STEP_W-1:0] cj_step_q;
-  reg [STEP_W-1:0] cj_last_q;
-  reg [POS_W-1:0] cj_i0_q;
-  reg [POS_W-1:0] cj_next_i0_q;
-  reg [POS_W-1:0] cj_next_j0_q;
-  reg [POS_W-1:0] cj_next_hi_q;
-  reg [POS_W-1:0] cj_next_lo_q;
-  reg [16:0] cj_rows_left_q;
-  reg [16:0] cj_syms_left_q;
-  reg cj_err_q;
-  reg [7:0] cj_smax_q;
-
-  // backward pass
-  reg [2:0] bwd_state_q;
-  reg [TILE_W-1:0] bwd_tile_q;
-  reg [STEP_W-1:0] bwd_res_step_q;
-  reg bwd_refill_q;
-  reg bwd_stop_q;
-  reg [FILL_W-1:0] fill_count_q;
-  reg [POS_W-1:0] fill_i_q;
-  reg [POS_W-1:0] fill_j_q;
-  reg fill_row_in_q;
-  reg fill_sym_in_q;
-  reg [1:0] replay_q;
-  reg [13:0] replay_kmax_q;
-
-  reg arr_move_next;
-  reg [7:0] arr_gap_extend;
-  reg [5:0] arr_cur_center;
 
   reg [CREDIT_W-1:0] band_credit_q;
   reg [1:0] band_seq_q;
+
+  // running job, from the step control
+  wire cj_active_q;
+  wire cj_tiled_q;
+  wire cj_grouped_q;
+  wire [STEP_W-1:0] cj_step_q;
+  wire [15:0] cj_qlen_q;
+  wire [15:0] cj_tlen_q;
+  wire tb_pend_q;
+  wire cj_done;
+  wire cj_items_left;
+  wire stop_now;
+  wire row_need;
+  wire sym_need;
+
+  // backward pass, from its control
+  wire bwd_idle;
+  wire bwd_run;
+  wire bwd_stop_q;
+  wire bwd_refill_q;
+  wire bwd_leave;
+  wire bwd_tile_last;
+  wire bwd_replay;
+  wire [6:0] bwd_replay_kmax;
+  wire [STEP_W-1:0] load_step;
+  wire fill_row_in;
+  wire fill_sym_in;
 
   // checkpoint fields
   wire [13:0] ckpt_kmax;
@@ -279,47 +245,6 @@ module cln_band #(
   assign band_back = (disp_park || nj_kill_q) && nj_valid_q;
   assign band_back_tag = nj_tag_q;
 
-  wire bwd_idle = bwd_state_q == BWD_IDLE;
-  wire bwd_run = bwd_state_q == BWD_RUN;
-  wire bwd_fill = bwd_state_q == BWD_FILL;
-
-  // stream needs of the current job
-  wire cj_more = cj_step_q != cj_last_q;
-  wire bwd_steps = bwd_run && !bwd_stop_q;
-  wire cj_steps = cj_active_q || bwd_steps;
-  wire row_need = cj_steps && cj_more && (arr_move_next == CLN_MOVE_DOWN) && (cj_rows_left_q != 17'd0);
-  wire sym_need = cj_steps && cj_more && (arr_move_next == CLN_MOVE_RIGHT) &&
-      (cj_syms_left_q != 17'd0);
-  wire item_ok = (!row_need || lane_qrow_valid) && (!sym_need || lane_tsym_valid);
-
-  wire term_stop_now = cj_active_q && term_stop && (term_stop_seq == cj_seq_q);
-
-  // kill of the running job, a stop with one last token to the term unit that takes no step
-  wire kill_now = cj_active_q && cj_kill_q && !term_stop_now;
-  wire stop_now = term_stop_now || kill_now;
-  assign band_tok_kill = kill_now;
-
-  wire cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
-
-  // pointer rows go to the store from a single pass and from every recompute
-  wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && cj_cigar_q && !cj_tiled_q);
-  wire row_hold = cj_rows && tb_row_stall;
-
-  wire adv_gate = !stop_now && item_ok && !row_hold;
-  assign arr_adv = cj_steps && adv_gate;
-  wire cj_done = arr_adv && cj_active_q && !cj_more;
-
-  // a refill runs from its group's checkpoint to the first step of the tile, saving the tiles between
-  wire [TILE_W-1:0] load_tile = bwd_refill_q ? {bwd_tile_q[TILE_W-1:GROUP_W], {GROUP_W{1'b0}}} : bwd_tile_q;
-  wire [STEP_W-1:0] load_step = {load_tile, {CLN_PTR_ROW_IDX_W{1'b0}}};
-  wire bwd_res_tile = bwd_tile_q == bwd_res_step_q[STEP_W-1:CLN_PTR_ROW_IDX_W];
-  wire [STEP_W-1:0] bwd_end_step = bwd_refill_q ? {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}} :
-      (bwd_res_tile ? bwd_res_step_q : {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b1}}});
-  wire bwd_tile_last = arr_adv && bwd_run && (cj_step_q == bwd_end_step);
-  wire tile_refill = cj_grouped_q && (bwd_tile_q[GROUP_W-1:0] == {GROUP_W{1'b0}});
-  // a stalled step also freezes the residue and tree stages, so kmax in the term always belongs to step t-2
-  assign arr_pipe_adv = bwd_run ? arr_adv : (!cj_active_q || arr_adv || stop_now);
-
   // job start
   wire credit_ok = band_credit_q != CREDIT_MAX;
   wire loop_free = bwd_idle && !(cj_active_q && cj_tiled_q) && (!cj_active_q || cj_done || stop_now);
@@ -332,7 +257,6 @@ module cln_band #(
   wire job_start = start_run || start_empty;
 
   assign arr_load = start_run;
-  wire bwd_leave = (bwd_state_q == BWD_END) && !ckpt_busy;
   // the lane keeps a tiled job until its flush, which comes once at the end of the job, so a stop in its
   // forward pass leaves the streams alone for the rewinds
   assign band_flush = (stop_now && cj_items_left && !cj_tiled_q) || bwd_leave || (start_empty && nj_items_q);
@@ -344,18 +268,6 @@ module cln_band #(
   wire syms_free = !tiled_open && !sym_need;
   wire shadow_row_want = nj_kept && !nj_refuse_q && rows_free && (nj_rows_got_q != nj_rows_need_q);
   wire shadow_sym_want = nj_kept && !nj_refuse_q && syms_free && (nj_syms_got_q != nj_syms_need_q);
-
-  // start band fill of a recompute, one row and one symbol per cycle whether in range or not
-  // the range flags of a fill position are registered with it, so the stream handshakes start at a flop
-  wire fill_row_in = fill_row_in_q;
-  wire fill_sym_in = fill_sym_in_q;
-  wire [POS_W-1:0] fill_i_start = ckpt_i0;
-  wire [POS_W-1:0] fill_j_start = {1'b0, load_step} - ckpt_i0 - CELLS_POS;
-  wire [POS_W-1:0] fill_i_inc = fill_i_q + 1'b1;
-  wire [POS_W-1:0] fill_j_inc = fill_j_q + 1'b1;
-  wire fill_ok = (!fill_row_in || lane_qrow_valid) && (!fill_sym_in || lane_tsym_valid);
-  assign arr_fill = bwd_fill && fill_ok;
-  wire fill_last = arr_fill && (fill_count_q == FILL_LAST);
 
   assign band_qrow_ready   = !band_flush && ((arr_adv && row_need) || (arr_fill && fill_row_in));
   assign band_tsym_ready   = !band_flush && ((arr_adv && sym_need) || (arr_fill && fill_sym_in));
@@ -374,91 +286,6 @@ module cln_band #(
   assign arr_load_local = nj_mode_q == CLN_MODE_LOCAL;
   assign arr_load_gap_open = nj_gap_open_q;
   assign arr_load_gap_extend = nj_gap_extend_q;
-
-  // live and matrix intervals of one step, decoded to {matrix, live} masks. Each cell tests every bound
-  // on its own, so the masks take no add and no compare chain.
-  function automatic [2*NUM_CELLS-1:0] band_masks;
-    input [POS_W-1:0] i0;
-    input [POS_W-1:0] j0;
-    input [POS_W-1:0] hi_row;
-    input [POS_W-1:0] lo_col;
-    input [CELL_W-1:0] width;
-    reg [POS_W-1:0] cell_pos;
-    reg [POS_W-1:0] live_i0;
-    reg [POS_W-1:0] mat_i0;
-    reg [POS_W-1:0] live_j0;
-    reg in_rows;
-    reg in_width;
-    integer cell_idx;
-    begin
-      for (cell_idx = 0; cell_idx < NUM_CELLS; cell_idx = cell_idx + 1) begin
-        cell_pos = cell_idx[POS_W-1:0];
-        live_i0 = ~cell_pos;
-        mat_i0 = ~cell_pos + 1'b1;
-        live_j0 = cell_pos - 1'b1;
-        in_rows = ($signed(hi_row) >= $signed(cell_pos)) && ($signed(lo_col) <= $signed(cell_pos));
-        in_width = width > cell_pos[CELL_W-1:0];
-        band_masks[cell_idx] = in_rows && in_width && ($signed(i0) >= $signed(live_i0)) &&
-            ($signed(j0) >= $signed(live_j0));
-        band_masks[NUM_CELLS+cell_idx] = in_rows && in_width && ($signed(i0) >= $signed(mat_i0)) &&
-            ($signed(j0) >= $signed(cell_pos));
-      end
-    end
-  endfunction
-
-  // step t+1 of the running job
-  wire [POS_W-1:0] cj_qlen_pos = {3'd0, cj_qlen_q};
-  wire [POS_W-1:0] cj_tlen_pos = {3'd0, cj_tlen_q};
-  wire [POS_W-1:0] cj_width_pos = {{(POS_W - CELL_W) {1'b0}}, cj_width_q};
-  wire [2*NUM_CELLS-1:0] cj_masks = band_masks(
-      cj_next_i0_q, cj_next_j0_q, cj_next_hi_q, cj_next_lo_q, cj_width_q
-  );
-
-  // move rules
-  wire rule_right = $signed(cj_next_hi_q) < $signed(cj_width_pos);
-  wire rule_down = !cj_next_lo_q[POS_W-1];
-  // a restored band replays the band maxima of the two steps before its checkpoint
-  wire kmax_valid = replay_q[0] ? replay_kmax_q[6] : (bwd_idle ? term_kmax_valid : term_kmax_has);
-  wire [5:0] kmax = replay_q[0] ? replay_kmax_q[5:0] : term_kmax;
-  wire adapt_on = (CLN_HAS_ADAPTIVE != 0) && cj_adaptive_q && (cj_step_q >= ADAPT_FIRST) &&
-      kmax_valid && (kmax != arr_cur_center);
-  wire adapt_move = (kmax > arr_cur_center) ? CLN_MOVE_DOWN : CLN_MOVE_RIGHT;
-  reg move_after;
-  always @(*) begin
-    if (rule_right) begin
-      move_after = CLN_MOVE_RIGHT;
-    end else if (rule_down) begin
-      move_after = CLN_MOVE_DOWN;
-    end else if (adapt_on) begin
-      move_after = adapt_move;
-    end else begin
-      move_after = !arr_move_next;
-    end
-  end
-
-  wire [POS_W-1:0] cj_next_i0_inc = cj_next_i0_q + 1'b1;
-  wire [POS_W-1:0] cj_next_j0_inc = cj_next_j0_q + 1'b1;
-
-  // step 0 and the move into step 1 of the next job, ready before it starts
-  wire [POS_W-1:0] nj_center_pos = {{(POS_W - 6) {1'b0}}, nj_width_q[6:1]};
-  wire [POS_W-1:0] nj_start_i0 = ~nj_center_pos + 1'b1;
-  wire [POS_W-1:0] nj_qlen_pos = {3'd0, nj_qlen_q};
-  wire [POS_W-1:0] nj_tlen_pos = {3'd0, nj_tlen_q};
-  wire [POS_W-1:0] nj_width_pos = {{(POS_W - CELL_W) {1'b0}}, nj_width_q};
-  wire nj_rule_right = $signed(nj_start_i0 + nj_width_pos) >= $signed(nj_qlen_pos);
-
-  // last query row and first target column that cells may reach, from i0 and j0 of step 1
-  wire [POS_W-1:0] nj_hi_row = nj_qlen_pos - 1'b1 - nj_start_i0;
-  wire [POS_W-1:0] nj_lo_col = nj_center_pos - nj_tlen_pos + 1'b1;
-  wire nj_first_down = nj_move_q == CLN_MOVE_DOWN;
-  wire nj_first_right = nj_move_q == CLN_MOVE_RIGHT;
-
-  always @(posedge clk) begin
-    {nj_mat_q, nj_live_q} <= band_masks(
-        nj_start_i0, nj_center_pos, nj_hi_row, nj_lo_col, nj_width_q
-    );
-    nj_move_q <= nj_rule_right ? CLN_MOVE_RIGHT : CLN_MOVE_DOWN;
-  end
 
   // next job registers
   always @(posedge clk or negedge rst_n) begin
@@ -536,103 +363,11 @@ module cln_band #(
     end
   end
 
-  // current job registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cj_active_q <= 1'b0;
-      cj_kill_q <= 1'b0;
-      cj_step_q <= {STEP_W{1'b0}};
-      cj_last_q <= {STEP_W{1'b0}};
-      cj_rows_left_q <= 17'd0;
-      cj_syms_left_q <= 17'd0;
-      cj_err_q <= 1'b0;
-      arr_move_cur <= CLN_MOVE_RIGHT;
-      arr_move_next <= CLN_MOVE_RIGHT;
-      arr_live <= {NUM_CELLS{1'b0}};
-      band_tok_mat <= {NUM_CELLS{1'b0}};
-    end else begin
-      // the sampled bit belongs to the job before for one cycle after a load
-      cj_kill_q <= !arr_load && eng_tag_kill[cj_tag_q];
-      if (arr_load) begin
-        cj_active_q <= 1'b1;
-        cj_step_q <= {STEP_W{1'b0}};
-        cj_last_q <= {2'd0, nj_qlen_q} + {2'd0, nj_tlen_q} - 18'd2;
-        cj_rows_left_q <= {1'b0, nj_qlen_q} - {10'd0, nj_rows_got_q};
-        cj_syms_left_q <= {1'b0, nj_tlen_q} - {10'd0, nj_syms_got_q};
-        cj_err_q <= nj_err_q;
-        arr_move_cur <= CLN_MOVE_RIGHT;
-        arr_move_next <= nj_move_q;
-        arr_live <= nj_live_q;
-        band_tok_mat <= nj_mat_q;
-      end else if (arr_restore) begin
-        cj_step_q <= load_step;
-        cj_rows_left_q <= ckpt_rows_left;
-        cj_syms_left_q <= ckpt_syms_left;
-        cj_err_q <= 1'b0;
-        arr_move_cur <= ckpt_move_cur;
-        arr_move_next <= ckpt_move_next;
-        arr_live <= ckpt_live;
-        band_tok_mat <= ckpt_mat;
-      end else if (stop_now || cj_done || bwd_leave) begin
-        cj_active_q <= 1'b0;
-        cj_rows_left_q <= 17'd0;
-        cj_syms_left_q <= 17'd0;
-      end else if (arr_adv) begin
-        cj_step_q <= cj_step_q + 18'd1;
-        cj_err_q  <= (row_need && lane_qrow_error) || (sym_need && lane_tsym_error);
-        if (row_need) begin
-          cj_rows_left_q <= cj_rows_left_q - 17'd1;
-        end
-        if (sym_need) begin
-          cj_syms_left_q <= cj_syms_left_q - 17'd1;
-        end
-        arr_move_cur <= arr_move_next;
-        arr_move_next <= move_after;
-        arr_live <= cj_masks[NUM_CELLS-1:0];
-        band_tok_mat <= cj_masks[2*NUM_CELLS-1:NUM_CELLS];
-      end
-    end
-  end
-
-  // moves seen by the cells, one copy per group of cells
-  wire move_hold = stop_now || cj_done || bwd_leave;
-
+  // load enables seen by the cells, each gated by its own copy of the next job's valid bit
   genvar copy;
-  generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_move_copy
-      reg move_cur_q;
-      reg move_next_q;
-
-      // keep stops synthesis from merging the equal copies back into one register
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          move_cur_q  <= CLN_MOVE_RIGHT;
-          move_next_q <= CLN_MOVE_RIGHT;
-        end else if (arr_load) begin
-          move_cur_q  <= CLN_MOVE_RIGHT;
-          move_next_q <= nj_move_q;
-        end else if (arr_restore) begin
-          move_cur_q  <= ckpt_move_cur;
-          move_next_q <= ckpt_move_next;
-        end else if (arr_adv && !move_hold) begin
-          move_cur_q  <= move_next_q;
-          move_next_q <= move_after;
-        end
-      end
-
-      assign arr_move_cur_copy[copy]  = move_cur_q;
-      assign arr_move_next_copy[copy] = move_next_q;
-    end
-  endgenerate
-
-  // step and load enables seen by the cells, each gated by its own copy of the job valid bits
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_enable_copy
       reg nj_valid_copy_q;
-      reg cj_active_copy_q;
-      reg bwd_read_copy_q;
-      reg bwd_fill_copy_q;
 
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
@@ -645,81 +380,9 @@ module cln_band #(
         end
       end
 
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cj_active_copy_q <= 1'b0;
-        end else if (arr_load) begin
-          cj_active_copy_q <= 1'b1;
-        end else if (!arr_restore && move_hold) begin
-          cj_active_copy_q <= 1'b0;
-        end
-      end
-
-      // backward pass states that drive the cells
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bwd_read_copy_q <= 1'b0;
-          bwd_fill_copy_q <= 1'b0;
-        end else begin
-          if (ckpt_load) begin
-            bwd_read_copy_q <= 1'b1;
-          end else if (ckpt_load_done) begin
-            bwd_read_copy_q <= 1'b0;
-          end
-          if (band_rewind_valid && lane_rewind_ready) begin
-            bwd_fill_copy_q <= 1'b1;
-          end else if (fill_last) begin
-            bwd_fill_copy_q <= 1'b0;
-          end
-        end
-      end
-
-      assign arr_adv_copy[copy] = (cj_active_copy_q || bwd_steps) && adv_gate;
       assign arr_load_copy[copy] = nj_valid_copy_q && load_gate;
-      assign arr_restore_copy[copy] = bwd_read_copy_q && ckpt_load_done && !bwd_stop_q;
-      assign arr_fill_copy[copy] = bwd_fill_copy_q && fill_ok;
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (arr_load) begin
-      cj_seq_q <= nj_seq_q;
-      cj_tag_q <= nj_tag_q;
-      cj_qlen_q <= nj_qlen_q;
-      cj_tlen_q <= nj_tlen_q;
-      cj_width_q <= nj_width_q;
-      cj_adaptive_q <= nj_adaptive_q;
-      cj_cigar_q <= nj_cigar_q;
-      cj_tiled_q <= nj_tiled_q;
-      cj_grouped_q <= nj_grouped_q;
-      cj_smax_q <= nj_smax_q;
-      band_tok_bound <= nj_bound_q;
-      cj_i0_q <= nj_start_i0;
-      band_tok_diag <= nj_start_i0 - nj_center_pos;
-      cj_next_i0_q <= nj_start_i0 + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_DOWN};
-      cj_next_j0_q <= nj_center_pos + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_RIGHT};
-      cj_next_hi_q <= nj_hi_row - {{(POS_W - 1) {1'b0}}, nj_first_down};
-      cj_next_lo_q <= nj_lo_col + {{(POS_W - 1) {1'b0}}, nj_first_right};
-      arr_gap_extend <= nj_gap_extend_q;
-      arr_cur_center <= nj_width_q[6:1];
-    end else if (arr_restore) begin
-      cj_i0_q <= ckpt_i0;
-      cj_next_i0_q <= ckpt_next_i0;
-      cj_next_j0_q <= ckpt_next_j0;
-      cj_next_hi_q <= cj_qlen_pos - 1'b1 - ckpt_next_i0;
-      cj_next_lo_q <= ckpt_next_j0 - cj_tlen_pos + 1'b1;
-    end else if (arr_adv && cj_more) begin
-      band_tok_bound <= band_tok_bound - ((cj_last_q[0] == cj_step_q[0]) ? {17'd0, cj_smax_q} : 25'd0);
-      cj_i0_q <= cj_next_i0_q;
-      band_tok_diag <= (arr_move_next == CLN_MOVE_DOWN) ? band_tok_diag + 1'b1 : band_tok_diag - 1'b1;
-      cj_next_i0_q <= (move_after == CLN_MOVE_DOWN) ? cj_next_i0_inc : cj_next_i0_q;
-      cj_next_j0_q <= (move_after == CLN_MOVE_RIGHT) ? cj_next_j0_inc : cj_next_j0_q;
-      cj_next_hi_q <= (move_after == CLN_MOVE_DOWN) ? cj_next_hi_q - 1'b1 : cj_next_hi_q;
-      cj_next_lo_q <= (move_after == CLN_MOVE_RIGHT) ? cj_next_lo_q + 1'b1 : cj_next_lo_q;
-    end
-  end
 
   // result credits
   always @(posedge clk or negedge rst_n) begin
@@ -734,31 +397,6 @@ module cln_band #(
 
   assign band_busy = nj_valid_q || cj_active_q || !bwd_idle || (band_credit_q != {CREDIT_W{1'b0}});
 
-  // pointer rows, aligned with the array's pointer registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_row_valid <= 1'b0;
-      tb_row_first <= 1'b0;
-      tb_row_last <= 1'b0;
-      tb_pend_q <= 1'b0;
-    end else begin
-      tb_row_valid <= arr_adv && cj_rows;
-      tb_row_first <= arr_adv && cj_rows && (cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}});
-      tb_row_last <= bwd_tile_last && !bwd_refill_q;
-      if (arr_load && nj_cigar_q && !nj_tiled_q) begin
-        tb_pend_q <= 1'b1;
-      end else if (tb_row_first || (kill_now && (cj_step_q == {STEP_W{1'b0}}))) begin
-        tb_pend_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arr_adv) begin
-      tb_row_move <= arr_move_cur;
-    end
-  end
-
   // job record for the term unit
   assign band_info_valid = job_start;
   assign band_info_seq = nj_seq_q;
@@ -770,188 +408,161 @@ module cln_band #(
   assign band_info_tlen = nj_tlen_q;
   assign band_info_zdrop = nj_zdrop_q;
   assign band_info_min = nj_min_q;
-
-  // step token
-  wire [POS_W-1:0] kend_pos = {3'd0, cj_qlen_q} - 1'b1 - cj_i0_q;
-  assign band_tok_valid = arr_adv && cj_active_q;
   assign band_tok_empty = start_empty;
-  assign band_tok_first = cj_step_q == {STEP_W{1'b0}};
-  assign band_tok_last = !cj_more;
-  assign band_tok_err = cj_err_q;
-  assign band_tok_step = cj_step_q[15:0];
-  assign band_tok_i0 = cj_i0_q[15:0];
-  assign band_tok_kend = kend_pos[5:0];
-  assign band_tok_row = (kend_pos[POS_W-1:6] == {(POS_W - 6) {1'b0}}) && band_tok_mat[kend_pos[5:0]];
-  assign band_tok_gap_extend = arr_gap_extend;
 
-  // store entry of a tile, entries 16 to 23 take the refilled tiles of one group
-  function automatic [4:0] ckpt_entry;
-    input grouped;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // a job has at most 128 tiles
-    input [TILE_W-1:0] tile;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      if (!grouped) begin
-        ckpt_entry = tile[4:0];
-      end else if (tile[GROUP_W-1:0] == {GROUP_W{1'b0}}) begin
-        ckpt_entry = {1'b0, tile[GROUP_W+:4]};
-      end else begin
-        ckpt_entry = {2'b10, tile[GROUP_W-1:0]};
-      end
-    end
-  endfunction
+  cln_band_step #(
+      .NUM_CELLS(NUM_CELLS),
+      .CKPT_W   (CKPT_W),
+      .COPIES   (COPIES)
+  ) u_step (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arr_load           (arr_load),
+      .nj_seq_q           (nj_seq_q),
+      .nj_tag_q           (nj_tag_q),
+      .nj_qlen_q          (nj_qlen_q),
+      .nj_tlen_q          (nj_tlen_q),
+      .nj_width_q         (nj_width_q),
+      .nj_adaptive_q      (nj_adaptive_q),
+      .nj_cigar_q         (nj_cigar_q),
+      .nj_tiled_q         (nj_tiled_q),
+      .nj_grouped_q       (nj_grouped_q),
+      .nj_smax_q          (nj_smax_q),
+      .nj_bound_q         (nj_bound_q),
+      .nj_gap_extend_q    (nj_gap_extend_q),
+      .nj_err_q           (nj_err_q),
+      .nj_rows_got_q      (nj_rows_got_q),
+      .nj_syms_got_q      (nj_syms_got_q),
+      .lane_qrow_valid    (lane_qrow_valid),
+      .lane_qrow_error    (lane_qrow_error),
+      .lane_tsym_valid    (lane_tsym_valid),
+      .lane_tsym_error    (lane_tsym_error),
+      .eng_tag_kill       (eng_tag_kill),
+      .term_stop          (term_stop),
+      .term_stop_seq      (term_stop_seq),
+      .term_kmax_valid    (term_kmax_valid),
+      .term_kmax          (term_kmax),
+      .term_kmax_has      (term_kmax_has),
+      .tb_row_stall       (tb_row_stall),
+      .bwd_idle           (bwd_idle),
+      .bwd_run            (bwd_run),
+      .bwd_stop_q         (bwd_stop_q),
+      .bwd_refill_q       (bwd_refill_q),
+      .bwd_leave          (bwd_leave),
+      .bwd_tile_last      (bwd_tile_last),
+      .bwd_replay         (bwd_replay),
+      .bwd_replay_kmax    (bwd_replay_kmax),
+      .arr_restore        (arr_restore),
+      .load_step          (load_step),
+      .ckpt_i0            (ckpt_i0),
+      .ckpt_next_i0       (ckpt_next_i0),
+      .ckpt_next_j0       (ckpt_next_j0),
+      .ckpt_rows_left     (ckpt_rows_left),
+      .ckpt_syms_left     (ckpt_syms_left),
+      .ckpt_move_cur      (ckpt_move_cur),
+      .ckpt_move_next     (ckpt_move_next),
+      .ckpt_live          (ckpt_live),
+      .ckpt_mat           (ckpt_mat),
+      .cj_active_q        (cj_active_q),
+      .cj_tiled_q         (cj_tiled_q),
+      .cj_grouped_q       (cj_grouped_q),
+      .cj_step_q          (cj_step_q),
+      .cj_qlen_q          (cj_qlen_q),
+      .cj_tlen_q          (cj_tlen_q),
+      .tb_pend_q          (tb_pend_q),
+      .cj_done            (cj_done),
+      .cj_items_left      (cj_items_left),
+      .stop_now           (stop_now),
+      .row_need           (row_need),
+      .sym_need           (sym_need),
+      .arr_adv            (arr_adv),
+      .arr_adv_copy       (arr_adv_copy),
+      .arr_pipe_adv       (arr_pipe_adv),
+      .arr_move_cur       (arr_move_cur),
+      .arr_move_cur_copy  (arr_move_cur_copy),
+      .arr_move_next_copy (arr_move_next_copy),
+      .arr_live           (arr_live),
+      .band_tok_valid     (band_tok_valid),
+      .band_tok_first     (band_tok_first),
+      .band_tok_last      (band_tok_last),
+      .band_tok_kill      (band_tok_kill),
+      .band_tok_err       (band_tok_err),
+      .band_tok_step      (band_tok_step),
+      .band_tok_i0        (band_tok_i0),
+      .band_tok_diag      (band_tok_diag),
+      .band_tok_kend      (band_tok_kend),
+      .band_tok_row       (band_tok_row),
+      .band_tok_bound     (band_tok_bound),
+      .band_tok_gap_extend(band_tok_gap_extend),
+      .band_tok_mat       (band_tok_mat),
+      .tb_row_valid       (tb_row_valid),
+      .tb_row_first       (tb_row_first),
+      .tb_row_move        (tb_row_move),
+      .tb_row_last        (tb_row_last),
+      .ckpt_band          (ckpt_band),
+      .ckpt_late_data     (ckpt_late_data)
+  );
 
-  // checkpoint of the state before the first step of a tile, the late field follows one cycle on
-  wire [TILE_W-1:0] step_tile = cj_step_q[STEP_W-1:CLN_PTR_ROW_IDX_W];
-  wire tile_start = cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}};
-  wire group_start = step_tile[GROUP_W-1:0] == {GROUP_W{1'b0}};
-  wire save_forward = cj_active_q && cj_tiled_q && tile_start && (!cj_grouped_q || group_start);
-  wire save_refill = bwd_run && bwd_refill_q && tile_start && !group_start;
-  assign ckpt_save = arr_adv && (save_forward || save_refill);
-  assign ckpt_save_idx = ckpt_entry(cj_grouped_q, step_tile);
-  assign ckpt_band = {
-    7'd0,
-    kmax_valid,
-    kmax,
-    band_tok_mat,
-    arr_live,
-    arr_move_next,
-    arr_move_cur,
-    cj_syms_left_q,
-    cj_rows_left_q,
-    cj_next_j0_q,
-    cj_next_i0_q,
-    cj_i0_q
-  };
-  assign ckpt_late_data = {kmax_valid, kmax};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ckpt_late <= 1'b0;
-    end else begin
-      ckpt_late <= ckpt_save;
-    end
-  end
-
-
-  // backward pass, tiles from the result down, each restored, refetched, filled and recomputed
-  wire fill_err = arr_fill && ((fill_row_in && lane_qrow_error) || (fill_sym_in && lane_tsym_error));
-  wire run_err = arr_adv && bwd_run && ((row_need && lane_qrow_error) || (sym_need && lane_tsym_error));
-  wire bwd_err = fill_err || run_err;
-
-  assign ckpt_load = (bwd_state_q == BWD_LOAD) && !bwd_stop_q && tb_tile_ok && !ckpt_busy;
-  assign ckpt_load_idx = ckpt_entry(cj_grouped_q, load_tile);
-  assign arr_restore = (bwd_state_q == BWD_READ) && ckpt_load_done && !bwd_stop_q;
-  assign arr_restore_first = load_tile == {TILE_W{1'b0}};
-  assign band_rewind_valid = bwd_state_q == BWD_REWIND;
-  assign band_rewind_qrow = fill_i_q[POS_W-1] ? 16'd0 : fill_i_q[15:0];
-  assign band_rewind_tsym = fill_j_q[POS_W-1] ? 16'd0 : fill_j_q[15:0];
-
-  // entry of the next load, named while a tile that saves nothing is recomputed
-  wire [TILE_W-1:0] next_tile = bwd_tile_q - 1'b1;
-  wire [TILE_W-1:0] next_load_tile = tile_refill ? {next_tile[TILE_W-1:GROUP_W], {GROUP_W{1'b0}}} : next_tile;
-  assign ckpt_next_valid = bwd_run && !bwd_refill_q && !bwd_stop_q && (bwd_tile_q != {TILE_W{1'b0}});
-  assign ckpt_next_idx = ckpt_entry(cj_grouped_q, next_load_tile);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bwd_state_q <= BWD_IDLE;
-      bwd_stop_q <= 1'b0;
-      band_bwd_err <= 1'b0;
-      band_bwd_end <= 1'b0;
-      replay_q <= 2'b00;
-    end else begin
-      band_bwd_err <= bwd_err && !bwd_stop_q;
-      band_bwd_end <= bwd_leave;
-      if (bwd_leave) begin
-        bwd_stop_q <= 1'b0;
-      end else if (!bwd_idle && (tb_bwd_stop || bwd_err)) begin
-        bwd_stop_q <= 1'b1;
-      end
-      if (arr_load) begin
-        replay_q <= 2'b00;
-      end else if (arr_restore) begin
-        replay_q <= 2'b11;
-      end else if (arr_adv) begin
-        replay_q <= {1'b0, replay_q[1]};
-      end
-      case (bwd_state_q)
-        BWD_IDLE: begin
-          if ((stop_now || cj_done) && cj_tiled_q) begin
-            bwd_state_q <= BWD_HOLD;
-          end
-        end
-        BWD_HOLD: begin
-          if (tb_bwd_valid) begin
-            bwd_state_q <= tb_bwd_walk ? BWD_LOAD : BWD_END;
-          end
-        end
-        BWD_LOAD: begin
-          if (bwd_stop_q) begin
-            bwd_state_q <= BWD_END;
-          end else if (ckpt_load) begin
-            bwd_state_q <= BWD_READ;
-          end
-        end
-        BWD_READ: begin
-          if (ckpt_load_done) begin
-            bwd_state_q <= bwd_stop_q ? BWD_END : BWD_REWIND;
-          end
-        end
-        BWD_REWIND: begin
-          if (lane_rewind_ready) begin
-            bwd_state_q <= BWD_FILL;
-          end
-        end
-        BWD_FILL: begin
-          if (fill_last) begin
-            bwd_state_q <= (bwd_stop_q || fill_err) ? BWD_END : BWD_RUN;
-          end
-        end
-        BWD_RUN: begin
-          if (bwd_stop_q) begin
-            bwd_state_q <= BWD_END;
-          end else if (bwd_tile_last) begin
-            bwd_state_q <= (!bwd_refill_q && (bwd_tile_q == {TILE_W{1'b0}})) ? BWD_END : BWD_LOAD;
-          end
-        end
-        default: begin
-          if (bwd_leave) begin
-            bwd_state_q <= BWD_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if ((bwd_state_q == BWD_HOLD) && tb_bwd_valid) begin
-      bwd_tile_q <= {1'b0, tb_bwd_step[16:CLN_PTR_ROW_IDX_W]};
-      bwd_res_step_q <= {1'b0, tb_bwd_step};
-      bwd_refill_q <= cj_grouped_q && (tb_bwd_step[CLN_PTR_ROW_IDX_W+:GROUP_W] != {GROUP_W{1'b0}});
-    end else if (bwd_tile_last && bwd_refill_q) begin
-      bwd_refill_q <= 1'b0;
-    end else if (bwd_tile_last) begin
-      bwd_tile_q   <= bwd_tile_q - 1'b1;
-      bwd_refill_q <= tile_refill;
-    end
-    if (arr_restore) begin
-      fill_count_q <= {FILL_W{1'b0}};
-      fill_i_q <= fill_i_start;
-      fill_j_q <= fill_j_start;
-      fill_row_in_q <= !fill_i_start[POS_W-1] && (fill_i_start < {3'd0, cj_qlen_q});
-      fill_sym_in_q <= !fill_j_start[POS_W-1] && (fill_j_start < {3'd0, cj_tlen_q});
-      replay_kmax_q <= ckpt_kmax;
-    end else if (arr_fill) begin
-      fill_count_q <= fill_count_q + 1'b1;
-      fill_i_q <= fill_i_inc;
-      fill_j_q <= fill_j_inc;
-      fill_row_in_q <= !fill_i_inc[POS_W-1] && (fill_i_inc < {3'd0, cj_qlen_q});
-      fill_sym_in_q <= !fill_j_inc[POS_W-1] && (fill_j_inc < {3'd0, cj_tlen_q});
-    end else if (arr_adv) begin
-      replay_kmax_q <= {7'd0, replay_kmax_q[13:7]};
-    end
-  end
+  cln_band_backward #(
+      .NUM_CELLS(NUM_CELLS),
+      .COPIES   (COPIES)
+  ) u_backward (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arr_load         (arr_load),
+      .arr_adv          (arr_adv),
+      .stop_now         (stop_now),
+      .cj_done          (cj_done),
+      .cj_active_q      (cj_active_q),
+      .cj_tiled_q       (cj_tiled_q),
+      .cj_grouped_q     (cj_grouped_q),
+      .cj_step_q        (cj_step_q),
+      .cj_qlen_q        (cj_qlen_q),
+      .cj_tlen_q        (cj_tlen_q),
+      .row_need         (row_need),
+      .sym_need         (sym_need),
+      .lane_qrow_valid  (lane_qrow_valid),
+      .lane_qrow_error  (lane_qrow_error),
+      .lane_tsym_valid  (lane_tsym_valid),
+      .lane_tsym_error  (lane_tsym_error),
+      .band_rewind_valid(band_rewind_valid),
+      .lane_rewind_ready(lane_rewind_ready),
+      .band_rewind_qrow (band_rewind_qrow),
+      .band_rewind_tsym (band_rewind_tsym),
+      .tb_tile_ok       (tb_tile_ok),
+      .tb_bwd_valid     (tb_bwd_valid),
+      .tb_bwd_walk      (tb_bwd_walk),
+      .tb_bwd_step      (tb_bwd_step),
+      .tb_bwd_stop      (tb_bwd_stop),
+      .band_bwd_err     (band_bwd_err),
+      .band_bwd_end     (band_bwd_end),
+      .bwd_idle         (bwd_idle),
+      .bwd_run          (bwd_run),
+      .bwd_stop_q       (bwd_stop_q),
+      .bwd_refill_q     (bwd_refill_q),
+      .bwd_leave        (bwd_leave),
+      .bwd_tile_last    (bwd_tile_last),
+      .bwd_replay       (bwd_replay),
+      .bwd_replay_kmax  (bwd_replay_kmax),
+      .load_step        (load_step),
+      .arr_restore      (arr_restore),
+      .arr_restore_copy (arr_restore_copy),
+      .arr_restore_first(arr_restore_first),
+      .arr_fill         (arr_fill),
+      .arr_fill_copy    (arr_fill_copy),
+      .fill_row_in      (fill_row_in),
+      .fill_sym_in      (fill_sym_in),
+      .ckpt_save        (ckpt_save),
+      .ckpt_save_idx    (ckpt_save_idx),
+      .ckpt_late        (ckpt_late),
+      .ckpt_load        (ckpt_load),
+      .ckpt_load_idx    (ckpt_load_idx),
+      .ckpt_next_valid  (ckpt_next_valid),
+      .ckpt_next_idx    (ckpt_next_idx),
+      .ckpt_load_done   (ckpt_load_done),
+      .ckpt_busy        (ckpt_busy),
+      .ckpt_i0          (ckpt_i0),
+      .ckpt_kmax        (ckpt_kmax)
+  );
 
 endmodule
