@@ -59,13 +59,13 @@ Units
      - ``rtl/engine/cln_unpack.v``, ``rtl/engine/cln_unpack_fetch.v``, ``rtl/engine/cln_unpack_window.v``
      - job intake, table copy, sequence fetch, translation, query-profile rows, symbol streams
    * - ``cln_band``
-     - ``rtl/engine/cln_band.v``
+     - ``rtl/engine/cln_band.v``, ``rtl/engine/cln_band_step.v``, ``rtl/engine/cln_band_backward.v``
      - move selection, live-cell interval, symbol intake, job switch
    * - ``cln_array``, ``cln_pe``
      - ``rtl/engine/cln_array.v``, ``rtl/engine/cln_pe.v``
      - the cells and their shadow start band
    * - ``cln_term``
-     - ``rtl/engine/cln_term.v``
+     - ``rtl/engine/cln_term.v``, ``rtl/engine/cln_term_tree.v``, ``rtl/engine/cln_term_decision.v``
      - band maximum tree, absolute scores, best cell, stop conditions, result
    * - ``cln_tb``
      - ``rtl/engine/cln_tb.v``
@@ -455,6 +455,206 @@ every copy equals the band's own enable. The engine registers
 ``disp_park`` before the band and the lane see it, so a job that the band starts in the cycle the park bit
 reaches the engine still runs there.
 
+Band controller
+~~~~~~~~~~~~~~~
+
+``cln_band`` keeps the next job and decides when it starts. Two modules below it run the job once it has
+started. The split follows the band's own boundaries and moves no register stage, and every net that
+crosses between the three modules carries the name it had in the single module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_band``
+     - next-job registers and header decode, shadow intake of the start band, job start and hand-back,
+       stream readies, result credits, job record for the termination unit, load enable copies
+   * - ``cln_band_step``
+     - running job registers, move rules and steering, live and matrix masks of the next step and of the
+       next job's step 0, move and step enable copies, step token, pointer row flags, checkpoint data
+   * - ``cln_band_backward``
+     - backward pass state, checkpoint save and load entries, restore, rewind and start band fill, restore
+       and fill enable copies, replay of the band maxima saved with a checkpoint
+
+``cln_band_step`` takes the next job's fields on ``arr_load`` and a loaded checkpoint on ``arr_restore``.
+Its band maximum comes from the termination unit, except for the first two steps after a restore, which
+use the values saved with the checkpoint (``bwd_replay``).
+
+.. list-table:: ``cln_band_step``
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``arr_load``
+     - in
+     - the next job starts
+   * - ``nj_seq_q``, ``nj_tag_q``, ``nj_qlen_q``, ``nj_tlen_q``, ``nj_width_q``, ``nj_adaptive_q``,
+       ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_smax_q``, ``nj_bound_q``, ``nj_gap_extend_q``
+     - in
+     - fields of the next job
+   * - ``nj_err_q``, ``nj_rows_got_q[6:0]``, ``nj_syms_got_q[6:0]``
+     - in
+     - read-error mark of the shadow start band, and the rows and symbols it holds
+   * - ``lane_qrow_valid``, ``lane_qrow_error``, ``lane_tsym_valid``, ``lane_tsym_error``
+     - in
+     - main stream items on offer
+   * - ``eng_tag_kill[31:0]``
+     - in
+     - kill bit of every tag
+   * - ``term_stop``, ``term_stop_seq[1:0]``
+     - in
+     - stop of the job with that sequence number
+   * - ``term_kmax_valid``, ``term_kmax[5:0]``, ``term_kmax_has``
+     - in
+     - band maximum of step t − 2
+   * - ``tb_row_stall``
+     - in
+     - the pointer store cannot take the next row
+   * - ``bwd_idle``, ``bwd_run``, ``bwd_stop_q``, ``bwd_refill_q``
+     - in
+     - backward pass state
+   * - ``bwd_leave``, ``bwd_tile_last``
+     - in
+     - the backward pass ends, and the step is the last one of a recomputed tile
+   * - ``bwd_replay``, ``bwd_replay_kmax[6:0]``
+     - in
+     - band maximum and valid bit replayed from the checkpoint
+   * - ``arr_restore``, ``load_step[17:0]``
+     - in
+     - restore the running job from the checkpoint, at that step
+   * - ``ckpt_i0``, ``ckpt_next_i0``, ``ckpt_next_j0``, ``ckpt_rows_left``, ``ckpt_syms_left``,
+       ``ckpt_move_cur``, ``ckpt_move_next``, ``ckpt_live``, ``ckpt_mat``
+     - in
+     - fields of the loaded checkpoint
+   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``
+     - out
+     - a job is in its forward pass, and it is tiled or grouped
+   * - ``cj_step_q[17:0]``, ``cj_qlen_q[15:0]``, ``cj_tlen_q[15:0]``
+     - out
+     - step, N and M of the running job
+   * - ``tb_pend_q``
+     - out
+     - a single-pass CIGAR job has started and its step 0 row has not been sent
+   * - ``cj_done``, ``stop_now``
+     - out
+     - the last step advances, and the job stops on a termination stop or a kill
+   * - ``cj_items_left``
+     - out
+     - the job still has rows or symbols on the main streams
+   * - ``row_need``, ``sym_need``
+     - out
+     - the next step takes a query-profile row or a target symbol
+   * - ``arr_adv``, ``arr_adv_copy``, ``arr_pipe_adv``
+     - out
+     - step enable, its copies per group of cells, and the enable of the pipeline stages behind the loop
+   * - ``arr_move_cur``, ``arr_move_cur_copy``, ``arr_move_next_copy``, ``arr_live[NUM_CELLS-1:0]``
+     - out
+     - moves into the current and the next step, and the live cells of the current step
+   * - ``band_tok_valid``, ``band_tok_first``, ``band_tok_last``, ``band_tok_kill``, ``band_tok_err``,
+       ``band_tok_step``, ``band_tok_i0``, ``band_tok_diag``, ``band_tok_kend``, ``band_tok_row``,
+       ``band_tok_bound``, ``band_tok_gap_extend``, ``band_tok_mat``
+     - out
+     - step token to the termination unit
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``
+     - out
+     - pointer row flags to the traceback unit
+   * - ``ckpt_band[CKPT_W-1:0]``, ``ckpt_late_data[6:0]``
+     - out
+     - state saved at the first step of a tile, and its late field
+
+``cln_band_backward`` holds the backward pass state machine of the section on tiled jobs. It also names the
+checkpoint entries of the forward pass saves, because a refill saves its tiles the same way.
+
+.. list-table:: ``cln_band_backward``
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``arr_load``, ``arr_adv``
+     - in
+     - a job starts, and the array takes a step
+   * - ``stop_now``, ``cj_done``
+     - in
+     - the forward pass stops or ends
+   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_step_q[17:0]``, ``cj_qlen_q``, ``cj_tlen_q``
+     - in
+     - running job, from ``cln_band_step``
+   * - ``row_need``, ``sym_need``
+     - in
+     - the step takes a query-profile row or a target symbol
+   * - ``lane_qrow_valid``, ``lane_qrow_error``, ``lane_tsym_valid``, ``lane_tsym_error``
+     - in
+     - main stream items on offer, for the fill and the read-error marks of a recompute
+   * - ``band_rewind_valid``, ``lane_rewind_ready``
+     - out, in
+     - rewind handshake
+   * - ``band_rewind_qrow[15:0]``, ``band_rewind_tsym[15:0]``
+     - out
+     - first row and symbol of the tile's start band
+   * - ``tb_tile_ok``, ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step[16:0]``, ``tb_bwd_stop``
+     - in
+     - from the traceback unit, as listed in its section
+   * - ``band_bwd_err``, ``band_bwd_end``
+     - out
+     - a recompute used a symbol with a read-error mark, and the backward pass has ended
+   * - ``bwd_idle``, ``bwd_run``
+     - out
+     - no backward pass is in progress, and a tile is being recomputed
+   * - ``bwd_stop_q``
+     - out
+     - the pass stops after the end of the walk or a read error
+   * - ``bwd_refill_q``
+     - out
+     - the run in progress is a group refill, which sends no pointer rows
+   * - ``bwd_leave``
+     - out
+     - the pass ends, once the checkpoint store is idle
+   * - ``bwd_tile_last``
+     - out
+     - the array takes the last step of the tile or refill
+   * - ``bwd_replay``, ``bwd_replay_kmax[6:0]``
+     - out
+     - band maximum of one of the two steps before the checkpoint, for the first two steps after a restore
+   * - ``load_step[17:0]``
+     - out
+     - first step of the tile or refill to be restored
+   * - ``arr_restore``, ``arr_restore_copy``, ``arr_restore_first``
+     - out
+     - restore enable, its copies per group of cells, and the restore of tile 0
+   * - ``arr_fill``, ``arr_fill_copy``
+     - out
+     - start band fill enable and its copies
+   * - ``fill_row_in``, ``fill_sym_in``
+     - out
+     - the fill position lies inside the matrix, so the fill takes an item of that stream
+   * - ``ckpt_save``, ``ckpt_save_idx[4:0]``, ``ckpt_late``
+     - out
+     - checkpoint save, its entry, and the late field one cycle later
+   * - ``ckpt_load``, ``ckpt_load_idx[4:0]``
+     - out
+     - checkpoint load and its entry
+   * - ``ckpt_next_valid``, ``ckpt_next_idx[4:0]``
+     - out
+     - entry of the next load, named ahead
+   * - ``ckpt_load_done``, ``ckpt_busy``
+     - in
+     - the load is answered, and the store is writing or reading
+   * - ``ckpt_i0[18:0]``, ``ckpt_kmax[13:0]``
+     - in
+     - fields of the loaded checkpoint
+
 Lane
 ~~~~
 
@@ -507,6 +707,129 @@ is discarded when it arrives. The running job is read again from the chunk that 
 job later continues from its first item that the band has not taken, read again after the running job. A
 rewind to N or M delivers nothing on that stream. Read-error marks of the symbols read again come from
 the new reads.
+
+Termination unit
+~~~~~~~~~~~~~~~~
+
+``cln_term`` follows each step of the band through six stages. The s1 and t1 stages move with the array
+(``arr_pipe_adv``), so a held band also holds them. Stages p1 to p4 always advance. The band maximum is
+found in a tree of four-input nodes, the first level ahead of t1 and the other two behind it, and its
+index goes back to the band as ``term_kmax``. The p1 stage rebuilds the absolute band maximum from the
+previous one, and p2 adds its position and skew. The decisions follow from p2 onward: the best cell and
+the cell of the last query row are updated, Z-drop and rejection are tested in p3, and the result leaves
+p4 for a queue of ``RES_DEPTH`` entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_term``
+     - p1 and p2 stages, absolute band maximum, its position and skew
+   * - ``cln_term_tree``
+     - s1 and t1 stages, band maximum tree, matrix cell count
+   * - ``cln_term_decision``
+     - job record queue, best cell and last-row cell, p3 and p4 stages, Z-drop, rejection and end of job,
+       result cell and status, result queue
+
+The tree's second and third levels are combinational between the t1 registers of ``cln_term_tree`` and the
+p1 registers of ``cln_term``, as they were inside one module.
+
+.. list-table:: ``cln_term_tree``
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``arr_pipe_adv``
+     - in
+     - the s1 and t1 stages advance
+   * - ``arr_rel[20*NUM_CELLS-1:0]``
+     - in
+     - relative score of every cell
+   * - ``band_tok_valid``, ``band_tok_empty``, ``band_tok_first``, ``band_tok_last``, ``band_tok_kill``,
+       ``band_tok_err``, ``band_tok_step``, ``band_tok_i0``, ``band_tok_diag``, ``band_tok_kend``,
+       ``band_tok_row``, ``band_tok_bound``, ``band_tok_gap_extend``, ``band_tok_mat``
+     - in
+     - step token from the band
+   * - ``t1_valid_q``, ``t1_empty_q``, ``t1_kill_q``
+     - out
+     - a step, an empty job or a kill token is in t1
+   * - ``t1_first_q``, ``t1_last_q``, ``t1_err_q``, ``t1_step_q[15:0]``, ``t1_i0_q[15:0]``,
+       ``t1_kend_q[5:0]``, ``t1_row_q``, ``t1_bound_q[24:0]``, ``t1_gap_extend_q[7:0]``
+     - out
+     - token fields in t1
+   * - ``t1_skew_base_q[27:0]``
+     - out
+     - e · (i0 − j0) of the step
+   * - ``t1_cells_q[6:0]``
+     - out
+     - matrix cells of the step
+   * - ``t1_rel_row_q[19:0]``
+     - out
+     - relative score of the cell on the last query row
+   * - ``max_valid``, ``max_index[5:0]``, ``max_rel[19:0]``
+     - out
+     - band maximum of the step in t1, its band index and relative score
+
+.. list-table:: ``cln_term_decision``
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``band_info_valid``, ``band_info_seq``, ``band_info_tag``, ``band_info_mode``, ``band_info_cigar``,
+       ``band_info_status``, ``band_info_qlen``, ``band_info_tlen``, ``band_info_zdrop``, ``band_info_min``
+     - in
+     - job record, pushed when the band starts a job
+   * - ``p2_valid_q``, ``p2_empty_q``, ``p2_kill_q``, ``p2_first_q``, ``p2_last_q``, ``p2_err_q``
+     - in
+     - token kind and flags in p2
+   * - ``p2_kend_q[5:0]``, ``p2_kmax_q[5:0]``, ``p2_step_q[15:0]``
+     - in
+     - band index of the last query row and of the band maximum, and the step
+   * - ``p2_row_q``, ``p2_reach_q``, ``p2_has_q``
+     - in
+     - the step holds a cell of the last query row, the band maximum is that cell, and the step has a
+       matrix cell
+   * - ``p2_abs_max_q[31:0]``, ``p2_row_offset_q[19:0]``
+     - in
+     - absolute band maximum, and the last-row cell relative to it
+   * - ``p2_bound_q[24:0]``
+     - in
+     - most that the remaining steps can add to a score
+   * - ``p2_max_i_q[15:0]``, ``p2_max_j_q[15:0]``, ``p2_skew_q[27:0]``
+     - in
+     - position of the band maximum and e times its skew
+   * - ``p2_cells_q[6:0]``
+     - in
+     - matrix cells of the step
+   * - ``term_stop``, ``term_stop_seq[1:0]``
+     - out
+     - the job with that sequence number stops early
+   * - ``term_cells[6:0]``
+     - out
+     - cell updates counted this cycle
+   * - ``term_res_valid``, ``tb_res_ready``, ``term_res_done``
+     - out, in, out
+     - result handshake, and the result taken
+   * - ``term_res_tag``, ``term_res_status``, ``term_res_flags``, ``term_res_score``, ``term_res_qend``,
+       ``term_res_tend``, ``term_res_rows``, ``term_res_tiled``, ``term_res_walk``, ``term_res_local``,
+       ``term_res_step``, ``term_res_k``
+     - out
+     - result fields, as listed in the section on the traceback unit
+
+The parameter ``NUM_CELLS`` of ``cln_term_decision`` sets no logic. The bound checker reads it to bound
+``term_cells``.
 
 Traceback unit
 ~~~~~~~~~~~~~~

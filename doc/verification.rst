@@ -146,7 +146,7 @@ with it whenever a load is answered (``load_data``), whether the entry was read 
        ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
        ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_with_binding``, ``unpin_after_release``
 
-The stop of a killed job is checked where it happens. ``cln_band_checker`` asserts that a running job
+The stop of a killed job is checked where it happens. ``cln_band_step_checker`` asserts that a running job
 whose kill bit is set stops on the next cycle with a token that advances no step (``kill_stops_job``,
 ``kill_token_without_step``, ``kill_ends_job``), ``cln_term_checker`` that such a token ends its job with
 no stop sent back to the band (``kill_finishes``), and ``cln_tb_checker`` that a killed walk ends within
