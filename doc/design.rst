@@ -459,8 +459,7 @@ Band controller
 ~~~~~~~~~~~~~~~
 
 ``cln_band`` keeps the next job and decides when it starts. Two modules below it run the job once it has
-started. The split follows the band's own boundaries and moves no register stage, and every net that
-crosses between the three modules carries the name it had in the single module.
+started. Every register stage is where it was when the band was one module.
 
 .. list-table::
    :header-rows: 1
