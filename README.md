@@ -200,8 +200,6 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
 - Between CIGAR jobs the next job's step 0 comes 9 cycles after the last step, because the band waits for
   the previous job's result to reach the traceback unit before it starts a job at the other store end
   (`tb_start_ok`). Score-only jobs switch in 1 cycle.
-- With every engine parked, one queue holds at most 19 jobs in flight, not 32. The specification does not
-  state this limit.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
   dropped there.
 - The synthesized full top meets 2,080 ps before placement, with an ideal clock and no wire parasitics.
