@@ -5,6 +5,10 @@ rtl/host/cln_rdma_seq.v
 rtl/host/cln_rdma_pack.v
 rtl/host/cln_rdma.v
 rtl/host/cln_regs.v
+rtl/host/cln_disp_arb.v
+rtl/host/cln_disp_bind.v
+rtl/host/cln_disp_alloc.v
+rtl/host/cln_disp_park.v
 rtl/host/cln_disp.v
 rtl/host/cln_wr_lane.v
 rtl/host/cln_wr.v

@@ -343,7 +343,7 @@ module cln_disp_formal (
   always_comb begin
     if (rst_n && bind_watch && life_q == TAG_BACK) begin
       assert (pinned_q && !disp_pin_valid);
-      assert ({disp_job_slot, disp_job_copy} == pin_copy_q && u_disp.disp_bind_gen == pin_gen_q);
+      assert ({disp_job_slot, disp_job_copy} == pin_copy_q && u_disp.u_bind.disp_bind_gen == pin_gen_q);
     end
   end
 
@@ -354,9 +354,9 @@ module cln_disp_formal (
 
   always_comb begin
     if (rst_n && bind_watch) begin
-      assert (u_disp.u_tag_table.wr_en && u_disp.u_tag_table.wr_addr == watch_q);
-      assert (u_disp.u_tag_table.wr_data[TT_ENGINE_LSB+:2] == 2'(disp_job_valid[1]));
-      assert (u_disp.u_tag_table.wr_data[TT_GEN_LSB+:16] == bind_gen);
+      assert (u_disp.u_bind.u_tag_table.wr_en && u_disp.u_bind.u_tag_table.wr_addr == watch_q);
+      assert (u_disp.u_bind.u_tag_table.wr_data[TT_ENGINE_LSB+:2] == 2'(disp_job_valid[1]));
+      assert (u_disp.u_bind.u_tag_table.wr_data[TT_GEN_LSB+:16] == bind_gen);
     end
   end
 
@@ -419,7 +419,7 @@ module cln_disp_formal (
   logic [4:0] ret_tag_q;
   logic [JOB_W+16:0] watch_entry;
 
-  assign watch_entry = u_disp.u_job_table.ram_array[watch_q];
+  assign watch_entry = u_disp.u_bind.u_job_table.ram_array[watch_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,10 +444,10 @@ module cln_disp_formal (
     if (rst_n) begin
       for (int tag = 0; tag < TAGS; tag++) begin
         if (on_engine_q[tag] || u_disp.disp_tag_back_q[tag]) assert (written_q[tag]);
-        if (written_q[tag]) assert (u_disp.u_job_table.ram_array[tag][4:0] == 5'(tag));
+        if (written_q[tag]) assert (u_disp.u_bind.u_job_table.ram_array[tag][4:0] == 5'(tag));
       end
-      if (u_disp.disp_ret_valid_q) begin
-        assert (written_q[ret_tag_q] && u_disp.disp_ret_job[4:0] == ret_tag_q);
+      if (u_disp.u_bind.disp_ret_valid_q) begin
+        assert (written_q[ret_tag_q] && u_disp.u_bind.disp_ret_job[4:0] == ret_tag_q);
       end
       if (on_engine_q[watch_q]) assert (life_q == TAG_HANDED && pinned_q);
     end
@@ -463,74 +463,74 @@ module cln_disp_formal (
   always_comb begin
     meta_hits = '0;
     for (int entry = 0; entry < 16; entry++) begin
-      if (5'(entry) < u_disp.u_meta_fifo.count &&
-          u_disp.u_meta_fifo.fifo_array[4'(u_disp.u_meta_fifo.fifo_rd_ptr + 4'(entry))][4:0] == watch_q) begin
+      if (5'(entry) < u_disp.u_arb.u_meta_fifo.count &&
+          u_disp.u_arb.u_meta_fifo.fifo_array[4'(u_disp.u_arb.u_meta_fifo.fifo_rd_ptr + 4'(entry))][4:0] == watch_q) begin
         meta_hits += 5'd1;
       end
     end
     job_hits = '0;
     bad_hits = '0;
     for (int entry = 0; entry < 2; entry++) begin
-      if (2'(entry) < u_disp.u_job_fifo.count &&
-          u_disp.u_job_fifo.fifo_array[1'(u_disp.u_job_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
+      if (2'(entry) < u_disp.u_bind.u_job_fifo.count &&
+          u_disp.u_bind.u_job_fifo.fifo_array[1'(u_disp.u_bind.u_job_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
         job_hits += 2'd1;
       end
-      if (2'(entry) < u_disp.u_bad_fifo.count &&
-          u_disp.u_bad_fifo.fifo_array[1'(u_disp.u_bad_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
+      if (2'(entry) < u_disp.u_bind.u_bad_fifo.count &&
+          u_disp.u_bind.u_bad_fifo.fifo_array[1'(u_disp.u_bind.u_bad_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
         bad_hits += 2'd1;
       end
     end
   end
 
-  assign chk_hit = u_disp.disp_chk_valid_q && u_disp.disp_chk_tag_q == watch_q;
+  assign chk_hit = u_disp.u_bind.disp_chk_valid_q && u_disp.u_bind.disp_chk_tag_q == watch_q;
   assign hits = 6'(meta_hits) + 6'(job_hits) + 6'(bad_hits) + 6'(chk_hit);
 
   always_comb begin
     if (rst_n) begin
-      assert (u_disp.u_meta_fifo.count <= 5'd16);
-      assert (u_disp.u_meta_fifo.count ==
-              5'(4'(u_disp.u_meta_fifo.fifo_wr_ptr - u_disp.u_meta_fifo.fifo_rd_ptr)) ||
-              (u_disp.u_meta_fifo.count == 5'd16 &&
-               u_disp.u_meta_fifo.fifo_wr_ptr == u_disp.u_meta_fifo.fifo_rd_ptr));
-      assert (u_disp.u_req_fifo.count <= 3'd4);
-      assert (u_disp.u_job_fifo.count <= 2'd2);
-      assert (u_disp.u_job_fifo.count ==
-              2'(1'(u_disp.u_job_fifo.fifo_wr_ptr - u_disp.u_job_fifo.fifo_rd_ptr)) ||
-              (u_disp.u_job_fifo.count == 2'd2 &&
-               u_disp.u_job_fifo.fifo_wr_ptr == u_disp.u_job_fifo.fifo_rd_ptr));
-      assert (u_disp.u_bad_fifo.count <= 2'd2);
-      assert (u_disp.u_bad_fifo.count ==
-              2'(1'(u_disp.u_bad_fifo.fifo_wr_ptr - u_disp.u_bad_fifo.fifo_rd_ptr)) ||
-              (u_disp.u_bad_fifo.count == 2'd2 &&
-               u_disp.u_bad_fifo.fifo_wr_ptr == u_disp.u_bad_fifo.fifo_rd_ptr));
-      assert (u_disp.disp_req_count_q == 3'(u_disp.u_req_fifo.count) +
-              3'(u_disp.disp_fetch_valid_s1) + 3'(u_disp.disp_fetch_valid_s2));
-      assert (u_disp.disp_decide_q == u_disp.disp_fetch_valid_s1);
-      assert (6'(u_disp.u_meta_fifo.count) == 6'(u_disp.disp_req_count_q) + 6'(desc_open_q));
-      assert (u_disp.disp_rsp_beat_q == desc_second_q);
+      assert (u_disp.u_arb.u_meta_fifo.count <= 5'd16);
+      assert (u_disp.u_arb.u_meta_fifo.count ==
+              5'(4'(u_disp.u_arb.u_meta_fifo.fifo_wr_ptr - u_disp.u_arb.u_meta_fifo.fifo_rd_ptr)) ||
+              (u_disp.u_arb.u_meta_fifo.count == 5'd16 &&
+               u_disp.u_arb.u_meta_fifo.fifo_wr_ptr == u_disp.u_arb.u_meta_fifo.fifo_rd_ptr));
+      assert (u_disp.u_arb.u_req_fifo.count <= 3'd4);
+      assert (u_disp.u_bind.u_job_fifo.count <= 2'd2);
+      assert (u_disp.u_bind.u_job_fifo.count ==
+              2'(1'(u_disp.u_bind.u_job_fifo.fifo_wr_ptr - u_disp.u_bind.u_job_fifo.fifo_rd_ptr)) ||
+              (u_disp.u_bind.u_job_fifo.count == 2'd2 &&
+               u_disp.u_bind.u_job_fifo.fifo_wr_ptr == u_disp.u_bind.u_job_fifo.fifo_rd_ptr));
+      assert (u_disp.u_bind.u_bad_fifo.count <= 2'd2);
+      assert (u_disp.u_bind.u_bad_fifo.count ==
+              2'(1'(u_disp.u_bind.u_bad_fifo.fifo_wr_ptr - u_disp.u_bind.u_bad_fifo.fifo_rd_ptr)) ||
+              (u_disp.u_bind.u_bad_fifo.count == 2'd2 &&
+               u_disp.u_bind.u_bad_fifo.fifo_wr_ptr == u_disp.u_bind.u_bad_fifo.fifo_rd_ptr));
+      assert (u_disp.u_arb.disp_req_count_q == 3'(u_disp.u_arb.u_req_fifo.count) +
+              3'(u_disp.u_arb.disp_fetch_valid_s1) + 3'(u_disp.u_arb.disp_fetch_valid_s2));
+      assert (u_disp.u_arb.disp_decide_q == u_disp.u_arb.disp_fetch_valid_s1);
+      assert (6'(u_disp.u_arb.u_meta_fifo.count) == 6'(u_disp.u_arb.disp_req_count_q) + 6'(desc_open_q));
+      assert (u_disp.u_bind.disp_rsp_beat_q == desc_second_q);
       if (desc_second_q) assert (desc_open_q != 5'd0);
-      if (u_disp.disp_chk_free_q) assert (!u_disp.disp_chk_valid_q);
-      if (!u_disp.disp_decide_q && u_disp.disp_tag_free_q) begin
+      if (u_disp.u_bind.disp_chk_free_q) assert (!u_disp.u_bind.disp_chk_valid_q);
+      if (!u_disp.u_arb.disp_decide_q && u_disp.disp_tag_free_q) begin
         assert (!u_disp.disp_tag_busy_q[u_disp.disp_free_tag_q]);
       end
       assert (hits == ((life_q == TAG_FETCHED) ? 6'd1 : 6'd0));
       assert (handed_q[watch_q] == (life_q == TAG_HANDED));
-      assert (pinned_q == u_disp.disp_tag_pinned_q[watch_q]);
+      assert (pinned_q == u_disp.u_alloc.disp_tag_pinned_q[watch_q]);
       if (pinned_q) begin
         assert (life_q == TAG_HANDED || life_q == TAG_BACK);
-        assert (pin_copy_q == {u_disp.disp_tag_slot_q[3*watch_q+:3], u_disp.disp_tag_copy_q[watch_q]});
+        assert (pin_copy_q == {u_disp.u_alloc.disp_tag_slot_q[3*watch_q+:3], u_disp.u_alloc.disp_tag_copy_q[watch_q]});
         assert (pin_copy_q == {watch_entry[JOB_SLOT_LSB+:3], watch_entry[JOB_W]} &&
                 pin_gen_q == watch_entry[JOB_W+1+:16]);
       end
       if (life_q == TAG_HANDED) assert (on_engine_q[watch_q] == (pinned_q && !ret_done_q));
       if (ret_done_q) assert (life_q == TAG_HANDED && pinned_q);
       if (life_q == TAG_BACK) assert (pinned_q);
-      assert (!(u_disp.disp_tag_back_q[watch_q] && u_disp.disp_ret_valid_q && ret_tag_q == watch_q));
+      assert (!(u_disp.disp_tag_back_q[watch_q] && u_disp.u_bind.disp_ret_valid_q && ret_tag_q == watch_q));
       assert ((life_q == TAG_BACK) ==
-              (u_disp.disp_tag_back_q[watch_q] || (u_disp.disp_ret_valid_q && ret_tag_q == watch_q)));
-      if (u_disp.disp_ret_valid_q && ret_tag_q == watch_q) begin
-        assert (pin_copy_q == {u_disp.disp_ret_entry[JOB_SLOT_LSB+:3], u_disp.disp_ret_copy} &&
-                pin_gen_q == u_disp.disp_ret_gen);
+              (u_disp.disp_tag_back_q[watch_q] || (u_disp.u_bind.disp_ret_valid_q && ret_tag_q == watch_q)));
+      if (u_disp.u_bind.disp_ret_valid_q && ret_tag_q == watch_q) begin
+        assert (pin_copy_q == {u_disp.u_bind.disp_ret_entry[JOB_SLOT_LSB+:3], u_disp.u_bind.disp_ret_copy} &&
+                pin_gen_q == u_disp.u_bind.disp_ret_gen);
       end
     end
   end

@@ -14,7 +14,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. cln_fifo.v cln_ram_1r1w.v cln_disp.v cln_disp_formal.sv --top cln_disp_formal
+read_slang -I. cln_fifo.v cln_ram_1r1w.v cln_disp_arb.v cln_disp_bind.v cln_disp_alloc.v cln_disp_park.v cln_disp.v cln_disp_formal.sv --top cln_disp_formal
 hierarchy -top cln_disp_formal
 prep -flatten -top cln_disp_formal
 setundef -anyseq
@@ -24,5 +24,9 @@ opt_clean
 ../../rtl/include/cln_defs.vh
 ../../rtl/common/cln_fifo.v
 ../../rtl/common/cln_ram_1r1w.v
+../../rtl/host/cln_disp_arb.v
+../../rtl/host/cln_disp_bind.v
+../../rtl/host/cln_disp_alloc.v
+../../rtl/host/cln_disp_park.v
 ../../rtl/host/cln_disp.v
 cln_disp_formal.sv

@@ -1,6 +1,28 @@
 bind cln_regs cln_regs_checker u_checker (.*);
 
-bind cln_disp cln_disp_checker #(.NUM_ENGINES(NUM_ENGINES)) u_checker (.*);
+bind cln_disp cln_disp_checker #(
+    .NUM_ENGINES(NUM_ENGINES)
+) u_checker (
+    .*,
+    .disp_elig_q           (u_arb.disp_elig_q),
+    .disp_req_count_q      (u_arb.disp_req_count_q),
+    .disp_fetch_valid_s1   (u_arb.disp_fetch_valid_s1),
+    .disp_fetch_valid_s2   (u_arb.disp_fetch_valid_s2),
+    .disp_req_fifo_in_ready(u_arb.disp_req_fifo_in_ready),
+    .disp_req_fifo_count   (u_arb.disp_req_fifo_count),
+    .disp_meta_count       (u_arb.disp_meta_count),
+    .disp_meta_out_valid   (u_arb.disp_meta_out_valid),
+    .disp_rsp_beat_q       (u_bind.disp_rsp_beat_q),
+    .disp_chk_valid_q      (u_bind.disp_chk_valid_q),
+    .disp_job_count        (u_bind.disp_job_count),
+    .disp_bad_count        (u_bind.disp_bad_count),
+    .disp_head_valid       (u_bind.disp_head_valid),
+    .disp_head_cpl         (u_bind.disp_head_cpl),
+    .disp_head_pop         (u_bind.disp_head_pop),
+    .disp_bad_push         (u_bind.disp_bad_push),
+    .disp_ret_valid_q      (u_bind.disp_ret_valid_q),
+    .disp_ret_bind         (u_bind.disp_ret_bind)
+);
 
 bind cln_top cln_axil_checker u_axil_checker (.*);
 

@@ -1,0 +1,449 @@
+module cln_disp_bind #(
+    parameter NUM_ENGINES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // descriptor responses
+    input  wire         rdma_rsp_valid,
+    output wire         disp_rdma_rsp_ready,
+    input  wire [255:0] rdma_rsp_data,
+    input  wire         rdma_rsp_last,
+    input  wire         rdma_rsp_error,
+    output wire         disp_rsp_done,
+    input  wire [  2:0] disp_meta_queue,
+    input  wire [ 15:0] disp_meta_sqidx,
+    input  wire [  4:0] disp_meta_tag,
+
+    // engines
+    input  wire [NUM_ENGINES-1:0] regs_eng_park,
+    output wire [NUM_ENGINES-1:0] disp_job_valid,
+    input  wire [NUM_ENGINES-1:0] eng_job_ready,
+    output wire [            4:0] disp_job_tag,
+    output wire [            1:0] disp_job_mode,
+    output wire                   disp_job_protein,
+    output wire                   disp_job_cigar,
+    output wire                   disp_job_qrc,
+    output wire                   disp_job_qenc,
+    output wire                   disp_job_tenc,
+    output wire [            1:0] disp_job_qoff,
+    output wire [            1:0] disp_job_toff,
+    output wire [           63:0] disp_job_qaddr,
+    output wire [           63:0] disp_job_taddr,
+    output wire [           15:0] disp_job_qlen,
+    output wire [           15:0] disp_job_tlen,
+    output wire [            2:0] disp_job_slot,
+    output wire                   disp_job_copy,
+
+    // profile pins
+    input  wire [127:0] prof_slot_gen,
+    input  wire [  7:0] prof_slot_copy,
+    output wire         disp_pin_valid,
+    output wire [  2:0] disp_pin_slot,
+
+    // tag state
+    input  wire [31:0] disp_tag_abort_q,
+    input  wire [31:0] disp_tag_squash_q,
+    output wire        disp_new_bind,
+    output wire [ 4:0] disp_head_tag,
+    output wire [ 2:0] disp_head_slot,
+
+    // hand-backs
+    input  wire [31:0] disp_tag_back_q,
+    input  wire [ 4:0] disp_back_tag,
+    output wire        disp_ret_load,
+
+    // completions and tag table
+    output wire        disp_cpl_valid,
+    input  wire        wr_cpl_ready,
+    output wire [ 4:0] disp_cpl_tag,
+    output wire [ 7:0] disp_cpl_status,
+    input  wire [ 4:0] wr_tag_rd_tag,
+    output wire [63:0] disp_tag_cookie,
+    output wire [ 2:0] disp_tag_queue,
+    output wire [15:0] disp_tag_sqidx,
+    output wire [ 2:0] disp_tag_slot,
+    output wire [15:0] disp_tag_gen,
+    output wire [ 1:0] disp_tag_engine,
+    output wire [63:0] disp_tag_raddr,
+    output wire [31:0] disp_tag_rsize
+);
+
+  // the shared include declares more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_TAGS = CLN_NUM_TAGS;
+  localparam TAG_W = CLN_TAG_W;
+  localparam ENGINE_W = 2;
+  localparam JOB_DEPTH = 2;
+  localparam BAD_DEPTH = 2;
+
+  // descriptor fields of the second beat
+  localparam HI_QLEN_LSB = CLN_DESC_QLEN_LSB - 256;
+  localparam HI_TLEN_LSB = CLN_DESC_TLEN_LSB - 256;
+  localparam HI_RSIZE_LSB = CLN_DESC_RSIZE_LSB - 256;
+  localparam HI_CTRL_LSB = CLN_DESC_CTRL_LSB - 256;
+  localparam CTRL_W = 20;
+
+  // job record
+  localparam JOB_TAG_LSB = 0;
+  localparam JOB_QUEUE_LSB = JOB_TAG_LSB + TAG_W;
+  localparam JOB_SQIDX_LSB = JOB_QUEUE_LSB + CLN_QUEUE_W;
+  localparam JOB_CTRL_LSB = JOB_SQIDX_LSB + CLN_RING_IDX_W;
+  localparam JOB_QLEN_LSB = JOB_CTRL_LSB + CTRL_W;
+  localparam JOB_TLEN_LSB = JOB_QLEN_LSB + CLN_LEN_W;
+  localparam JOB_RSIZE_LSB = JOB_TLEN_LSB + CLN_LEN_W;
+  localparam JOB_COOKIE_LSB = JOB_RSIZE_LSB + 32;
+  localparam JOB_QADDR_LSB = JOB_COOKIE_LSB + 64;
+  localparam JOB_TADDR_LSB = JOB_QADDR_LSB + 64;
+  localparam JOB_RADDR_LSB = JOB_TADDR_LSB + 64;
+  localparam JOB_W = JOB_RADDR_LSB + 64;
+
+  // job table entry, the job as first bound with the copy and generation it pinned
+  localparam JT_W = JOB_W + 1 + CLN_GEN_W;
+
+  // tag table entry
+  localparam TT_COOKIE_LSB = 0;
+  localparam TT_QUEUE_LSB = TT_COOKIE_LSB + 64;
+  localparam TT_SQIDX_LSB = TT_QUEUE_LSB + CLN_QUEUE_W;
+  localparam TT_SLOT_LSB = TT_SQIDX_LSB + CLN_RING_IDX_W;
+  localparam TT_GEN_LSB = TT_SLOT_LSB + CLN_SLOT_W;
+  localparam TT_ENGINE_LSB = TT_GEN_LSB + CLN_GEN_W;
+  localparam TT_RADDR_LSB = TT_ENGINE_LSB + ENGINE_W;
+  localparam TT_RSIZE_LSB = TT_RADDR_LSB + 64;
+  localparam TT_W = TT_RSIZE_LSB + 32;
+
+  // fifo status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] disp_job_count;
+  wire [1:0] disp_bad_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // descriptor responses
+  wire disp_rsp_take = rdma_rsp_valid && disp_rdma_rsp_ready;
+  assign disp_rsp_done = disp_rsp_take && rdma_rsp_last;
+
+  // descriptor beats
+  reg              disp_rsp_beat_q;
+  reg              disp_rsp_err_q;
+  reg  [    255:0] disp_desc_lo_q;
+  reg  [    127:0] disp_desc_hi_q;
+  reg              disp_chk_valid_q;
+  reg              disp_chk_err_q;
+  reg  [      2:0] disp_chk_queue_q;
+  reg  [     15:0] disp_chk_sqidx_q;
+  reg  [TAG_W-1:0] disp_chk_tag_q;
+  wire             disp_chk_push;
+
+  reg              disp_chk_free_q;
+
+  assign disp_rdma_rsp_ready = disp_chk_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_rsp_beat_q  <= 1'b0;
+      disp_rsp_err_q   <= 1'b0;
+      disp_chk_valid_q <= 1'b0;
+      disp_chk_err_q   <= 1'b0;
+      disp_chk_free_q  <= 1'b0;
+    end else begin
+      disp_chk_free_q <= !disp_rsp_done && (!disp_chk_valid_q || disp_chk_push);
+      if (disp_rsp_take) begin
+        disp_rsp_beat_q <= !rdma_rsp_last;
+        disp_rsp_err_q  <= rdma_rsp_error;
+      end
+      if (disp_rsp_done) begin
+        disp_chk_valid_q <= 1'b1;
+        disp_chk_err_q   <= rdma_rsp_error || (disp_rsp_beat_q && disp_rsp_err_q);
+      end else if (disp_chk_push) begin
+        disp_chk_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (disp_rsp_take && !disp_rsp_beat_q) begin
+      disp_desc_lo_q <= rdma_rsp_data;
+    end
+    if (disp_rsp_take && disp_rsp_beat_q) begin
+      disp_desc_hi_q <= rdma_rsp_data[127:0];
+    end
+    if (disp_rsp_done) begin
+      {disp_chk_queue_q, disp_chk_sqidx_q, disp_chk_tag_q} <= {
+        disp_meta_queue, disp_meta_sqidx, disp_meta_tag
+      };
+    end
+  end
+
+  // descriptor checks
+  wire [31:0] disp_chk_qlen = disp_desc_hi_q[HI_QLEN_LSB+:32];
+  wire [31:0] disp_chk_tlen = disp_desc_hi_q[HI_TLEN_LSB+:32];
+  wire [31:0] disp_chk_rsize = disp_desc_hi_q[HI_RSIZE_LSB+:32];
+  wire [31:0] disp_chk_ctrl = disp_desc_hi_q[HI_CTRL_LSB+:32];
+  wire [1:0] disp_chk_raddr = disp_desc_lo_q[CLN_DESC_RADDR_LSB+:2];
+  wire [1:0] disp_chk_mode = disp_chk_ctrl[CLN_CTRL_MODE_LSB+:2];
+  wire disp_chk_protein = disp_chk_ctrl[CLN_CTRL_PROTEIN];
+  wire disp_chk_cigar = disp_chk_ctrl[CLN_CTRL_CIGAR];
+  wire [2:0] disp_chk_slot = disp_chk_ctrl[CLN_CTRL_SLOT_LSB+:3];
+  wire disp_bad_mode = disp_chk_mode == 2'd3 || (disp_chk_ctrl[CLN_CTRL_QRC] && disp_chk_protein);
+  wire disp_bad_qlen = disp_chk_qlen == 32'd0 || disp_chk_qlen > CLN_MAX_LEN;
+  wire disp_bad_tlen = disp_chk_tlen == 32'd0 || disp_chk_tlen > CLN_MAX_LEN;
+  wire disp_bad_profile = prof_slot_gen[16*disp_chk_slot+:16] == 16'd0;
+  wire disp_bad_buffer = disp_chk_cigar && (disp_chk_raddr != 2'd0 || disp_chk_rsize < 32'd4);
+  wire disp_no_traceback = disp_chk_cigar && CLN_HAS_TRACEBACK == 0;
+  wire disp_no_protein = disp_chk_protein && CLN_HAS_PROTEIN == 0;
+  reg [7:0] disp_chk_status;
+
+  always @* begin
+    if (disp_chk_err_q) begin
+      disp_chk_status = CLN_ST_DESC_READ_ERR;
+    end else if (disp_bad_mode) begin
+      disp_chk_status = CLN_ST_BAD_MODE;
+    end else if (disp_bad_qlen || disp_bad_tlen) begin
+      disp_chk_status = CLN_ST_BAD_LENGTH;
+    end else if (disp_bad_profile) begin
+      disp_chk_status = CLN_ST_BAD_PROFILE;
+    end else if (disp_bad_buffer) begin
+      disp_chk_status = CLN_ST_BAD_BUFFER;
+    end else if (disp_no_traceback || disp_no_protein) begin
+      disp_chk_status = CLN_ST_UNSUPPORTED;
+    end else begin
+      disp_chk_status = CLN_ST_OK;
+    end
+  end
+
+  wire disp_chk_bad = disp_chk_status != CLN_ST_OK;
+  wire [JOB_W-1:0] disp_chk_job = {
+    disp_desc_lo_q[CLN_DESC_RADDR_LSB+:64],
+    disp_desc_lo_q[CLN_DESC_TADDR_LSB+:64],
+    disp_desc_lo_q[CLN_DESC_QADDR_LSB+:64],
+    disp_desc_lo_q[CLN_DESC_COOKIE_LSB+:64],
+    disp_chk_rsize,
+    disp_chk_tlen[15:0],
+    disp_chk_qlen[15:0],
+    disp_chk_ctrl[CTRL_W-1:0],
+    disp_chk_sqidx_q,
+    disp_chk_queue_q,
+    disp_chk_tag_q
+  };
+
+  // good jobs wait for an engine
+  wire disp_good_in_ready;
+  wire disp_head_valid;
+  wire [JOB_W-1:0] disp_head;
+  wire disp_head_pop;
+  wire disp_tt_job;
+  wire disp_good_push = disp_chk_valid_q && !disp_chk_bad && disp_good_in_ready;
+
+  cln_fifo #(
+      .DATA_W(JOB_W),
+      .DEPTH (JOB_DEPTH)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (disp_chk_valid_q && !disp_chk_bad),
+      .in_ready (disp_good_in_ready),
+      .in_data  (disp_chk_job),
+      .out_valid(disp_head_valid),
+      .out_ready(disp_head_pop),
+      .out_data (disp_head),
+      .count    (disp_job_count)
+  );
+
+  // failed descriptors complete without waiting for the good jobs ahead of them, and their tag
+  // table entry is written on the way in because the port is free in most cycles
+  wire disp_bad_in_ready;
+  wire disp_bad_valid;
+  wire [TAG_W+7:0] disp_bad;
+  wire disp_bad_push = disp_chk_valid_q && disp_chk_bad && disp_bad_in_ready && !disp_tt_job;
+  wire disp_bad_pop;
+
+  cln_fifo #(
+      .DATA_W(TAG_W + 8),
+      .DEPTH (BAD_DEPTH)
+  ) u_bad_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (disp_bad_push),
+      .in_ready (disp_bad_in_ready),
+      .in_data  ({disp_chk_status, disp_chk_tag_q}),
+      .out_valid(disp_bad_valid),
+      .out_ready(disp_bad_pop),
+      .out_data (disp_bad),
+      .count    (disp_bad_count)
+  );
+
+  assign disp_chk_push = disp_good_push || disp_bad_push;
+
+  // binding, a handed-back job goes ahead of the queued ones and is not pinned again
+  reg disp_ret_valid_q;
+  wire [JT_W-1:0] disp_ret_entry;
+  wire [JOB_W-1:0] disp_ret_job = disp_ret_entry[JOB_W-1:0];
+  wire disp_ret_copy = disp_ret_entry[JOB_W];
+  wire [CLN_GEN_W-1:0] disp_ret_gen = disp_ret_entry[JOB_W+1+:CLN_GEN_W];
+
+  assign disp_head_tag  = disp_head[JOB_TAG_LSB+:TAG_W];
+  assign disp_head_slot = disp_head[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3];
+  wire disp_head_abort = disp_tag_abort_q[disp_head_tag] || disp_tag_squash_q[disp_head_tag];
+  wire disp_head_cpl = disp_head_valid && disp_head_abort;
+  wire disp_head_cpl_offered;
+  wire disp_head_cpl_take;
+  wire [NUM_ENGINES-1:0] disp_eng_free = eng_job_ready & ~regs_eng_park;
+  wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
+  // a handed-back job of an aborted or reset queue completes here instead of being bound again
+  wire [TAG_W-1:0] disp_ret_tag = disp_ret_job[JOB_TAG_LSB+:TAG_W];
+  wire disp_ret_cpl = disp_ret_valid_q && (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
+  wire disp_ret_cpl_take;
+  wire disp_ret_bind = disp_ret_valid_q && !disp_ret_cpl && |disp_eng_free && !disp_head_cpl_offered;
+  assign disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q;
+  wire disp_bind = disp_ret_bind || disp_new_bind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the result buffer, cookie and ring index go to the tag table only
+  wire [JOB_W-1:0] disp_bind_job = disp_ret_valid_q ? disp_ret_job : disp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTRL_W-1:0] disp_bind_ctrl = disp_bind_job[JOB_CTRL_LSB+:CTRL_W];
+  wire [2:0] disp_bind_slot = disp_bind_ctrl[CLN_CTRL_SLOT_LSB+:3];
+  wire [CLN_GEN_W-1:0] disp_bind_gen = disp_ret_valid_q ? disp_ret_gen : prof_slot_gen[16*disp_head_slot+:16];
+  reg [ENGINE_W-1:0] disp_bind_engine;
+
+  integer engine;
+  always @* begin
+    disp_bind_engine = {ENGINE_W{1'b0}};
+    for (engine = NUM_ENGINES - 1; engine >= 0; engine = engine - 1) begin
+      if (disp_eng_free[engine]) begin
+        disp_bind_engine = engine[ENGINE_W-1:0];
+      end
+    end
+  end
+
+  assign disp_job_valid = disp_bind ? disp_eng_pick : {NUM_ENGINES{1'b0}};
+  assign disp_job_tag = disp_bind_job[JOB_TAG_LSB+:TAG_W];
+  assign disp_job_mode = disp_bind_ctrl[CLN_CTRL_MODE_LSB+:2];
+  assign disp_job_protein = disp_bind_ctrl[CLN_CTRL_PROTEIN];
+  assign disp_job_cigar = disp_bind_ctrl[CLN_CTRL_CIGAR];
+  assign disp_job_qrc = disp_bind_ctrl[CLN_CTRL_QRC];
+  assign disp_job_qenc = disp_bind_ctrl[CLN_CTRL_QENC];
+  assign disp_job_tenc = disp_bind_ctrl[CLN_CTRL_TENC];
+  assign disp_job_qoff = disp_bind_ctrl[CLN_CTRL_QOFF_LSB+:2];
+  assign disp_job_toff = disp_bind_ctrl[CLN_CTRL_TOFF_LSB+:2];
+  assign disp_job_qaddr = disp_bind_job[JOB_QADDR_LSB+:64];
+  assign disp_job_taddr = disp_bind_job[JOB_TADDR_LSB+:64];
+  assign disp_job_qlen = disp_bind_job[JOB_QLEN_LSB+:CLN_LEN_W];
+  assign disp_job_tlen = disp_bind_job[JOB_TLEN_LSB+:CLN_LEN_W];
+  assign disp_job_slot = disp_bind_slot;
+  assign disp_job_copy = disp_ret_valid_q ? disp_ret_copy : prof_slot_copy[disp_head_slot];
+
+  assign disp_pin_valid = disp_new_bind;
+  assign disp_pin_slot = disp_head_slot;
+
+  assign disp_ret_load = |disp_tag_back_q && (!disp_ret_valid_q || disp_ret_bind || disp_ret_cpl_take);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_ret_valid_q <= 1'b0;
+    end else begin
+      if (disp_ret_load) begin
+        disp_ret_valid_q <= 1'b1;
+      end else if (disp_ret_bind || disp_ret_cpl_take) begin
+        disp_ret_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  cln_ram_1r1w #(
+      .DATA_W(JT_W),
+      .DEPTH (NUM_TAGS),
+      .ADDR_W(TAG_W)
+  ) u_job_table (
+      .clk    (clk),
+      .wr_en  (disp_new_bind),
+      .wr_addr(disp_head_tag),
+      .wr_data({prof_slot_gen[16*disp_head_slot+:16], prof_slot_copy[disp_head_slot], disp_head}),
+      .rd_en  (disp_ret_load),
+      .rd_addr(disp_back_tag),
+      .rd_data(disp_ret_entry)
+  );
+
+  // completions without an engine, the source is held while wr_cpl_ready is low
+  reg  disp_cpl_hold_q;
+  reg  disp_cpl_from_bad_q;
+  reg  disp_cpl_from_ret_q;
+  wire disp_cpl_from_bad = disp_cpl_hold_q ? disp_cpl_from_bad_q : disp_bad_valid;
+  wire disp_cpl_from_ret = disp_cpl_hold_q ? disp_cpl_from_ret_q : disp_ret_cpl;
+  wire disp_cpl_take = disp_cpl_valid && wr_cpl_ready;
+
+  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl : disp_head_cpl;
+  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag : disp_head_tag;
+  assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
+  assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
+  assign disp_ret_cpl_take = disp_cpl_take && !disp_cpl_from_bad && disp_cpl_from_ret;
+  // a rebinding waits for an offered completion, which takes the tag table port when accepted
+  assign disp_head_cpl_offered = disp_head_cpl && !disp_cpl_from_bad && !disp_cpl_from_ret;
+  assign disp_head_cpl_take = disp_cpl_take && !disp_cpl_from_bad && !disp_cpl_from_ret;
+  assign disp_head_pop = disp_new_bind || disp_head_cpl_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_cpl_hold_q <= 1'b0;
+      disp_cpl_from_bad_q <= 1'b0;
+      disp_cpl_from_ret_q <= 1'b0;
+    end else begin
+      disp_cpl_hold_q <= disp_cpl_valid && !wr_cpl_ready;
+      disp_cpl_from_bad_q <= disp_cpl_from_bad;
+      disp_cpl_from_ret_q <= disp_cpl_from_ret;
+    end
+  end
+
+  // tag table, written when a job is bound or leaves without an engine, or a failed one arrives
+  assign disp_tt_job = disp_head_pop || disp_ret_bind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the sequence fields go to the engine only
+  wire [JOB_W-1:0] disp_tt_job_rec = disp_ret_bind ? disp_ret_job : disp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TT_W-1:0] disp_tt_wr_data = disp_tt_job ? {
+    disp_tt_job_rec[JOB_RSIZE_LSB+:32],
+    disp_tt_job_rec[JOB_RADDR_LSB+:64],
+    disp_bind ? disp_bind_engine : {ENGINE_W{1'b0}},
+    disp_bind ? disp_bind_gen : 16'd0,
+    disp_tt_job_rec[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3],
+    disp_tt_job_rec[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
+    disp_tt_job_rec[JOB_QUEUE_LSB+:CLN_QUEUE_W],
+    disp_tt_job_rec[JOB_COOKIE_LSB+:64]
+  } : {
+    32'd0,
+    64'd0,
+    {ENGINE_W{1'b0}},
+    16'd0,
+    disp_chk_err_q ? 3'd0 : disp_chk_slot,
+    disp_chk_sqidx_q,
+    disp_chk_queue_q,
+    disp_chk_err_q ? 64'd0 : disp_desc_lo_q[CLN_DESC_COOKIE_LSB+:64]
+  };
+  wire [TT_W-1:0] disp_tt_rd_data;
+
+  cln_ram_1r1w #(
+      .DATA_W(TT_W),
+      .DEPTH (NUM_TAGS),
+      .ADDR_W(TAG_W)
+  ) u_tag_table (
+      .clk    (clk),
+      .wr_en  (disp_tt_job || disp_bad_push),
+      .wr_addr(disp_tt_job ? disp_tt_job_rec[JOB_TAG_LSB+:TAG_W] : disp_chk_tag_q),
+      .wr_data(disp_tt_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(wr_tag_rd_tag),
+      .rd_data(disp_tt_rd_data)
+  );
+
+  assign disp_tag_cookie = disp_tt_rd_data[TT_COOKIE_LSB+:64];
+  assign disp_tag_queue = disp_tt_rd_data[TT_QUEUE_LSB+:CLN_QUEUE_W];
+  assign disp_tag_sqidx = disp_tt_rd_data[TT_SQIDX_LSB+:CLN_RING_IDX_W];
+  assign disp_tag_slot = disp_tt_rd_data[TT_SLOT_LSB+:CLN_SLOT_W];
+  assign disp_tag_gen = disp_tt_rd_data[TT_GEN_LSB+:CLN_GEN_W];
+  assign disp_tag_engine = disp_tt_rd_data[TT_ENGINE_LSB+:ENGINE_W];
+  assign disp_tag_raddr = disp_tt_rd_data[TT_RADDR_LSB+:64];
+  assign disp_tag_rsize = disp_tt_rd_data[TT_RSIZE_LSB+:32];
+
+endmodule
