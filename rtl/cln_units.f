@@ -22,6 +22,8 @@ rtl/engine/cln_array.v
 rtl/engine/cln_band.v
 rtl/engine/cln_term.v
 rtl/engine/cln_ckpt.v
+rtl/engine/cln_tb_store.v
+rtl/engine/cln_tb_walk.v
 rtl/engine/cln_tb.v
 rtl/engine/cln_engine.v
 rtl/cln_top.v

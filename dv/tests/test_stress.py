@@ -603,7 +603,7 @@ class EnginePorts:
 
 
 def walking(env, engine):
-    return int(env.dut.g_engine[engine].u_engine.g_tb.u_tb.walk_state_q.value) == WALK_RUN
+    return int(env.dut.g_engine[engine].u_engine.g_tb.u_tb.u_walk.walk_state_q.value) == WALK_RUN
 
 
 async def abort_round(env, host, traffic, lite, running, others, extra=True, hold=False, queue=2):

@@ -13,6 +13,20 @@ bind cln_array cln_array_checker #(
 
 bind cln_term cln_term_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 
-bind cln_tb cln_tb_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
+bind cln_tb cln_tb_checker #(
+    .NUM_CELLS(NUM_CELLS)
+) u_checker (
+    .*,
+    .row_end     (u_store.row_end),
+    .row_step    (u_store.row_step),
+    .end_busy_q  (u_store.end_busy_q),
+    .walk_tag_q  (u_walk.walk_tag_q),
+    .slot_valid_q(u_walk.slot_valid_q),
+    .fetch_pend_q(u_walk.fetch_pend_q),
+    .fill_at     (u_walk.fill_at),
+    .walk_state_q(u_walk.walk_state_q),
+    .walk_kill_q (u_walk.walk_kill_q),
+    .cig_push    (u_walk.cig_push)
+);
 
 bind cln_engine cln_tile_checker #(.NUM_CELLS(NUM_CELLS)) u_tile_checker (.*);

@@ -9,13 +9,13 @@ module cln_tb #(
     input  wire                   tb_row_last,
     input  wire [4*NUM_CELLS-1:0] tb_row_ptr,
     input  wire [           31:0] eng_tag_kill,
-    output reg                    tb_start_ok,
-    output reg                    tb_row_stall,
-    output reg                    tb_tile_ok,
-    output reg                    tb_bwd_valid,
-    output reg                    tb_bwd_walk,
-    output reg  [           16:0] tb_bwd_step,
-    output reg                    tb_bwd_stop,
+    output wire                   tb_start_ok,
+    output wire                   tb_row_stall,
+    output wire                   tb_tile_ok,
+    output wire                   tb_bwd_valid,
+    output wire                   tb_bwd_walk,
+    output wire [           16:0] tb_bwd_step,
+    output wire                   tb_bwd_stop,
     input  wire                   band_bwd_err,
     input  wire                   band_bwd_end,
     input  wire                   term_res_valid,
@@ -38,727 +38,144 @@ module cln_tb #(
     output wire [            4:0] eng_cig_tag,
     output wire                   eng_cig_first,
     output wire [           31:0] eng_cig_word,
-    output reg                    eng_res_valid,
+    output wire                   eng_res_valid,
     input  wire                   wr_res_ready,
-    output reg  [            4:0] eng_res_tag,
-    output reg  [            7:0] eng_res_status,
-    output reg  [            7:0] eng_res_flags,
-    output reg  [           31:0] eng_res_score,
-    output reg  [           15:0] eng_res_qstart,
-    output reg  [           15:0] eng_res_qend,
-    output reg  [           15:0] eng_res_tstart,
-    output reg  [           15:0] eng_res_tend,
-    output reg  [           31:0] eng_res_words
+    output wire [            4:0] eng_res_tag,
+    output wire [            7:0] eng_res_status,
+    output wire [            7:0] eng_res_flags,
+    output wire [           31:0] eng_res_score,
+    output wire [           15:0] eng_res_qstart,
+    output wire [           15:0] eng_res_qend,
+    output wire [           15:0] eng_res_tstart,
+    output wire [           15:0] eng_res_tend,
+    output wire [           31:0] eng_res_words
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  `include "cln_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  wire                    fetch_issue;
+  wire [             7:0] fetch_addr;
+  wire [             7:0] fetch_pend_addr_q;
+  wire [16*NUM_CELLS-1:0] fetch_rows_raw;
+  wire [             3:0] fetch_moves_raw;
+  wire                    res_take;
+  wire                    res_walk;
+  wire                    walk_run;
+  wire                    walk_done;
+  wire                    walk_abort;
+  wire                    walk_cut;
+  wire                    walk_reading;
+  wire                    walk_end_q;
+  wire [             8:0] need_word;
+  wire                    fetch_cross;
+  wire                    next_end_q;
+  wire                    result_end_q;
+  wire                    walk_tiled_q;
+  wire                    bwd_open_q;
+  wire [             6:0] wr_tile_q;
+  wire                    wr_done_q;
 
-  localparam ROW_W = CLN_PTR_W * NUM_CELLS;
-  localparam WORD_W = 2 * ROW_W;
-  localparam BANK_DEPTH = CLN_PTR_ROWS / 4;
-  localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam ROW_IDX_W = CLN_PTR_ROW_IDX_W;
-  localparam WORD_IDX_W = ROW_IDX_W - 1;
-  localparam GROUP_W = ROW_IDX_W - 2;
-  localparam SLOTS = 4;
-  localparam T_W = ROW_IDX_W + 2;
-  localparam POS_W = 17;
-  localparam LEN_W = 12;
-  localparam CIG_W = 1 + 5 + 32;
-  localparam CIG_DEPTH = 4;
-  localparam [WORD_IDX_W-1:0] WORD_LAST = {WORD_IDX_W{1'b1}};
-  localparam [T_W-1:0] T_ORIGIN = -2;
-  localparam TILE_W = 7;
-
-  localparam [1:0] WALK_IDLE = 2'd0;
-  localparam [1:0] WALK_RUN = 2'd1;
-  localparam [1:0] WALK_FLUSH = 2'd2;
-  localparam [1:0] WALK_DRAIN = 2'd3;
-
-  localparam [1:0] STATE_H = 2'd0;
-  localparam [1:0] STATE_I = 2'd1;
-  localparam [1:0] STATE_D = 2'd2;
-
-  // store ends
-  reg next_end_q;
-  reg [1:0] end_busy_q;
-  reg [1:0] end_result_q;
-  reg [1:0] end_tiled_q;
-  reg result_end_q;
-
-  // store writes
-  reg store_end_q;
-  reg [ROW_IDX_W:0] store_step_q;
-  reg [ROW_W-1:0] store_prev_q;
-  reg [CLN_PTR_ROWS-1:0] store_move_q;
-
-  // walk and fetch
-  reg [1:0] walk_state_q;
-  reg walk_kill_q;
-  reg walk_end_q;
-  reg [4:0] walk_tag_q;
-  reg [7:0] walk_status_q;
-  reg [7:0] walk_flags_q;
-  reg [31:0] walk_score_q;
-  reg [15:0] walk_qend_q;
-  reg [15:0] walk_tend_q;
-  reg walk_local_q;
-  reg [T_W-1:0] walk_t_q;
-  reg [5:0] walk_k_q;
-  reg [POS_W-1:0] walk_i_q;
-  reg [POS_W-1:0] walk_j_q;
-  reg [1:0] walk_st_q;
-  reg [1:0] run_op_q;
-  reg [LEN_W-1:0] run_len_q;
-  reg [LEN_W-1:0] word_count_q;
-  reg first_word_q;
-
-  // tiles of a backward pass
-  reg walk_tiled_q;
-  reg walk_err_q;
-  reg bwd_open_q;
-  reg [TILE_W-1:0] walk_tile_q;
-  reg [TILE_W-1:0] fetch_tile_q;
-  reg fetch_pend_end_q;
-  reg [TILE_W-1:0] wr_tile_q;
-  reg wr_started_q;
-  reg wr_done_q;
-
-  reg [GROUP_W-1:0] fetch_group_q;
-  reg fetch_more_q;
-  reg fetch_pend_q;
-  reg [GROUP_W-1:0] fetch_pend_addr_q;
-  reg [SLOTS-1:0] slot_valid_q;
-  reg [4*ROW_W-1:0] slot_rows_q[0:SLOTS-1];
-  reg [3:0] slot_moves_q[0:SLOTS-1];
-
-  wire cig_ready;
-  wire cig_out_valid;
-  wire [CIG_W-1:0] cig_out_data;
-  wire [$clog2(CIG_DEPTH+1)-1:0] cig_count;
-
-  // row intake
-  wire row_end = tb_row_first ? next_end_q : store_end_q;
-  wire [ROW_IDX_W:0] row_step = tb_row_first ? {(ROW_IDX_W + 1) {1'b0}} : store_step_q;
-  wire [ROW_IDX_W-1:0] row_index = row_end ? ~row_step[ROW_IDX_W-1:0] : row_step[ROW_IDX_W-1:0];
-  wire row_pair = row_step[0];
-  wire row_half = row_index[0];
-  wire [ROW_W-1:0] row_other = row_pair ? store_prev_q : {ROW_W{1'b0}};
-  wire [WORD_W-1:0] row_word = row_half ? {tb_row_ptr, row_other} : {row_other, tb_row_ptr};
-  wire row_bank = row_index[1];
-  wire [BANK_ADDR_W-1:0] row_addr = row_index[ROW_IDX_W-1:2];
-
-  wire next_end_new = (tb_row_valid && tb_row_first) ? !next_end_q : next_end_q;
-  wire store_end_new = tb_row_valid ? row_end : store_end_q;
-  wire [ROW_IDX_W:0] store_step_new = tb_row_valid ? row_step + 1'b1 : store_step_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_end_q  <= 1'b0;
-      store_step_q <= {(ROW_IDX_W + 1) {1'b0}};
-    end else begin
-      store_end_q  <= store_end_new;
-      store_step_q <= store_step_new;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tb_row_valid) begin
-      store_prev_q <= tb_row_ptr;
-      store_move_q[row_index] <= tb_row_move;
-    end
-  end
-
-  // fetch, one read of each bank returns the rows of one group
-  wire walk_run = walk_state_q == WALK_RUN;
-  wire [2:0] slot_fill = {2'd0, slot_valid_q[0]} + {2'd0, slot_valid_q[1]} + {2'd0, slot_valid_q[2]} +
-      {2'd0, slot_valid_q[3]} + {2'd0, fetch_pend_q};
-  // a tile is read only once its recompute has written it
-  wire fetch_tile_ok = !walk_tiled_q || (fetch_tile_q > wr_tile_q) || ((fetch_tile_q == wr_tile_q) && wr_done_q);
-  wire fetch_issue = walk_run && fetch_more_q && (slot_fill < SLOTS) && fetch_tile_ok;
-  wire fetch_bottom = fetch_group_q == {GROUP_W{1'b0}};
-  wire fetch_cross = fetch_issue && fetch_bottom && walk_tiled_q && (fetch_tile_q != {TILE_W{1'b0}});
-  wire [BANK_ADDR_W-1:0] fetch_addr = walk_end_q ? ~fetch_group_q : fetch_group_q;
-  wire [WORD_W-1:0] bank_rd_data[0:1];
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      cln_ram_1r1w #(
-          .DATA_W(WORD_W),
-          .DEPTH (BANK_DEPTH),
-          .ADDR_W(BANK_ADDR_W)
-      ) u_ram (
-          .clk    (clk),
-          .wr_en  (tb_row_valid && (row_bank == bank)),
-          .wr_addr(row_addr),
-          .wr_data(row_word),
-          .rd_en  (fetch_issue),
-          .rd_addr(fetch_addr),
-          .rd_data(bank_rd_data[bank])
-      );
-    end
-  endgenerate
-
-  // group arriving from the banks, in step order
-  wire [4*ROW_W-1:0] fetch_rows_raw = {bank_rd_data[1], bank_rd_data[0]};
-  wire [3:0] fetch_moves_raw = store_move_q[{fetch_pend_addr_q, 2'b00}+:4];
-  reg [4*ROW_W-1:0] fetch_rows;
-  reg [3:0] fetch_moves;
-  integer row_pos;
-  always @(*) begin
-    for (row_pos = 0; row_pos < 4; row_pos = row_pos + 1) begin
-      fetch_rows[ROW_W*row_pos+:ROW_W] = fetch_pend_end_q ? fetch_rows_raw[ROW_W*(3-row_pos)+:ROW_W] :
-          fetch_rows_raw[ROW_W*row_pos+:ROW_W];
-      fetch_moves[row_pos] = fetch_pend_end_q ? fetch_moves_raw[3-row_pos] : fetch_moves_raw[row_pos];
-    end
-  end
-
-  // walker window, slot 0 holds steps 4h to 4h + 3 and slot 1 the group below
-  wire [T_W-3:0] walk_h = walk_t_q[T_W-1:2];
-  wire [1:0] walk_u = walk_t_q[1:0];
-  // steps -1 and -2 exist below tile 0 only, a higher tile continues in the one below
-  wire walk_low = walk_tile_q == {TILE_W{1'b0}};
-  wire walk_neg = walk_t_q[T_W-1];
-  wire walk_bottom = walk_low && (walk_h == {(T_W - 2) {1'b0}});
-  wire [3:0] edge_moves = 4'b1000;
-  wire [3:0] hi_moves = walk_neg ? edge_moves : slot_moves_q[0];
-  wire [3:0] lo_moves = walk_bottom ? edge_moves : slot_moves_q[1];
-  wire [8*ROW_W-1:0] win_rows = {slot_rows_q[0], slot_rows_q[1]};
-  wire [7:0] win_moves = {hi_moves, lo_moves};
-  wire win_ok = walk_neg || (slot_valid_q[0] && (slot_valid_q[1] || walk_bottom));
-
-  wire [2:0] idx_t0 = {1'b1, walk_u};
-  wire [2:0] idx_t1 = idx_t0 - 3'd1;
-  wire [2:0] idx_t2 = idx_t0 - 3'd2;
-  wire [2:0] idx_t3 = idx_t0 - 3'd3;
-  wire [ROW_W-1:0] row_t0 = win_rows[ROW_W*idx_t0+:ROW_W];
-  wire [ROW_W-1:0] row_t1 = win_rows[ROW_W*idx_t1+:ROW_W];
-  wire [ROW_W-1:0] row_t2 = win_rows[ROW_W*idx_t2+:ROW_W];
-  wire move_t0 = win_moves[idx_t0];
-  wire move_t1 = win_moves[idx_t1];
-  wire move_t2 = win_moves[idx_t2];
-  wire move_t3 = win_moves[idx_t3];
-
-  // fixed pointers of step -1, (-1, 0) deletes and (0, -1) inserts
-  function automatic [3:0] edge_ptr;
-    input top;
-    input local_mode;
-    begin
-      if (top) begin
-        edge_ptr = {1'b0, 1'b1, local_mode ? CLN_SRC_ZERO : CLN_SRC_DEL};
-      end else begin
-        edge_ptr = {1'b1, 1'b0, local_mode ? CLN_SRC_ZERO : CLN_SRC_INS};
-      end
-    end
-  endfunction
-
-  function automatic [3:0] cell_ptr;
-    input [ROW_W-1:0] row;
-    input [5:0] index;
-    begin
-      cell_ptr = row[CLN_PTR_W*index+:CLN_PTR_W];
-    end
-  endfunction
-
-  // move into state and op
-  function automatic [1:0] move_op;
-    input [1:0] state;
-    input [1:0] src;
-    begin
-      if (state == STATE_H) begin
-        move_op = src;
-      end else begin
-        move_op = state;
-      end
-    end
-  endfunction
-
-  function automatic [1:0] move_next_state;
-    input [1:0] op;
-    input [3:0] ptr;
-    begin
-      if (op == CLN_SRC_INS) begin
-        move_next_state = ptr[CLN_PTR_INS_OPEN] ? STATE_H : STATE_I;
-      end else if (op == CLN_SRC_DEL) begin
-        move_next_state = ptr[CLN_PTR_DEL_OPEN] ? STATE_H : STATE_D;
-      end else begin
-        move_next_state = STATE_H;
-      end
-    end
-  endfunction
-
-  // first move
-  wire walk_i_top = walk_i_q == {POS_W{1'b1}};
-  wire walk_i_zero = walk_i_q == {POS_W{1'b0}};
-  wire [3:0] ptr_a = walk_neg ? edge_ptr(walk_i_top, walk_local_q) : cell_ptr(row_t0, walk_k_q);
-  wire [1:0] op_a = move_op(walk_st_q, ptr_a[1:0]);
-  wire end_a = (walk_low && (walk_t_q == T_ORIGIN)) || ((walk_st_q == STATE_H) && (ptr_a[1:0] == CLN_SRC_ZERO));
-  wire diag_a = op_a == CLN_SRC_DIAG;
-  wire ins_a = op_a == CLN_SRC_INS;
-  wire [1:0] st_a = move_next_state(op_a, ptr_a);
-  wire [T_W-1:0] t_a = walk_t_q - {{(T_W - 2) {1'b0}}, diag_a, !diag_a};
-  wire [1:0] shift_a = diag_a ? {1'b0, move_t0} + {1'b0, move_t1} : (ins_a ? {1'b0, move_t0} :
-      {1'b0, move_t0} + 2'd1);
-  wire [5:0] k_a = walk_k_q - 6'd1 + {4'd0, shift_a};
-  wire push_a = (run_len_q != {LEN_W{1'b0}}) && (op_a != run_op_q);
-
-  // second move, from every cell that the first can reach
-  wire [3:0] cand_1m = cell_ptr(row_t1, walk_k_q - 6'd1);
-  wire [3:0] cand_10 = cell_ptr(row_t1, walk_k_q);
-  wire [3:0] cand_1p = cell_ptr(row_t1, walk_k_q + 6'd1);
-  wire [3:0] cand_2m = cell_ptr(row_t2, walk_k_q - 6'd1);
-  wire [3:0] cand_20 = cell_ptr(row_t2, walk_k_q);
-  wire [3:0] cand_2p = cell_ptr(row_t2, walk_k_q + 6'd1);
-  wire t_a_neg = walk_low && t_a[T_W-1];
-  wire i_a_top = (walk_i_top && !(diag_a || ins_a)) || (walk_i_zero && (diag_a || ins_a));
-  reg [3:0] ptr_b_row;
-  always @(*) begin
-    case ({
-      diag_a, shift_a
-    })
-      3'b000:  ptr_b_row = cand_1m;
-      3'b001:  ptr_b_row = cand_10;
-      3'b010:  ptr_b_row = cand_1p;
-      3'b100:  ptr_b_row = cand_2m;
-      3'b101:  ptr_b_row = cand_20;
-      default: ptr_b_row = cand_2p;
-    endcase
-  end
-  wire [3:0] ptr_b = t_a_neg ? edge_ptr(i_a_top, walk_local_q) : ptr_b_row;
-  wire move_b0 = diag_a ? move_t2 : move_t1;
-  wire move_b1 = diag_a ? move_t3 : move_t2;
-  wire [1:0] op_b = move_op(st_a, ptr_b[1:0]);
-  wire end_b = (walk_low && (t_a == T_ORIGIN)) || ((st_a == STATE_H) && (ptr_b[1:0] == CLN_SRC_ZERO));
-  wire diag_b = op_b == CLN_SRC_DIAG;
-  wire ins_b = op_b == CLN_SRC_INS;
-  wire [1:0] st_b = move_next_state(op_b, ptr_b);
-  wire [T_W-1:0] t_b = t_a - {{(T_W - 2) {1'b0}}, diag_b, !diag_b};
-  wire [1:0] shift_b = diag_b ? {1'b0, move_b0} + {1'b0, move_b1} : (ins_b ? {1'b0, move_b0} :
-      {1'b0, move_b0} + 2'd1);
-  wire [5:0] k_b = k_a - 6'd1 + {4'd0, shift_b};
-  // one word per cycle, so the second move waits when it would close a second run
-  wire take_b = !end_b && ((op_b == op_a) || !push_a);
-  wire push_b = take_b && (op_b != op_a);
-
-  // a killed walk is cut after at most one more move and its result is reported as aborted
-  wire walk_cut = walk_kill_q && ((walk_state_q == WALK_RUN) || (walk_state_q == WALK_FLUSH));
-
-  // walker step
-  wire walk_go = walk_run && !walk_err_q && win_ok && cig_ready;
-  wire walk_move = walk_go && !end_a;
-  wire walk_done = walk_go && end_a;
-  wire walk_abort = walk_run && walk_err_q;
-  wire [T_W-1:0] t_step = take_b ? t_b : t_a;
-  wire walk_wrap = !walk_low && t_step[T_W-1];
-  wire [T_W-1:0] t_new = walk_wrap ? {2'b00, t_step[ROW_IDX_W-1:0]} : t_step;
-  // the walk leaves its group when it descends further than its offset in the group
-  wire [2:0] descent = {1'b0, diag_a, !diag_a} + (take_b ? {1'b0, diag_b, !diag_b} : 3'd0);
-  wire walk_shift = walk_move && (descent > {1'b0, walk_u});
-
-  wire [1:0] query_a = {1'b0, diag_a || ins_a};
-  wire [1:0] target_a = {1'b0, diag_a || (op_a == CLN_SRC_DEL)};
-  wire [1:0] query_b = take_b ? {1'b0, diag_b || ins_b} : 2'd0;
-  wire [1:0] target_b = take_b ? {1'b0, diag_b || (op_b == CLN_SRC_DEL)} : 2'd0;
-
-  // slots shift up as the walk crosses a group, and an arriving group takes the lowest free slot
-  wire [SLOTS-1:0] slot_kept = walk_shift ? {1'b0, slot_valid_q[SLOTS-1:1]} : slot_valid_q;
-  wire [SLOTS-1:0] fill_at = fetch_pend_q ? (slot_kept + 1'b1) & ~slot_kept : {SLOTS{1'b0}};
-  wire [SLOTS-1:0] slot_valid_new = slot_kept | fill_at;
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire [4*ROW_W-1:0] above_rows;
-      wire [3:0] above_moves;
-      if (slot == SLOTS - 1) begin : g_last
-        assign above_rows  = {(4 * ROW_W) {1'b0}};
-        assign above_moves = 4'd0;
-      end else begin : g_inner
-        assign above_rows  = slot_rows_q[slot+1];
-        assign above_moves = slot_moves_q[slot+1];
-      end
-
-      always @(posedge clk) begin
-        if (fill_at[slot]) begin
-          slot_rows_q[slot]  <= fetch_rows;
-          slot_moves_q[slot] <= fetch_moves;
-        end else if (walk_shift) begin
-          slot_rows_q[slot]  <= above_rows;
-          slot_moves_q[slot] <= above_moves;
-        end
-      end
-    end
-  endgenerate
-
-  // run merge
-  wire [LEN_W-1:0] len_a = push_a ? {{(LEN_W - 1) {1'b0}}, 1'b1} : run_len_q + 1'b1;
-  wire flush_push = (walk_state_q == WALK_FLUSH) && (run_len_q != {LEN_W{1'b0}});
-  reg cig_push;
-  reg [1:0] cig_op;
-  reg [LEN_W-1:0] cig_len;
-  always @(*) begin
-    cig_push = 1'b0;
-    cig_op   = run_op_q;
-    cig_len  = run_len_q;
-    if (walk_move && push_a) begin
-      cig_push = 1'b1;
-    end else if (walk_move && push_b) begin
-      cig_push = 1'b1;
-      cig_op   = op_a;
-      cig_len  = len_a;
-    end else if (flush_push) begin
-      cig_push = 1'b1;
-    end
-  end
-  wire [CIG_W-1:0] cig_in_data = {
-    first_word_q, walk_tag_q, {(CLN_CIGAR_LEN_W - LEN_W) {1'b0}}, cig_len, 2'b00, cig_op
-  };
-
-  cln_fifo #(
-      .DATA_W(CIG_W),
-      .DEPTH (CIG_DEPTH)
-  ) u_cig_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cig_push),
-      .in_ready (cig_ready),
-      .in_data  (cig_in_data),
-      .out_valid(cig_out_valid),
-      .out_ready(wr_cig_ready),
-      .out_data (cig_out_data),
-      .count    (cig_count)
+  cln_tb_store #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_store (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tb_row_valid     (tb_row_valid),
+      .tb_row_first     (tb_row_first),
+      .tb_row_move      (tb_row_move),
+      .tb_row_last      (tb_row_last),
+      .tb_row_ptr       (tb_row_ptr),
+      .tb_start_ok      (tb_start_ok),
+      .tb_row_stall     (tb_row_stall),
+      .tb_tile_ok       (tb_tile_ok),
+      .fetch_issue      (fetch_issue),
+      .fetch_addr       (fetch_addr),
+      .fetch_pend_addr_q(fetch_pend_addr_q),
+      .fetch_rows_raw   (fetch_rows_raw),
+      .fetch_moves_raw  (fetch_moves_raw),
+      .term_res_rows    (term_res_rows),
+      .term_res_walk    (term_res_walk),
+      .term_res_step    (term_res_step),
+      .res_take         (res_take),
+      .res_walk         (res_walk),
+      .walk_run         (walk_run),
+      .walk_done        (walk_done),
+      .walk_abort       (walk_abort),
+      .walk_cut         (walk_cut),
+      .walk_reading     (walk_reading),
+      .walk_end_q       (walk_end_q),
+      .need_word        (need_word),
+      .fetch_cross      (fetch_cross),
+      .next_end_q       (next_end_q),
+      .result_end_q     (result_end_q),
+      .walk_tiled_q     (walk_tiled_q),
+      .bwd_open_q       (bwd_open_q),
+      .band_bwd_end     (band_bwd_end),
+      .wr_tile_q        (wr_tile_q),
+      .wr_done_q        (wr_done_q)
   );
 
-  assign eng_cig_valid = cig_out_valid;
-  assign {eng_cig_first, eng_cig_tag, eng_cig_word} = cig_out_data;
-
-  // result intake
-  wire res_take = term_res_valid && tb_res_ready;
-  wire res_walk = res_take && term_res_walk;
-  wire res_pass = res_take && !term_res_walk;
-  wire res_tiled = res_take && term_res_tiled;
-  wire res_free = res_take && term_res_rows && !term_res_walk;
-  assign tb_res_ready = (walk_state_q == WALK_IDLE) && !eng_res_valid;
-  wire out_load = (walk_state_q == WALK_DRAIN) && (cig_count == 0) && !eng_res_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_state_q <= WALK_IDLE;
-      walk_kill_q <= 1'b0;
-      walk_end_q <= 1'b0;
-      fetch_more_q <= 1'b0;
-      fetch_pend_q <= 1'b0;
-      slot_valid_q <= {SLOTS{1'b0}};
-      run_len_q <= {LEN_W{1'b0}};
-      word_count_q <= {LEN_W{1'b0}};
-      first_word_q <= 1'b0;
-    end else begin
-      fetch_pend_q <= fetch_issue;
-      case (walk_state_q)
-        WALK_IDLE: begin
-          if (res_walk) begin
-            walk_state_q <= WALK_RUN;
-            walk_end_q <= term_res_tiled ? next_end_q : result_end_q;
-            fetch_more_q <= 1'b1;
-            slot_valid_q <= {SLOTS{1'b0}};
-            run_len_q <= {LEN_W{1'b0}};
-            word_count_q <= {LEN_W{1'b0}};
-            first_word_q <= 1'b1;
-          end
-        end
-        WALK_RUN: begin
-          if (fetch_cross) begin
-            walk_end_q <= !walk_end_q;
-          end else if (fetch_issue && fetch_bottom) begin
-            fetch_more_q <= 1'b0;
-          end
-          if (walk_done || walk_abort) begin
-            walk_state_q <= WALK_FLUSH;
-            fetch_more_q <= 1'b0;
-          end
-          if (walk_move) begin
-            run_len_q <= take_b ? (push_b ? {{(LEN_W - 1) {1'b0}}, 1'b1} : len_a + 1'b1) : len_a;
-          end
-          slot_valid_q <= slot_valid_new;
-        end
-        WALK_FLUSH: begin
-          if (cig_ready) begin
-            walk_state_q <= WALK_DRAIN;
-            run_len_q <= {LEN_W{1'b0}};
-          end
-        end
-        default: begin
-          if (out_load) begin
-            walk_state_q <= WALK_IDLE;
-          end
-        end
-      endcase
-      if (cig_push && cig_ready) begin
-        word_count_q <= word_count_q + 1'b1;
-        first_word_q <= 1'b0;
-      end
-
-      // kill
-      walk_kill_q <= !res_walk && eng_tag_kill[walk_tag_q];
-      if (walk_cut) begin
-        walk_state_q <= WALK_DRAIN;
-        fetch_more_q <= 1'b0;
-        run_len_q <= {LEN_W{1'b0}};
-        word_count_q <= {LEN_W{1'b0}};
-      end
-    end
-  end
-
-  // walk position
-  always @(posedge clk) begin
-    if (fetch_issue) begin
-      fetch_group_q <= fetch_group_q - 1'b1;
-      fetch_pend_addr_q <= fetch_addr;
-      fetch_pend_end_q <= walk_end_q;
-    end
-    if (fetch_cross) begin
-      fetch_tile_q <= fetch_tile_q - 1'b1;
-    end
-    if (res_walk) begin
-      fetch_group_q <= term_res_step[ROW_IDX_W-1:2];
-      fetch_tile_q <= term_res_tiled ? term_res_step[16:ROW_IDX_W] : {TILE_W{1'b0}};
-      walk_tile_q <= term_res_tiled ? term_res_step[16:ROW_IDX_W] : {TILE_W{1'b0}};
-      walk_tag_q <= term_res_tag;
-      walk_status_q <= term_res_status;
-      walk_flags_q <= term_res_flags;
-      walk_score_q <= term_res_score;
-      walk_qend_q <= term_res_qend;
-      walk_tend_q <= term_res_tend;
-      walk_local_q <= term_res_local;
-      walk_t_q <= {2'b00, term_res_step[ROW_IDX_W-1:0]};
-      walk_k_q <= term_res_k;
-      walk_i_q <= {1'b0, term_res_qend} - 1'b1;
-      walk_j_q <= {1'b0, term_res_tend} - 1'b1;
-      walk_st_q <= STATE_H;
-    end else if (walk_move) begin
-      walk_t_q <= t_new;
-      if (walk_wrap) begin
-        walk_tile_q <= walk_tile_q - 1'b1;
-      end
-      walk_k_q  <= take_b ? k_b : k_a;
-      walk_i_q  <= walk_i_q - {{(POS_W - 2) {1'b0}}, query_a} - {{(POS_W - 2) {1'b0}}, query_b};
-      walk_j_q  <= walk_j_q - {{(POS_W - 2) {1'b0}}, target_a} - {{(POS_W - 2) {1'b0}}, target_b};
-      walk_st_q <= take_b ? st_b : st_a;
-    end
-    if (walk_move) begin
-      run_op_q <= take_b ? op_b : op_a;
-    end
-    if (walk_cut) begin
-      walk_status_q <= CLN_ST_ABORTED;
-      walk_flags_q  <= 8'd0;
-      walk_score_q  <= 32'd0;
-      walk_qend_q   <= 16'd0;
-      walk_tend_q   <= 16'd0;
-      walk_local_q  <= 1'b0;
-    end
-  end
-
-  // result out
-  wire [15:0] start_i = walk_i_q[15:0] + 16'd1;
-  wire [15:0] start_j = walk_j_q[15:0] + 16'd1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_res_valid <= 1'b0;
-    end else if (res_pass || out_load) begin
-      eng_res_valid <= 1'b1;
-    end else if (wr_res_ready) begin
-      eng_res_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (res_pass) begin
-      eng_res_tag <= term_res_tag;
-      eng_res_status <= term_res_status;
-      eng_res_flags <= term_res_flags;
-      eng_res_score <= term_res_score;
-      eng_res_qstart <= 16'd0;
-      eng_res_qend <= term_res_qend;
-      eng_res_tstart <= 16'd0;
-      eng_res_tend <= term_res_tend;
-      eng_res_words <= 32'd0;
-    end else if (out_load && walk_err_q) begin
-      // a read error in a recompute voids the whole result
-      eng_res_tag <= walk_tag_q;
-      eng_res_status <= CLN_ST_SEQ_READ_ERR;
-      eng_res_flags <= 8'd0;
-      eng_res_score <= 32'd0;
-      eng_res_qstart <= 16'd0;
-      eng_res_qend <= 16'd0;
-      eng_res_tstart <= 16'd0;
-      eng_res_tend <= 16'd0;
-      eng_res_words <= 32'd0;
-    end else if (out_load) begin
-      eng_res_tag <= walk_tag_q;
-      eng_res_status <= walk_status_q;
-      eng_res_flags <= walk_flags_q;
-      eng_res_score <= walk_score_q;
-      eng_res_qstart <= walk_local_q ? start_i : 16'd0;
-      eng_res_qend <= walk_qend_q;
-      eng_res_tstart <= walk_local_q ? start_j : 16'd0;
-      eng_res_tend <= walk_tend_q;
-      eng_res_words <= {{(32 - LEN_W) {1'b0}}, word_count_q};
-    end
-  end
-
-  // ends of the store
-  reg [1:0] end_busy_new;
-  reg [1:0] end_result_new;
-  reg [1:0] end_tiled_new;
-  always @(*) begin
-    end_busy_new   = end_busy_q;
-    end_result_new = end_result_q;
-    end_tiled_new  = end_tiled_q;
-    if (walk_done || walk_abort || fetch_cross) begin
-      end_busy_new[walk_end_q] = 1'b0;
-    end
-    if (res_take && term_res_rows) begin
-      end_result_new[result_end_q] = 1'b1;
-    end
-    if (res_free) begin
-      end_busy_new[result_end_q] = 1'b0;
-    end
-    if (walk_cut && walk_run) begin
-      end_busy_new[walk_end_q] = 1'b0;
-    end
-    if (tb_row_valid && tb_row_first) begin
-      end_busy_new[next_end_q]   = 1'b1;
-      end_result_new[next_end_q] = bwd_open_q;
-      end_tiled_new[next_end_q]  = bwd_open_q;
-    end
-    // a backward pass frees the ends of its tiles once its walk and its recompute have both ended, and
-    // leaves alone an end that the next job has already started to write
-    if ((walk_tiled_q && (walk_done || walk_abort) && !bwd_open_q) || (band_bwd_end && !(walk_tiled_q && walk_run))) begin
-      end_busy_new = end_busy_new & ~end_tiled_new;
-    end
-  end
-
-  // a job at the other end must have handed over its result, so that a stalled start never blocks its walk
-  wire start_ok_new = !end_busy_new[next_end_new] &&
-      (!end_busy_new[!next_end_new] || end_result_new[!next_end_new]);
-
-  // words that the walk still has to read, in the step space of its own end
-  wire [WORD_IDX_W-1:0] need_word = {fetch_group_q, 1'b1};
-
-  wire walk_reading = walk_run && fetch_more_q;
-
-  function automatic collide;
-    input reading;
-    input reader_end;
-    input [WORD_IDX_W-1:0] reader_word;
-    input writer_end;
-    input [ROW_IDX_W:0] writer_word;
-    reg [ROW_IDX_W+1:0] sum;
-    begin
-      sum = {1'b0, writer_word} + {3'b000, reader_word};
-      collide = reading && (reader_end != writer_end) && (sum >= {3'b000, WORD_LAST});
-    end
-  endfunction
-
-  // two rows beyond the last received can still be written before a stall takes hold, and a job
-  // about to start can write its first four rows before its first row arrives here
-  wire [ROW_IDX_W:0] guard_word = {1'b0, store_step_new[ROW_IDX_W:1]} + {{ROW_IDX_W{1'b0}}, 1'b1};
-  wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
-  // inside a backward pass the rows in flight belong to the tile being written, and the next first row
-  // comes only after that tile is complete, which already holds from the cycle its own first row arrives
-  wire guard_near = !bwd_open_q || (wr_started_q && !wr_done_q);
-  wire start_near = !bwd_open_q || (wr_done_q && !(tb_row_valid && tb_row_first));
-  wire stall_new = collide(
-      walk_reading && guard_near, walk_end_q, need_word, store_end_new, guard_word
-  ) || collide(
-      walk_reading && start_near, walk_end_q, need_word, next_end_new, start_word
+  cln_tb_walk #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_walk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eng_tag_kill     (eng_tag_kill),
+      .term_res_valid   (term_res_valid),
+      .tb_res_ready     (tb_res_ready),
+      .term_res_tag     (term_res_tag),
+      .term_res_status  (term_res_status),
+      .term_res_flags   (term_res_flags),
+      .term_res_score   (term_res_score),
+      .term_res_qend    (term_res_qend),
+      .term_res_tend    (term_res_tend),
+      .term_res_tiled   (term_res_tiled),
+      .term_res_walk    (term_res_walk),
+      .term_res_local   (term_res_local),
+      .term_res_step    (term_res_step),
+      .term_res_k       (term_res_k),
+      .tb_busy          (tb_busy),
+      .fetch_issue      (fetch_issue),
+      .fetch_addr       (fetch_addr),
+      .fetch_pend_addr_q(fetch_pend_addr_q),
+      .fetch_rows_raw   (fetch_rows_raw),
+      .fetch_moves_raw  (fetch_moves_raw),
+      .res_take         (res_take),
+      .res_walk         (res_walk),
+      .walk_run         (walk_run),
+      .walk_done        (walk_done),
+      .walk_abort       (walk_abort),
+      .walk_cut         (walk_cut),
+      .walk_reading     (walk_reading),
+      .walk_end_q       (walk_end_q),
+      .need_word        (need_word),
+      .fetch_cross      (fetch_cross),
+      .next_end_q       (next_end_q),
+      .result_end_q     (result_end_q),
+      .walk_tiled_q     (walk_tiled_q),
+      .bwd_open_q       (bwd_open_q),
+      .wr_tile_q        (wr_tile_q),
+      .wr_done_q        (wr_done_q),
+      .tb_bwd_valid     (tb_bwd_valid),
+      .tb_bwd_walk      (tb_bwd_walk),
+      .tb_bwd_step      (tb_bwd_step),
+      .tb_bwd_stop      (tb_bwd_stop),
+      .band_bwd_err     (band_bwd_err),
+      .band_bwd_end     (band_bwd_end),
+      .eng_cig_valid    (eng_cig_valid),
+      .wr_cig_ready     (wr_cig_ready),
+      .eng_cig_tag      (eng_cig_tag),
+      .eng_cig_first    (eng_cig_first),
+      .eng_cig_word     (eng_cig_word),
+      .eng_res_valid    (eng_res_valid),
+      .wr_res_ready     (wr_res_ready),
+      .eng_res_tag      (eng_res_tag),
+      .eng_res_status   (eng_res_status),
+      .eng_res_flags    (eng_res_flags),
+      .eng_res_score    (eng_res_score),
+      .eng_res_qstart   (eng_res_qstart),
+      .eng_res_qend     (eng_res_qend),
+      .eng_res_tstart   (eng_res_tstart),
+      .eng_res_tend     (eng_res_tend),
+      .eng_res_words    (eng_res_words)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_end_q   <= 1'b0;
-      result_end_q <= 1'b0;
-      end_busy_q   <= 2'b00;
-      end_result_q <= 2'b00;
-      end_tiled_q  <= 2'b00;
-      tb_start_ok  <= 1'b0;
-      tb_row_stall <= 1'b0;
-      tb_tile_ok   <= 1'b0;
-    end else begin
-      next_end_q <= next_end_new;
-      // tiles move the next end without results, so the next single-pass result starts where rows go next
-      if (band_bwd_end) begin
-        result_end_q <= next_end_new;
-      end else if (res_take && term_res_rows) begin
-        result_end_q <= !result_end_q;
-      end
-      end_busy_q   <= end_busy_new;
-      end_result_q <= end_result_new;
-      end_tiled_q  <= end_tiled_new;
-      tb_start_ok  <= start_ok_new;
-      tb_row_stall <= stall_new;
-      tb_tile_ok   <= !end_busy_new[next_end_new];
-    end
-  end
-
-  // a walk that outlives its backward pass must not stop the next tiled job, which may already be held
-  // for its own backward pass
-  wire bwd_stop_new = walk_tiled_q && bwd_open_q && !band_bwd_end &&
-      (walk_done || walk_abort || (walk_cut && walk_run));
-
-  // backward pass control
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_tiled_q <= 1'b0;
-      walk_err_q <= 1'b0;
-      bwd_open_q <= 1'b0;
-      wr_started_q <= 1'b0;
-      wr_done_q <= 1'b0;
-      tb_bwd_valid <= 1'b0;
-      tb_bwd_walk <= 1'b0;
-      tb_bwd_stop <= 1'b0;
-    end else begin
-      tb_bwd_valid <= res_tiled;
-      tb_bwd_walk  <= res_walk;
-      tb_bwd_stop  <= bwd_stop_new;
-      if (res_walk) begin
-        walk_tiled_q <= term_res_tiled;
-        walk_err_q <= 1'b0;
-        wr_started_q <= 1'b0;
-        wr_done_q <= 1'b0;
-      end else if (band_bwd_err && walk_tiled_q && walk_run) begin
-        walk_err_q <= 1'b1;
-      end
-      if (res_walk && term_res_tiled) begin
-        bwd_open_q <= 1'b1;
-      end else if (band_bwd_end) begin
-        bwd_open_q <= 1'b0;
-      end
-      // rows of the job after a backward pass do not belong to its tiles
-      if (tb_row_valid && tb_row_first && bwd_open_q) begin
-        wr_started_q <= 1'b1;
-        wr_done_q <= 1'b0;
-      end else if (tb_row_valid && tb_row_last) begin
-        wr_done_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (res_take) begin
-      tb_bwd_step <= term_res_step;
-    end
-    if (res_walk) begin
-      wr_tile_q <= term_res_step[16:ROW_IDX_W];
-    end else if (tb_row_valid && tb_row_first && wr_started_q && bwd_open_q) begin
-      wr_tile_q <= wr_tile_q - 1'b1;
-    end
-  end
-
-  assign tb_busy = (walk_state_q != WALK_IDLE) || eng_res_valid;
 
 endmodule

@@ -7,6 +7,8 @@ SOURCES = [
     "rtl/engine/cln_array.v",
     "rtl/engine/cln_band.v",
     "rtl/engine/cln_term.v",
+    "rtl/engine/cln_tb_store.v",
+    "rtl/engine/cln_tb_walk.v",
     "rtl/engine/cln_tb.v",
     "rtl/checkers/cln_array_checker.sv",
     "rtl/checkers/cln_band_checker.sv",
