@@ -40,7 +40,8 @@ Units
      - ``rtl/host/cln_regs.v``
      - AXI4-Lite slave, register file, doorbells, interrupt causes and coalescing, cell counter
    * - ``cln_disp``
-     - ``rtl/host/cln_disp.v``
+     - ``rtl/host/cln_disp.v``, ``rtl/host/cln_disp_arb.v``, ``rtl/host/cln_disp_bind.v``,
+       ``rtl/host/cln_disp_alloc.v``, ``rtl/host/cln_disp_park.v``
      - round robin, descriptor fetch and checks, job tags and tag table, credits, pin at first binding,
        engine binding, park, abort and queue reset sequencing
    * - ``cln_rdma``
@@ -68,7 +69,7 @@ Units
      - ``rtl/engine/cln_term.v``
      - band maximum tree, absolute scores, best cell, stop conditions, result
    * - ``cln_tb``
-     - ``rtl/engine/cln_tb.v``
+     - ``rtl/engine/cln_tb.v``, ``rtl/engine/cln_tb_store.v``, ``rtl/engine/cln_tb_walk.v``
      - pointer store, move bits, walker, CIGAR words, start cell of local jobs
 
 Top parameters are ``NUM_ENGINES`` (4) and ``NUM_CELLS`` (64). Build options come from the defines
@@ -215,6 +216,170 @@ registers and the band, walker or lane one more. A killed forward pass reaches t
 termination unit 8 cycles after its last token, so an engine that holds nothing ahead of the job offers
 its result about 15 cycles after the request, well inside the 64 cycles of the specification. A job that
 has not started is handed back about 6 cycles after the request.
+
+Dispatcher modules
+^^^^^^^^^^^^^^^^^^
+
+``cln_disp`` only connects four modules. Signals that cross between them and end in ``_q`` are register
+outputs. The job queue, the binding, the completion path and the tag table write are kept in one module,
+so the path from the job queue to the tag table, the closest path of the dispatcher, crosses no module
+boundary of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_disp_arb``
+     - queue state, credits and eligibility, weighted round robin, descriptor fetch address, request queue
+       (4 deep), order queue of outstanding fetches (16 deep)
+   * - ``cln_disp_bind``
+     - descriptor beats and checks, job queue (2 deep), failed-descriptor queue (2 deep), engine binding,
+       return register and job table, completions without an engine, tag table
+   * - ``cln_disp_alloc``
+     - tag allocation, per-tag queue, abort and squash marks, pin records, unpin
+   * - ``cln_disp_park``
+     - hand-back marks and their lowest tag, park outputs, kill vector
+
+A fetch holds its entry in the order queue until the last beat of its response is taken, so at most 16
+descriptor reads are outstanding. A response is taken only while the check register is free, and the check
+register empties into the job queue or the failed-descriptor queue. While no engine takes jobs, the
+dispatcher therefore holds at most 19 jobs that wait for an engine: 16 in the order queue, 1 in the check
+register and 2 in the job queue.
+
+.. list-table:: ``cln_disp_arb``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``regs_q_*``, ``regs_sq_*``, ``regs_cq_*``, ``wr_cq_tail``, ``wr_q_fatal``
+     - in
+     - queue configuration and completion ring state, as on ``cln_disp``
+   * - ``disp_sq_head``, ``disp_q_inflight``, ``disp_q_idle``, ``disp_q_abort_busy``,
+       ``disp_q_reset_busy``, ``disp_q_reset_done``
+     - out
+     - queue state, as on ``cln_disp``
+   * - ``disp_rdma_req_valid``, ``rdma_req_ready``, ``disp_rdma_req_addr``, ``disp_rdma_req_len``
+     - out, in
+     - descriptor read requests of read client 0
+   * - ``disp_rsp_done``
+     - in
+     - the last beat of a descriptor response is taken, which pops the order queue
+   * - ``disp_tag_free_q``, ``disp_free_tag_q[4:0]``
+     - in
+     - a tag is free, and the lowest free tag
+   * - ``disp_decide``, ``disp_sel[2:0]``
+     - out
+     - a descriptor of queue ``disp_sel`` is fetched in this cycle under ``disp_free_tag_q``
+   * - ``disp_meta_queue[2:0]``, ``disp_meta_sqidx[15:0]``, ``disp_meta_tag[4:0]``
+     - out
+     - queue, ring index and tag of the oldest outstanding fetch
+   * - ``wr_release_valid``, ``disp_rel_queue[2:0]``
+     - in
+     - a tag is released, and its queue, which loses one job in flight
+
+.. list-table:: ``cln_disp_bind``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``rdma_rsp_valid``, ``disp_rdma_rsp_ready``, ``rdma_rsp_data``, ``rdma_rsp_last``,
+       ``rdma_rsp_error``
+     - in, out
+     - descriptor responses of read client 0
+   * - ``disp_rsp_done``
+     - out
+     - the last beat of a descriptor response is taken
+   * - ``disp_meta_queue``, ``disp_meta_sqidx``, ``disp_meta_tag``
+     - in
+     - queue, ring index and tag of the response
+   * - ``regs_eng_park``, ``eng_job_ready``, ``disp_job_*``
+     - in, out
+     - engine binding, as on ``cln_disp``
+   * - ``prof_slot_gen``, ``prof_slot_copy``, ``disp_pin_valid``, ``disp_pin_slot``
+     - in, out
+     - generations and active copies of the slots, and the pin at a first binding
+   * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
+     - in
+     - per tag, the queue was aborted or reset, so the job completes without an engine
+   * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``
+     - out
+     - the job at the head of the job queue is bound for the first time, with its tag and slot
+   * - ``disp_tag_back_q[31:0]``, ``disp_back_tag[4:0]``
+     - in
+     - handed-back tags, and the lowest of them
+   * - ``disp_ret_load``
+     - out
+     - the job of ``disp_back_tag`` is read from the job table into the return register
+   * - ``disp_cpl_*``, ``wr_cpl_ready``
+     - out, in
+     - completions without an engine, as on ``cln_disp``
+   * - ``wr_tag_rd_tag``, ``disp_tag_cookie`` to ``disp_tag_rsize``
+     - in, out
+     - tag table read, as on ``cln_disp``
+
+.. list-table:: ``cln_disp_alloc``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``disp_decide``, ``disp_sel[2:0]``
+     - in
+     - the lowest free tag is allocated to queue ``disp_sel``
+   * - ``disp_free_tag_q[4:0]``, ``disp_tag_free_q``
+     - out
+     - the lowest free tag and whether any tag is free, one cycle behind the busy bits
+   * - ``regs_q_abort``, ``regs_q_reset``
+     - in
+     - abort and reset requests of the queues
+   * - ``disp_tag_busy_q[31:0]``, ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
+     - out
+     - per tag, busy, queue aborted and queue reset
+   * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``, ``prof_slot_copy``
+     - in
+     - a first binding, which records the pinned slot and copy of the tag
+   * - ``wr_release_valid``, ``wr_release_tag[4:0]``
+     - in
+     - release of a tag
+   * - ``disp_rel_queue[2:0]``
+     - out
+     - queue of the released tag
+   * - ``disp_unpin_valid``, ``disp_unpin_slot[2:0]``, ``disp_unpin_copy``
+     - out
+     - unpin, one cycle after the release of a pinned tag
+
+.. list-table:: ``cln_disp_park``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``regs_eng_park``, ``disp_park``
+     - in, out
+     - park requests, passed on to the engines
+   * - ``eng_handback_valid``, ``eng_handback_tag``
+     - in
+     - hand-backs, each marked in the cycle it is offered
+   * - ``disp_ret_load``
+     - in
+     - the lowest marked tag is taken into the return register and its mark cleared
+   * - ``disp_tag_back_q[31:0]``, ``disp_back_tag[4:0]``
+     - out
+     - handed-back tags, and the lowest of them
+   * - ``disp_tag_busy_q``, ``disp_tag_abort_q``, ``disp_tag_squash_q``
+     - in
+     - tag state for the kill vector
+   * - ``disp_tag_kill[31:0]``
+     - out
+     - registered kill vector, as on ``cln_disp``
 
 Profile store
 ~~~~~~~~~~~~~
@@ -626,6 +791,99 @@ the band index back through the move bits: a diagonal move from band index k in 
 k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on k − 1 + d(t) and a deletion on k + d(t) in step
 t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
 pointers of :doc:`algorithm`.
+
+``cln_tb`` only connects the store writer ``cln_tb_store`` and the walker ``cln_tb_walk``. The store writer
+takes the pointer rows and holds the two banks, the move flops, the ends of the store and the count of
+recomputed tiles written, and it forms ``tb_start_ok``, ``tb_row_stall`` and ``tb_tile_ok``. The walker
+takes the results, reads groups from the store, retires the moves, writes the CIGAR words and the results
+and drives the backward-pass outputs to the band. Signals that cross between them and end in ``_q`` are
+register outputs. The walk events that free an end (``walk_done``, ``walk_abort``, ``walk_cut``,
+``fetch_cross``) cross combinationally, as do the group read address and enable, which go straight to
+the bank RAMs.
+
+.. list-table:: ``cln_tb_store``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_ptr``
+     - in
+     - pointer rows, as on ``cln_tb``
+   * - ``tb_start_ok``, ``tb_row_stall``, ``tb_tile_ok``
+     - out
+     - as on ``cln_tb``
+   * - ``fetch_issue``, ``fetch_addr[7:0]``
+     - in
+     - read both banks at this group address
+   * - ``fetch_rows_raw[16*NUM_CELLS-1:0]``
+     - out
+     - the four rows of the group read in the cycle before, bank 1 above bank 0
+   * - ``fetch_pend_addr_q[7:0]``, ``fetch_moves_raw[3:0]``
+     - in, out
+     - group address of that read, and the move bits of its four rows
+   * - ``term_res_rows``, ``term_res_walk``, ``term_res_step[16:0]``
+     - in
+     - result fields that claim or free an end, and the result tile
+   * - ``res_take``, ``res_walk``
+     - in
+     - a result is taken, and it is walked
+   * - ``walk_run``, ``walk_done``, ``walk_abort``, ``walk_cut``, ``fetch_cross``
+     - in
+     - walk events that free the end being read
+   * - ``walk_reading``, ``walk_end_q``, ``need_word[8:0]``
+     - in
+     - the walk still reads its end, from word ``need_word`` of that end downward
+   * - ``next_end_q``, ``result_end_q``
+     - out
+     - end that the next first row takes, and end of the next single-pass result
+   * - ``walk_tiled_q``, ``bwd_open_q``, ``band_bwd_end``
+     - in
+     - the walk belongs to a tiled job, its backward pass is open, and the pass has ended
+   * - ``wr_tile_q[6:0]``, ``wr_done_q``
+     - out
+     - tile that the recompute writes, and its last row has arrived
+
+.. list-table:: ``cln_tb_walk``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``eng_tag_kill``
+     - in
+     - as on ``cln_tb``
+   * - ``term_res_valid``, ``tb_res_ready``, ``term_res_*`` except ``term_res_rows``
+     - in, out
+     - result handshake, as on ``cln_tb``
+   * - ``tb_busy``
+     - out
+     - as on ``cln_tb``
+   * - ``fetch_issue``, ``fetch_addr``, ``fetch_pend_addr_q``
+     - out
+     - group reads, as in the table above
+   * - ``fetch_rows_raw``, ``fetch_moves_raw``
+     - in
+     - rows and move bits of the group read in the cycle before
+   * - ``res_take``, ``res_walk``, ``walk_run``, ``walk_done``, ``walk_abort``, ``walk_cut``,
+       ``walk_reading``, ``walk_end_q``, ``need_word``, ``fetch_cross``
+     - out
+     - walk state for the store writer
+   * - ``next_end_q``, ``result_end_q``, ``wr_tile_q``, ``wr_done_q``
+     - in
+     - store state for the start of a walk and the tile check of its reads
+   * - ``walk_tiled_q``, ``bwd_open_q``
+     - out
+     - the walk belongs to a tiled job, and its backward pass is open
+   * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step``, ``tb_bwd_stop``, ``band_bwd_err``,
+       ``band_bwd_end``
+     - out, in
+     - backward-pass signals, as on ``cln_tb``
+   * - ``eng_cig_*``, ``wr_cig_ready``, ``eng_res_*``, ``wr_res_ready``
+     - out, in
+     - CIGAR words and results, as on ``cln_tb``
 
 Tiled jobs
 ~~~~~~~~~~
