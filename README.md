@@ -218,6 +218,12 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   specify that order. The top-level rows are not in CI, because each needs a rebuild of the four-engine top.
   Mutants m17 and m18 are waived in `dv/mutants/waivers.tsv` with their reasons. Neither is equivalent to its
   original line (m17 differs in the first cycle after reset), and m18 was not proved so.
+- `dv/mutants/equiv.py` runs eqy's `sat` strategy, which does not check a partition that holds a
+  register. The `sat -set-init-undef -set-def-formal` call that eqy writes has no solution once the gate's
+  register becomes `$anyinit`, so such a partition passes even when the two sides differ. The script reports
+  m12 (`!(&disp_tag_busy_q)` made `!(|disp_tag_busy_q)`, which fetches only while no tag is busy) as
+  equivalent, and eqy's `sby` strategy finds the difference. The eqy proofs named in
+  `dv/mutants/equivalent.tsv` carry no weight until they are run again with the `sby` strategy.
 - `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
   take CI past an hour.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
