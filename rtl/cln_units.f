@@ -5,6 +5,10 @@ rtl/host/cln_rdma_seq.v
 rtl/host/cln_rdma_pack.v
 rtl/host/cln_rdma.v
 rtl/host/cln_regs.v
+rtl/host/cln_disp_arb.v
+rtl/host/cln_disp_bind.v
+rtl/host/cln_disp_alloc.v
+rtl/host/cln_disp_park.v
 rtl/host/cln_disp.v
 rtl/host/cln_wr_lane.v
 rtl/host/cln_wr.v
@@ -25,6 +29,8 @@ rtl/engine/cln_term_tree.v
 rtl/engine/cln_term_decision.v
 rtl/engine/cln_term.v
 rtl/engine/cln_ckpt.v
+rtl/engine/cln_tb_store.v
+rtl/engine/cln_tb_walk.v
 rtl/engine/cln_tb.v
 rtl/engine/cln_engine.v
 rtl/cln_top.v

@@ -11,6 +11,8 @@ SOURCES = [
     "rtl/engine/cln_term_tree.v",
     "rtl/engine/cln_term_decision.v",
     "rtl/engine/cln_term.v",
+    "rtl/engine/cln_tb_store.v",
+    "rtl/engine/cln_tb_walk.v",
     "rtl/engine/cln_tb.v",
     "rtl/checkers/cln_array_checker.sv",
     "rtl/checkers/cln_band_checker.sv",
