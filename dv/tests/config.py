@@ -18,5 +18,4 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
     "test_job_switch_after_stop",
-    "test_parked_queue_in_flight",
 ]

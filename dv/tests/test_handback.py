@@ -4,9 +4,9 @@ from driver import GLOBAL, LOCAL, SEMI, Host, dna_profile
 from env import BEAT_BYTES, DEFS, DESC_BYTES, testcase
 from test_stress import everyone, related
 
-# jobs in flight on one queue with every engine parked, from the 32 shared job tags of the Rings section of
-# doc/interface.rst
-PARKED_IN_FLIGHT = 32
+# jobs in flight on one queue with every engine parked, the fetched jobs that wait for an engine in the
+# Rings section of doc/interface.rst
+PARKED_IN_FLIGHT = 19
 # cycles after the bound job's first read at which the park is written
 PARK_OFFSETS = range(0, 421, 30)
 LONG = 1000
