@@ -322,6 +322,15 @@ module cln_disp_formal (
     end
   end
 
+  // jobs go only to a ready engine that is not parked, and a bound tag is off every engine
+  always_comb begin
+    if (rst_n) begin
+      assert ((disp_job_valid & ~(eng_job_ready & ~disp_park)) == '0);
+      assert ((disp_job_valid & (disp_job_valid - 1'b1)) == '0);
+      if (bind_watch) assert (!on_engine_q[watch_q]);
+    end
+  end
+
   // a tag is issued only while free and leaves the dispatcher once per issue or hand-back
   always_comb begin
     if (rst_n) begin
