@@ -24,17 +24,22 @@ test: test-model
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
-FORMAL := cln_prof_pins cln_disp_tags cln_wr_tags cln_fetch_reads
+FORMAL := cln_engine_ends cln_disp_tags cln_wr_tags cln_prof_pins cln_fetch_reads
+FORMAL_TASKS := $(foreach proof,$(FORMAL),$(proof)_prove $(proof)_cover)
+FORMAL_JOBS ?= 3
 
-# each proof runs in dv/formal because sby reads its files relative to the working directory
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
+
 formal:
 	mkdir -p build/formal
-	set -e; for proof in $(FORMAL); do \
-	  for task in prove cover; do \
-	    rm -rf build/formal/$${proof}_$$task; \
-	    (cd dv/formal && sby -f -d ../../build/formal/$${proof}_$$task $$proof.sby $$task); \
-	  done; \
-	done
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_TASKS))
+
+# sby reads its files relative to the working directory, so each task runs in dv/formal
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	@rm -rf build/formal/$*
+	@cd dv/formal && sby -f -d ../../build/formal/$* $(patsubst %_prove,%,$(patsubst %_cover,%,$*)).sby \
+	  $(lastword $(subst _, ,$*)) > ../../build/formal/$*.log 2>&1 || (tail -n 20 ../../build/formal/$*.log; exit 1)
+	@tail -n 1 build/formal/$*.log
 
 # the top-level suite and the unit testbenches, built with coverage in build/cov
 coverage:
