@@ -11,15 +11,19 @@ Formal proofs
 -------------
 
 Each proof is a harness module in ``dv/formal`` that instantiates one unit (the host-side units with two
-engines), drives its inputs freely except where an interface rule below constrains them, and states the
-properties as immediate assertions. Each harness also has cover statements that must be reached from reset
-(a commit swap and a pin during a commit, a watched tag released with and without a pin and then issued
-again, a handed-back tag bound again and released, a release after an entry write and after a squash, an
-intake after a payload write, the last beat of a query and of a target chunk, a read of a reversed query and
-a read of the job behind the running one), which shows that the assumptions leave the properties something
-to check. ``make formal`` runs the proof and the cover task of each harness in turn and fails when any of
-them fails, errors, stays undecided, leaves a cover unreached or passes its time limit of 300 s. It takes
-about seven minutes, and no task takes more than about two. The runs are kept in ``build/formal``.
+engines, the engine with four cells), drives its inputs freely except where an interface rule below constrains
+them, and states the properties as immediate assertions. Each harness also has cover statements that must be
+reached from reset (a commit swap and a pin during a commit, a watched tag released with and without a pin and
+then issued again, a handed-back tag bound again and released, a release after an entry write and after a
+squash, an intake after a payload write, the last beat of a query and of a target chunk, a read of a reversed
+query, a read of the job behind the running one, an engine result taken, a result after CIGAR words, a result
+of a killed job and a hand-back after a result), which shows that the assumptions leave the properties
+something to check. ``make formal`` runs the proof and the cover task of every harness, three tasks at a time
+(``FORMAL_JOBS``), and fails when any of them fails, errors, stays undecided, leaves a cover unreached or
+passes its time limit. The limit is 300 s, and 900 s for the engine tasks, whose run time grows most with the
+load of the machine. On the shared 8-core build machine at a load average of 30 to 55 the target took 824 s.
+The engine proof took 821 s of it, the engine cover task 354 s and the writer's cover task 299 s. The runs and
+their logs are kept in ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +47,8 @@ about seven minutes, and no task takes more than about two. The runs are kept in
        the slot and copy that the tag pinned. A tag that never pinned releases no pin, and every unpin
        follows a release. A handed-back tag is bound again without a pin, with the slot, copy and
        generation that it pinned at its first binding. Every binding rewrites the tag's tag table entry
-       with the engine that takes the job and with that generation.
+       with the engine that takes the job and with that generation. A job is offered to one engine at a
+       time, only while that engine is ready and not parked, and only with a tag that is on no engine.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``
@@ -64,6 +69,14 @@ about seven minutes, and no task takes more than about two. The runs are kept in
        slot of its own stream's window. Every response beat is taken and belongs to one of at most 12
        reads in flight. The start band reads of the lane's start windows are tied off and must stay idle.
      - k-induction (``smtbmc bitwuzla``, depth 3), unbounded
+   * - ``cln_engine_ends``
+     - ``cln_engine``
+     - Every result, hand-back and CIGAR word names a tag that the engine holds, that is a tag it has
+       accepted and has neither handed back nor ended by a taken result since. A hand-back comes without a
+       result or a word of the same tag in its cycle. Results and CIGAR words hold until taken. A word
+       without the first mark carries the tag of the last word taken, a job sends at most one first word,
+       and its words end before its result is offered.
+     - bounded (``smtbmc bitwuzla``, depth 22)
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
 The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
@@ -75,10 +88,85 @@ lane against the word stream and that the payload count of the watched tag equal
 the response queue. The fetch harness keeps its own chunk count, address and length per stream and asserts
 them against the unit's. These strengthening assertions are proved together with the properties.
 
-The engines are not part of any proof. Their port rules enter as assumptions of the dispatcher and writer
-proofs, and the fetch proof covers one unit of the lane on its own. The
-dispatcher and writer proofs assume each other's behaviour at their shared ports, and each proves what the
-other assumes, so together they cover the tag from issue to release.
+Engine contract
+~~~~~~~~~~~~~~~
+
+The engine proof states the contract of one engine at its ports, and the dispatcher and writer proofs assume
+it for each of their two engines. An engine holds a tag from the cycle it accepts the job until the writer
+takes its result or the engine hands the job back, and it sends a result, a hand-back or a CIGAR word only
+for a tag it holds. The hold ends with the taken result or the hand-back, so every accepted job gets at most
+one of them, and nothing is sent for the tag afterwards until it is bound again. A killed job is
+held like any other, so it ends with at most one result (``ABORTED``) or one hand-back and the engine is then
+silent for its tag. Whether every job ends at all is a liveness property, which no proof states. The
+top-level tests check it, because each of them waits for every completion it expects.
+
+Each rule at the ports between the engines and the host-side units is assumed by one proof and asserted by
+another, except the rules of the engine's table row and read response ports, which only the bound checkers
+assert.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 18 30
+
+   * - rule
+     - assumed by
+     - asserted by
+   * - An engine is offered a job only while it is ready and not parked.
+     - ``cln_engine_ends``
+     - ``cln_disp_tags``
+   * - A tag is bound only while no engine holds it.
+     - ``cln_engine_ends``
+     - ``cln_disp_tags``, with ``cln_wr_tags`` and ``cln_engine_ends``
+   * - An engine hands back only a job that is bound to it and has not ended since, and never in the cycle
+       in which the writer releases its tag.
+     - ``cln_disp_tags``
+     - ``cln_engine_ends``, with ``cln_wr_tags``
+   * - Results hold valid and tag until taken.
+     - ``cln_wr_tags``
+     - ``cln_engine_ends``
+   * - CIGAR words hold valid, tag, first mark and word until taken. A word without the first mark carries
+       the tag of the last word taken on its engine, whose result has not been offered since. No word is
+       valid together with a result of the same tag. A job sends one first word at most and no word after
+       its result is offered.
+     - ``cln_wr_tags``
+     - ``cln_engine_ends``
+   * - A tag is offered to the writer by one source at a time and not again until the writer releases it.
+     - ``cln_wr_tags``
+     - ``cln_engine_ends`` and ``cln_disp_tags``
+   * - The writer releases a tag only after the dispatcher has handed it out, once per hand-out.
+     - ``cln_disp_tags``
+     - ``cln_wr_tags``
+   * - The profile store answers each accepted table row request of an engine with one response, and the
+       read DMA sends a lane a beat only while a read it has accepted lacks its last beat.
+     - ``cln_engine_ends``
+     - ``table_row_asked`` and ``read_beat_asked`` in simulation
+
+Three rules follow from more than one proof. The dispatcher harness keeps a tag on an engine from its binding
+until the writer releases it or the engine hands it back, and asserts that a binding takes a tag that is not
+on an engine. The engine holds the tag for a shorter time, because the writer proof asserts that a release
+comes only after the intake, which is the taken result that ends the engine's hold. So a tag that the
+dispatcher binds is held by no engine, and a tag that the writer releases is held by none and cannot be
+handed back in that cycle. For the writer's rule on sources, the dispatcher binds a tag to one engine at a
+time and completes it itself only when no engine holds it, and an engine offers only tags it holds.
+
+The engine proof is bounded. Its unbounded form would need invariants on the tag registers inside the lane,
+band, score and traceback units, and the harness is kept to the engine's ports instead, so that it stays
+valid when those units are split or their registers renamed. The proof covers every trace of 22 steps from
+reset (step 0 is the reset cycle) with any inputs that the assumptions allow. Within the same 22 steps the
+cover traces show a result taken in step 16, the result of a killed job in step 16, a hand-back after a
+result in step 17 and a result after CIGAR words in step 21. The jobs of these traces have a target length of
+zero and need no sequence read, which makes them short. So the bound holds one complete life of a short job,
+from its acceptance through its CIGAR words to its taken result, and the hand-back of a job behind it. A fault
+that needs a longer job, or a sequence of several jobs on one engine, is beyond the bound and is found only by
+the concurrent assertions of ``cln_engine_checker`` in simulation.
+
+The RAM wrappers and the array are cut at their outputs, which are free in every cycle, so the proof holds for
+any data they return and does not rely on the scores or pointers of the array. The multipliers and the
+variable part-selects inside the engine are cut the same way. They compute the band bound, the score skew,
+the symbol select of the sequence windows and the walker's pointer rows and moves, none of which carries a
+tag, and the cut keeps each unrolled step small enough for the bound to be reached within the time limit.
+The proof also leaves out the solver's check that the assumptions can be met in every step
+(``--nopresat``), which roughly halves its run time. The cover traces show that they can be met up to step 21.
 
 Assumptions
 ~~~~~~~~~~~
@@ -117,20 +205,28 @@ Assumptions
    * - ``cln_fetch_reads``
      - The read DMA sends a beat only while a request that it has accepted still lacks its last beat. The
        job setup, the context controls and the window slots are free.
+   * - ``cln_engine_ends``
+     - The dispatcher offers a job only while the engine is ready and not parked, and only for a tag that
+       the engine does not hold. The profile store answers each accepted table row request with one
+       response, and the read DMA sends a beat only while a read that it has accepted still lacks its last
+       beat. The park input, the kill marks, the ready inputs, the job fields and all response data are
+       free. The cover task alone also fixes the job addresses and offsets at 0 and the sequences to
+       two-bit DNA without reverse complement.
 
 Bound checkers
 --------------
 
 Every property of the proofs is also a concurrent assertion that runs in the top-level simulation.
-``cln_tag_checker`` is bound to ``cln_top`` and follows the life and pin of all 32 tags across the
-dispatcher, the engines and the writer. It also checks that a tag is held by one engine at a time, that
-only that engine hands it back or reports its result, and that a handed-back tag is bound again without
-a pin. ``cln_prof_checker`` holds the pin-count model and the commit rules. ``cln_tile_checker`` is bound
-to every engine, keeps the pointer row and move of every forward step of a tiled job and compares each
-recomputed row with it (``recompute_row_exact``). It counts the rows it has compared in
-``rows_compared_q``, which ``test_recompute_rows`` reads to show that the comparison ran on every row up
-to each result cell. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging register
-with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
+``cln_tag_checker`` is bound to ``cln_top`` and follows the life and pin of all 32 tags across the dispatcher,
+the engines and the writer. It also checks that a tag is held by one engine at a time, that only that engine
+hands it back or reports its result, and that a handed-back tag is bound again without a pin.
+``cln_engine_checker`` is bound to every engine and holds the properties and assumptions of the engine proof,
+with the tags that the engine holds kept for all 32 tags. ``cln_prof_checker`` holds the pin-count model and the
+commit rules. ``cln_tile_checker`` is bound to every engine, keeps the pointer row and move of every forward
+step of a tiled job and compares each recomputed row with it (``recompute_row_exact``). It counts the rows it
+has compared in ``rows_compared_q``, which ``test_recompute_rows`` reads to show that the comparison ran on
+every row up to each result cell. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
+register with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +241,10 @@ with it whenever a load is answered (``load_data``), whether the entry was read 
      - ``issue_free``, ``bind_fetched``, ``rebind_unpinned``, ``pin_kept_when_back``, ``handback_bound``,
        ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
        ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_with_binding``, ``unpin_after_release``
+   * - ``cln_engine_checker``
+     - ``bind_free``, ``table_row_asked``, ``read_beat_asked``, ``result_live``, ``handback_live``,
+       ``handback_alone``, ``word_live``, ``word_held``, ``word_follows_first``, ``one_first_word``,
+       ``word_before_result``, ``result_held``
 
 The stop of a killed job is checked where it happens. ``cln_band_checker`` asserts that a running job
 whose kill bit is set stops on the next cycle with a token that advances no step (``kill_stops_job``,

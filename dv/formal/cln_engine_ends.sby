@@ -7,7 +7,7 @@ prove: mode bmc
 prove: depth 22
 cover: mode cover
 cover: depth 24
-timeout 600
+timeout 900
 
 [engines]
 prove: smtbmc --nopresat bitwuzla

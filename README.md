@@ -47,7 +47,8 @@ block is written in Verilog-2005 with SystemVerilog checkers.
 - Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started to
   another engine with their pins.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
-  SymbiYosys proofs of pin-count conservation, tag life and the lane's sequence reads.
+  SymbiYosys proofs of pin-count conservation, tag life, the lane's sequence reads and the ends of an
+  engine's jobs.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the arithmetic in
 [doc/algorithm.rst](doc/algorithm.rst), the units in [doc/design.rst](doc/design.rst), the review of
@@ -63,7 +64,7 @@ The test command is `make ci`. It runs the first five targets below.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, and of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines, and a bounded proof of the engine's contract at four cells (one end per job, nothing for a tag the engine does not hold, CIGAR word order), three tasks at a time |
 | `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
 | `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
 | `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
@@ -229,8 +230,16 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   data channels during commits and four-engine traffic without showing that a request waited.
 - The netlist run of `make gls` covers the reset and one test, without the bound checkers and without
   delays.
-- The proofs of `make formal` leave the engines out and check the dispatcher, the writer and the sequence
-  fetch each on its own. The writer's cover task fixes the data fields that no assertion reads, and it shows
-  an intake after a payload write and a release after an entry write in separate traces, because one trace of
-  both (18 cycles) does not finish within the 300 s limit. The sequence fetch proof ties off the start band
-  read ports, so the start band reads are checked only by simulation.
+- The engine proof of `make formal` is bounded at 22 steps from reset, on one engine of four cells with the
+  RAM wrappers, the array, the multipliers and the variable part-selects cut. The bound holds one short job
+  with CIGAR words and a hand-back behind it. Longer jobs and sequences of jobs on one engine are checked
+  only by the concurrent assertions of `cln_engine_checker` in simulation. No proof states that
+  every job ends, and the rules of the engine's table row and read response ports are assumed by the engine
+  proof and asserted only in simulation. The writer's cover task fixes the data fields that no assertion
+  reads, and it shows an intake after a payload write and a release after an entry write in separate traces,
+  because one trace of both (18 cycles) does not finish within the 300 s limit. The sequence fetch proof ties
+  off the start band read ports, so the start band reads are checked only by simulation.
+- `make formal` took 824 s on the shared build machine at a load average of 30 to 55, with three tasks at a
+  time. Its engine proof took 821 s of its 900 s limit and the writer's cover task 299 s of its 300 s limit.
+  In an earlier run at a load average near 60 both writer tasks ran past their 300 s limit and the engine
+  proof past 600 s, so the target can fail on a heavily loaded machine.
