@@ -97,6 +97,8 @@ def run_shard(sim, config, build_dir, shard, index, plusargs):
     results = build_dir / f"results_{index}.xml"
     results.unlink(missing_ok=True)
     log = build_dir / f"shard_{index}.log"
+    if OPTIONS["coverage"]:
+        plusargs = plusargs + [f"+verilator+coverage+file+{build_dir / f'coverage_{index}.dat'}"]
     try:
         sim.test(
             test_module=config.TEST_MODULE,
@@ -174,7 +176,10 @@ def run_suite(name, path):
     results = build_dir / "results.xml"
     plusargs = list(PLUSARGS)
     shard_count = min(getattr(config, "SHARDS", 1), OPTIONS["jobs"])
-    if shard_count > 1 and not coverage:
+    if coverage:
+        for data in build_dir.glob("coverage*.dat"):
+            data.unlink()
+    if shard_count > 1:
         tests = listed_tests(config, path)
         if TESTCASES:
             tests = [item for item in tests if item[0] in TESTCASES]
@@ -188,9 +193,7 @@ def run_suite(name, path):
                 return None
             return outcomes, set(getattr(config, "KNOWN_FAIL", []))
     if coverage:
-        data = build_dir / "coverage.dat"
-        data.unlink(missing_ok=True)
-        plusargs.append(f"+verilator+coverage+file+{data}")
+        plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
     try:
         sim.test(
             test_module=config.TEST_MODULE,
@@ -228,10 +231,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*")
     parser.add_argument("--list", action="store_true")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--testcase", action="append", default=[])
     parser.add_argument("--coverage", action="store_true",
-                        help="build in build/cov with coverage and write build/cov/<suite>/coverage.dat")
+                        help="build in build/cov with coverage and write build/cov/<suite>/coverage*.dat")
     args = parser.parse_args()
     TESTCASES[:] = args.testcase
     use_compiler_cache()

@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv/coverage"
 WORK = ROOT / "build/cov"
 # the top-level suite and the unit testbenches run side by side, each stream one suite after another
-STREAMS = [["tests"], ["array", "rdma", "tb", "wr"]]
+STREAMS = [["tests"], ["array", "lane", "rdma", "tb", "wr"]]
 SUITES = [suite for stream in STREAMS for suite in stream]
 SUMMARY = ("PASS", "FAIL", "XFAIL", "XPASS", "ERROR", "known issues")
 EXCLUSIONS = HERE / "exclusions.tsv"
@@ -130,7 +130,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--no-run", action="store_true", help="report on the data of the last run")
-    parser.add_argument("-j", "--jobs", type=int, default=2, help="build jobs per suite")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="build jobs and shards per stream")
     parser.add_argument("--python", default=sys.executable)
     args = parser.parse_args()
     failures = []
@@ -153,13 +153,14 @@ def main():
                 failures.append(f"dv/run.py --coverage {' '.join(stream)} returned {status}, see {log}")
         print(f"coverage run took {(time.monotonic() - started) / 60:.1f} minutes")
 
+    # the shards of a suite each write their own file
     files = []
     for suite in SUITES:
-        data = WORK / suite / "coverage.dat"
-        if data.is_file():
-            files.append(data)
+        found = sorted((WORK / suite).glob("coverage*.dat"))
+        if found:
+            files += found
         else:
-            failures.append(f"{suite} wrote no coverage data ({data})")
+            failures.append(f"{suite} wrote no coverage data in {WORK / suite}")
     if not files:
         print("\n".join(failures))
         return 1
