@@ -195,10 +195,12 @@ test fails or leaves no result, or when a simulation runs for more than two hour
 Coverage
 --------
 
-``make coverage`` builds the top-level suite and the testbenches of the read DMA, the array, the traceback
-walker and the result writer with Verilator line and user coverage in ``build/cov/<suite>``, runs them and
-merges their data files with ``verilator_coverage``. The top-level suite runs beside the four unit
-testbenches, which run one after another. Verilator gives a block of statements and every arm of an ``if``
+``make coverage`` builds the top-level suite and the testbenches of the read DMA, the lane, the array, the
+traceback walker and the result writer with Verilator line and user coverage in ``build/cov/<suite>``, runs
+them and merges their data files with ``verilator_coverage``. The top-level suite runs in the same shards as
+in ``make test``, each shard writing a data file of its own, beside the five unit testbenches, which run one
+after another. In ``make ci`` this run also gives the verdict of these suites, so they are not simulated a
+second time without coverage. Verilator gives a block of statements and every arm of an ``if``
 or ``case`` statement a point of its own, filed either as a line or as a branch, and the target reports both
 kinds as Verilator files them. A point counts as hit when any instance of its module hits it, and the unit
 testbenches add to the figures of the files they share with the top. Toggle coverage is not collected.
