@@ -1,3 +1,5 @@
+from pathlib import Path
+
 TOPLEVEL = "cln_top"
 FILELISTS = ["rtl/cln_no_protein.f", "rtl/cln_checkers.f"]
 SOURCES = []
@@ -6,3 +8,4 @@ DEFINES = {}
 TEST_MODULE = "test_top"
 TESTCASES = ["test_worked_example"]
 TIMEOUT_S = 3600
+BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parents[2] / "cln_top.vlt")]
