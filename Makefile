@@ -1,10 +1,15 @@
 PYTHON ?= build/venv/bin/python
 TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
+REDUCED := no_traceback no_protein no_adaptive
+JOBS ?= $(shell nproc)
 
-.PHONY: ci lint elab test test-model formal coverage mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab test test-model test-reduced formal coverage mutants $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS)) $(addprefix test-,$(REDUCED))
 
-ci: lint elab formal test mutants-units
+# stages run side by side, the longest first, and each one scales its own processes with JOBS
+ci:
+	$(MAKE) -j$(JOBS) --keep-going --output-sync=target coverage formal mutants test-reduced lint elab test-model
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -19,10 +24,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	CLN_TOP=$(TOP) CLN_FILELIST=rtl/$*.f yosys -q -l build/elab/$*.log -c syn/elab.tcl
 
 test: test-model
-	$(PYTHON) dv/run.py
+	$(PYTHON) dv/run.py -j $(JOBS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+test-reduced: $(addprefix test-,$(REDUCED))
+
+$(addprefix test-,$(REDUCED)): test-%:
+	$(PYTHON) dv/run.py tests_$* -j $(JOBS)
 
 FORMAL := cln_prof_pins cln_disp_tags cln_wr_tags cln_fetch_reads
 
@@ -36,16 +46,12 @@ formal:
 	  done; \
 	done
 
-# the top-level suite and the unit testbenches, built with coverage in build/cov
+# the verdict of the top-level suite and the unit testbenches comes from their coverage builds
 coverage:
-	$(PYTHON) dv/coverage/run.py
-
-# rows of units whose own testbench passes run in CI, the rest with make mutants
-mutants-units:
-	$(PYTHON) dv/mutants/run.py --suites rdma,array
+	$(PYTHON) dv/coverage/run.py -j $(JOBS)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 -include syn/pnr.mk
 -include syn/synth.mk
