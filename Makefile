@@ -3,6 +3,9 @@ TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
 REDUCED := no_traceback no_protein no_adaptive
 JOBS ?= $(shell nproc)
+# simulations yield the processor to the proofs and lint that run beside them in make ci, because the
+# proofs have a wall-clock time limit
+LOW_PRIORITY := nice -n 10
 
 .PHONY: ci lint elab test test-model test-reduced formal coverage mutants $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) $(addprefix test-,$(REDUCED))
@@ -32,7 +35,7 @@ test-model:
 test-reduced: $(addprefix test-,$(REDUCED))
 
 $(addprefix test-,$(REDUCED)): test-%:
-	$(PYTHON) dv/run.py tests_$* -j $(JOBS)
+	$(LOW_PRIORITY) $(PYTHON) dv/run.py tests_$* -j $(JOBS)
 
 FORMAL := cln_prof_pins cln_disp_tags cln_wr_tags cln_fetch_reads
 
@@ -48,10 +51,10 @@ formal:
 
 # the verdict of the top-level suite and the unit testbenches comes from their coverage builds
 coverage:
-	$(PYTHON) dv/coverage/run.py -j $(JOBS)
+	$(LOW_PRIORITY) $(PYTHON) dv/coverage/run.py -j $(JOBS)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+	$(LOW_PRIORITY) $(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 -include syn/pnr.mk
 -include syn/synth.mk
