@@ -10,9 +10,13 @@ LOW_PRIORITY := nice -n 10
 .PHONY: ci lint elab test test-model test-reduced formal coverage mutants $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) $(addprefix test-,$(REDUCED))
 
-# stages run side by side, the longest first, and each one scales its own processes with JOBS
+# the model's self-tests time the model, so they run before the other stages, which then run side by side,
+# the longest first, each scaling its own processes with JOBS
 ci:
-	$(MAKE) -j$(JOBS) --keep-going --output-sync=target coverage formal mutants test-reduced lint elab test-model
+	status=0; \
+	$(MAKE) test-model || status=1; \
+	$(MAKE) -j$(JOBS) --keep-going --output-sync=target coverage formal mutants test-reduced lint elab || status=1; \
+	exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 
