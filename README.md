@@ -57,26 +57,31 @@ the architecture in [doc/design_review.rst](doc/design_review.rst) and the proof
 
 ## Build and test
 
-The test command is `make ci`. It runs the first five targets below.
+The test command is `make ci`. It runs the first target below on its own, because one of the model's
+self-tests is timed, and then the next six side by side under one `make -j`, the longest first. Each of them
+scales its own simulator builds and processes with `JOBS` (the core count by default), and the simulations
+run at a lower priority (`nice -n 10`) than the proofs, whose time limits are in wall-clock time. A stage
+that fails does not stop the others, and `make ci` fails when any of them fails.
 
 | target | what it runs |
 | --- | --- |
+| `make test-model` | the reference model's self-tests |
+| `make coverage` | the top-level suite and the read DMA, lane, array, traceback and result writer testbenches, each built once with Verilator line and user coverage, failing on a test that is not listed in `KNOWN_FAIL`, below 90% of the RTL's lines and branches, or on a cover point of `dv/coverage/cover_points.tsv` that is never hit |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, and of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines |
+| `make mutants` | every row of the mutant table, each applied to a copy of the RTL and run against its test on the top or testbench that its suite column names |
+| `make test-reduced` | `test_worked_example` on each of the three reduced builds at four engines of 64 cells, built side by side |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, and of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines |
-| `make test` | the reference model's self-tests, the read DMA, lane, array, traceback and result writer testbenches, the top-level cocotb tests on Verilator, and one top-level test per reduced build |
-| `make mutants-units` | the mutant rows of the read DMA and the array, each applied to a copy and run against its testbench |
-| `make coverage` | the top-level suite and the four unit testbenches with Verilator coverage, failing below 90% of the RTL's lines and branches or on a cover point of [doc/verification.rst](doc/verification.rst) that is never hit |
-| `make mutants` | every row of the mutant table, each applied to a copy and run against its test |
+| `make test` | the reference model's self-tests and every suite of `dv/run.py` that does not set `MANUAL`, without coverage and one suite after another |
 | `make gls` | Yosys synthesis of `cln_top` at one engine of 64 cells to ASAP7 cells, then the netlist in Icarus with the platform's cell models: the reset from an all-x start and `test_latency` |
 
-The top-level tests of `make test` run in up to eight simulator processes that share one build
-(`SHARDS` in `dv/tests/config.py`, capped by `dv/run.py -j`). Each process writes its log to
-`build/sim/tests/shard_N.log`, and the logs are printed in order when every process has ended.
-
-`.ci/run` installs the compiler cache from Debian's packages when it is missing, creates a Python 3.11
-virtual environment in `build/venv` from `dv/requirements.txt` and calls `make ci`. It needs Verilator 5.052,
-Yosys with slang, slang, SymbiYosys and Verible on the PATH.
+The top-level tests run in up to eight simulator processes that share one build (`SHARDS` in
+`dv/tests/config.py`, capped by `dv/run.py -j`). Each process writes its log to `shard_N.log` in the suite's
+build folder (`build/cov/tests/` under `make coverage`, `build/sim/tests/` otherwise), and the logs are
+printed in order when every process has ended. Under `make coverage` each process writes a coverage file of
+its own, and the files of every shard and testbench are merged before the figures are taken. Because the
+verdict of the top-level suite and the unit testbenches comes from these coverage builds, `make ci` simulates
+them only once.
 
 `make pnr` and `make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7
 (`syn/pnr/`). Its constraints leave hold at the engine's ports to the top, because the engine's
@@ -98,12 +103,57 @@ the flops that have no reset starting at zero.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
-A local run of `.ci/run` from a clean clone, on 8 cores with an empty home directory, passed every stage
-(lint, elab, formal, the model self-tests, the unit testbenches, the top-level suite, the reduced builds'
-tests and the mutant rows of the read DMA and array) in 3,386 seconds, about 56 minutes, with a layout and a
-second full test run beside it. That run was made on the main line just before the lane's start band streams
-were merged. For the merge itself, `make lint`, `make elab`, `make formal` and every suite of `dv/run.py` were
-run separately and passed.
+### Mutant rows
+
+Each suite that holds mutant rows first runs the tests of its rows on an unchanged copy of the RTL, and
+these must pass. The rows then run side by side, `JOBS` at a time, and every copy compiles through one
+compiler cache (`build/ccache`), so a row recompiles little more than its own module. A row fails
+`make mutants` when it survives without a row in `dv/mutants/equivalent.tsv` or `dv/mutants/waivers.tsv`.
+It also fails, waived or not, when it cannot be applied, does not build, leaves no result, or names a test
+that its suite does not list. A row whose line has moved is applied where its old text now stands, when that
+text is found only once or when one copy lies within 20 lines of the drawn line and at most half as far
+from it as any other copy.
+
+| suite | top or testbench | rows |
+| --- | --- | --- |
+| `tests_small` | `cln_top` at one engine of 16 cells (`dv/tests/builds/small/`), running only the seven tests of its `TESTCASES`, each of which passes unchanged at that size | m01 to m12, m15 to m17, m21, m23, m25, m29, m30 and m32 |
+| `tests` | `cln_top` at four engines of 64 cells, because `test_profile_commit_errors` commits profiles with a band of 64 cells | m19 |
+| `rdma` | the read DMA testbench | m13, m14, m20, m22 and m26 to m28 |
+| `array` | the array testbench | m18 |
+
+The rows of the suites that `make coverage` also builds (the default top and the unit testbenches) are
+built with coverage, so that their objects come from the cache that the coverage build has filled. Their
+rows start after those of the reduced top to give that build time to finish.
+
+### CI
+
+`.ci/run` installs the compiler cache from Debian's packages when it is missing, creates a Python 3.11
+virtual environment in `build/venv` from `dv/requirements.txt` and calls `make ci`. It needs Verilator 5.052,
+Yosys with slang, slang, SymbiYosys and Verible on the PATH. CI starts from a clean clone, so the compiler
+cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor time (user
+and system) must stay below 200 minutes.
+
+The figures below come from one run of `make ci` on the development branch of these CI changes, before it
+was merged, started from an empty `build/` folder and so with an empty compiler cache. The machine had 8 cores
+and was shared with a layout run and other simulations, at a load of 20 to 60 runnable processes, so the
+wall-clock times are far longer than CI would see. In that run the simulation stages were at `nice -n 10`
+for their first 14 minutes and at normal priority afterwards, and the model's self-tests ran beside the other
+stages instead of before them. CI on the main line has not been timed.
+
+| stage | processor time (min) | wall-clock time (min) | result |
+| --- | --- | --- | --- |
+| `make coverage` | 51.7 | 69.7 | passed: 72 top-level and 33 unit tests passed, the three tests of `KNOWN_FAIL` failed, 99.3% of lines and branches, 12 of 12 cover points |
+| `make mutants` | 27.8 | 68.3 | failed: m32 survived and m07 and m23 could not be applied, and the other 27 rows were killed, proved equivalent or waived |
+| `make test-reduced` | 21.3 (6.7, 6.9 and 7.7) | 46 to 50 | passed |
+| `make elab` | 4.5 | 3.7 to 8.3 | passed |
+| `make lint` | 2.1 | 1.7 to 2.0 | passed |
+| `make formal` | 0.5 | 5.9 | failed: `cln_prof_pins` passed, and the prove task of `cln_disp_tags` reached its 300 s limit, so the five tasks after it did not run |
+| `make test-model` | 0.4 | 2.7 | failed: 34 tests passed, and `test_speed` took 0.056 s per alignment against its limit of 0.05 s |
+| `make ci` | 108.2 | 69.7 | failed |
+
+The prove task of `cln_disp_tags`, run on its own with the limit raised to 1,500 s on the same machine, passed
+after 96.6 s of processor time and 1,128 s of wall-clock time. The processor time of the run stays well below
+the 200 minutes, even with the five proof tasks that did not run still to be added.
 
 ## Measured results
 
@@ -127,9 +177,8 @@ default build (four engines of 64 cells).
 | park in the backward pass of 3-tile CIGAR jobs (top tile, tile 1 and tile 0 recomputing) and in the group refill of a 33-tile job, running job's result taken to the end of the `ENG_STATUS` read that shows the park | 32 cycles | 13, 7, 11 and 20 cycles (asserted on the cycle each read was issued) | `make test` (`test_park_backward_pass`) |
 | park written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, before the first recomputed item, same figure | 32 cycles | 3 to 18 cycles (asserted) | `make test` (`test_park_at_rewind`) |
 | queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,049, 25, 25, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
-| RTL lines and branches hit, cover points hit | 90%, every point | 99.1%, 12 of 12 (before the park hand-back was merged) | `make coverage` |
-| mutants of the read DMA and array rows | killed or waived | 7 killed, 1 waived | `make mutants-units` |
-| mutants of the rows run at the top level | killed or waived | 15 killed, 5 proved equivalent with eqy, 2 waived, 1 survived | `dv/mutants/run.py` on each row |
+| RTL lines and branches hit, cover points hit | 90%, every point | 99.3% (lines 99.6%, branches 99.2%), 12 of 12 | `make coverage` |
+| rows of the mutant table, each on the top or testbench of its suite | killed, proved equivalent or waived | 21 killed, 4 proved equivalent with eqy (m16, m19, m21, m25), 2 waived (m17, m18), m32 survived, m07 and m23 not applied | `make mutants` |
 | synthesized netlist, one engine of 64 cells (423,373 cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, run on the RTL before the step-control copies and the start band streams | control outputs known from reset release, `test_latency` passes | both pass, control outputs known from the first cycle of reset, 414 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 | worst setup slack (WC) after placement and after clock tree synthesis, and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the multi-tile traceback unit before the step-control copies and the registered park | 0 ps or more | -311.15 ps after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps setup and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data), +0.54 ps setup and 0 ps total negative slack after global routing (period 2,079.5 ps) | `make pnr`, placement, CTS and global route stages |
@@ -215,13 +264,15 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   but failed setup by 311.15 ps after detailed placement, on the path from the input `disp_park` into a cell
   register. After global routing setup was met by 0.54 ps. Detailed routing had not finished when this landed. The engine with the step-control copies has not been
   laid out. The run leaves hold at the engine's ports to the top (`syn/pnr/constraint.sdc`).
-- One of the 22 mutant rows run at the top level survives (m32). Row m32 flips a lane's preference between its
-  query and target reads, which moves the tests' timing by a few cycles only, and the interface does not
-  specify that order. The top-level rows are not in CI, because each needs a rebuild of the four-engine top.
-  Mutants m17 and m18 are waived in `dv/mutants/waivers.tsv` with their reasons. Neither is equivalent to its
-  original line (m17 differs in the first cycle after reset), and m18 was not proved so.
-- `make ci` does not run `make coverage`. Its run took 36 minutes on the shared build machine, which would
-  take CI past an hour.
+- Row m32 of the mutant table survives on the top of one engine of 16 cells, as it did on the default top.
+  It flips a lane's preference between its query and target reads, which moves the tests' timing by a few
+  cycles only, and the interface does not specify that order. Rows m07 and m23 cannot be applied to the
+  current RTL, because the old text of m07 is no longer in `cln_unpack_window.v` and that of m23 stands on two
+  lines, both far from the drawn line. All three rows fail `make mutants` and with it `make ci`. Mutants m17
+  and m18 are waived in `dv/mutants/waivers.tsv` with their reasons. Neither is equivalent to its original
+  line (m17 differs in the first cycle after reset), and m18 was not proved so.
+- The proofs of `make formal` and the model's `test_speed` are limited in wall-clock time, so a loaded
+  machine can fail them. Both failed in the measured run of `make ci` beside a layout run.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
   (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
   its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
