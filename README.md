@@ -151,9 +151,10 @@ stages instead of before them. CI on the main line has not been timed.
 | `make test-model` | 0.4 | 2.7 | failed: 34 tests passed, and `test_speed` took 0.056 s per alignment against its limit of 0.05 s |
 | `make ci` | 108.2 | 69.7 | failed |
 
-The prove task of `cln_disp_tags`, run on its own with the limit raised to 1,500 s on the same machine, passed
-after 96.6 s of processor time and 1,128 s of wall-clock time. The processor time of the run stays well below
-the 200 minutes, even with the five proof tasks that did not run still to be added.
+Run on their own afterwards on the same machine, at a load of about 11, `make formal` passed every task in
+5.8 minutes of processor time and 5.7 minutes of wall-clock time, and `make test-model` passed in 0.4 minutes
+of both. With the whole of `make formal`, the processor time of the run comes to about 114 minutes, within the
+200 minutes.
 
 ## Measured results
 
