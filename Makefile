@@ -1,10 +1,22 @@
 PYTHON ?= build/venv/bin/python
 TOP ?= cln_top
 BUILDS := cln cln_no_traceback cln_no_protein cln_no_adaptive
+REDUCED := no_traceback no_protein no_adaptive
+JOBS ?= $(shell nproc)
+# simulations yield the processor to the proofs and lint that run beside them in make ci, because the
+# proofs have a wall-clock time limit
+LOW_PRIORITY := nice -n 10
 
-.PHONY: ci lint elab test test-model formal coverage mutants mutants-units $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint elab test test-model test-reduced formal coverage mutants $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS)) $(addprefix test-,$(REDUCED))
 
-ci: lint elab formal test mutants-units
+# the model's self-tests time the model, so they run before the other stages, which then run side by side,
+# the longest first, each scaling its own processes with JOBS
+ci:
+	status=0; \
+	$(MAKE) test-model || status=1; \
+	$(MAKE) -j$(JOBS) --keep-going --output-sync=target coverage formal mutants test-reduced lint elab || status=1; \
+	exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -19,10 +31,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	CLN_TOP=$(TOP) CLN_FILELIST=rtl/$*.f yosys -q -l build/elab/$*.log -c syn/elab.tcl
 
 test: test-model
-	$(PYTHON) dv/run.py
+	$(PYTHON) dv/run.py -j $(JOBS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+test-reduced: $(addprefix test-,$(REDUCED))
+
+$(addprefix test-,$(REDUCED)): test-%:
+	$(LOW_PRIORITY) $(PYTHON) dv/run.py tests_$* -j $(JOBS)
 
 FORMAL := cln_engine_ends cln_disp_tags cln_wr_tags cln_prof_pins cln_fetch_reads
 FORMAL_TASKS := $(foreach proof,$(FORMAL),$(proof)_prove $(proof)_cover)
@@ -41,16 +58,12 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	  $(lastword $(subst _, ,$*)) > ../../build/formal/$*.log 2>&1 || (tail -n 20 ../../build/formal/$*.log; exit 1)
 	@tail -n 1 build/formal/$*.log
 
-# the top-level suite and the unit testbenches, built with coverage in build/cov
+# the verdict of the top-level suite and the unit testbenches comes from their coverage builds
 coverage:
-	$(PYTHON) dv/coverage/run.py
-
-# rows of units whose own testbench passes run in CI, the rest with make mutants
-mutants-units:
-	$(PYTHON) dv/mutants/run.py --suites rdma,array
+	$(LOW_PRIORITY) $(PYTHON) dv/coverage/run.py -j $(JOBS)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(LOW_PRIORITY) $(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 -include syn/pnr.mk
 -include syn/synth.mk
