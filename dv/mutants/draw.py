@@ -37,18 +37,23 @@ SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|localparam|parameter|m
 NO_FAULT = re.compile(r"if \(!?rst_n\)|\bfor \(")
 
 
-def candidates():
+def sources(files):
+    if files:
+        return sorted(ROOT / name for name in files)
+    return [path for unit_dir in UNIT_DIRS for path in sorted((ROOT / unit_dir).glob("*.v"))]
+
+
+def candidates(files=None):
     rows = []
-    for unit_dir in UNIT_DIRS:
-        for path in sorted((ROOT / unit_dir).glob("*.v")):
-            for number, text in enumerate(path.read_text().splitlines(), start=1):
-                if SKIP.match(text) or NO_FAULT.search(text) or not text.strip():
-                    continue
-                mutation = mutate(text)
-                if mutation is None:
-                    continue
-                kind = "control" if CONTROL.search(text) else "data"
-                rows.append((str(path.relative_to(ROOT)), number, kind, text, mutation))
+    for path in sources(files):
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP.match(text) or NO_FAULT.search(text) or not text.strip():
+                continue
+            mutation = mutate(text)
+            if mutation is None:
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            rows.append((str(path.relative_to(ROOT)), number, kind, text, mutation))
     return rows
 
 
@@ -95,13 +100,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="coastline")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw from these RTL files instead of every file of the unit folders")
     args = parser.parse_args()
 
     existing = []
     if TABLE.exists():
         existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     taken = {(row[1], row[2]) for row in existing}
-    pool = [row for row in candidates() if (row[0], str(row[1])) not in taken]
+    pool = [row for row in candidates(args.files) if (row[0], str(row[1])) not in taken]
     keys = {f"{row[0]}:{row[1]}": row for row in pool}
     half = args.count // 2
     drawn = []
