@@ -14,4 +14,4 @@ SOURCES = [
 ]
 PARAMETERS = {"ROW_W": 256}
 DEFINES = {}
-TEST_MODULE = "test_lane"
+TEST_MODULE = "test_lane,test_lane_order"
