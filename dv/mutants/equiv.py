@@ -33,9 +33,9 @@ def yosys(folder, log, script):
                    preexec_fn=limit_memory)
 
 
-def netlist(module, source, name, others, folder):
+def netlist(module, source, name, others, folder, overrides):
     # the RAM wrappers stay black boxes, so both sides share them and their contents are not modelled
-    yosys(folder, f"{name}.log", f"read_slang --keep-hierarchy --top {module} {others} {source}; "
+    yosys(folder, f"{name}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
           f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; memory; opt_clean; rename {module} {name}; "
           f"write_rtlil {folder / name}.il")
 
@@ -50,11 +50,12 @@ def wrapper(miter):
             "endmodule\n")
 
 
-def prove_after_reset(row, folder, module, cycle):
+def prove_after_reset(row, folder, module, cycle, overrides):
     # every flop becomes a compared output, so equal state in one cycle means equal behaviour from then on
     others = units(row["file"])
     for name, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{name}.log", f"read_slang --top {module} {others} {source}; hierarchy -top {module}; "
+        yosys(folder, f"{name}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; "
               f"proc; flatten; memory; opt_clean; rename {module} {name}; write_rtlil {folder / name}.il")
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
           "expose -dff -shared gold gate; miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter; "
@@ -69,7 +70,7 @@ def prove_after_reset(row, folder, module, cycle):
     return f"state equal from cycle {cycle} after reset" if result.returncode == 0 else "not proved"
 
 
-def prove(row, after_reset=None):
+def prove(row, after_reset=None, parameters=()):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -78,11 +79,12 @@ def prove(row, after_reset=None):
     if problem:
         return problem
     module = Path(row["file"]).stem
+    overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
-        return prove_after_reset(row, folder, module, after_reset)
+        return prove_after_reset(row, folder, module, after_reset, overrides)
     others = units(row["file"])
-    netlist(module, ROOT / row["file"], "gold", others, folder)
-    netlist(module, folder / row["file"], "gate", others, folder)
+    netlist(module, ROOT / row["file"], "gold", others, folder, overrides)
+    netlist(module, folder / row["file"], "gate", others, folder, overrides)
     (folder / "equiv.eqy").write_text(
         f"[gold]\nread_rtlil {folder / 'gold.il'}\nrename gold {module}\n\n"
         f"[gate]\nread_rtlil {folder / 'gate.il'}\nrename gate {module}\n\n"
@@ -98,13 +100,15 @@ def main():
     parser.add_argument("ids", nargs="+")
     parser.add_argument("--after-reset", type=int, metavar="CYCLE",
                         help="instead prove the module state equal in this cycle after a reset, for any inputs")
+    parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
+                        help="override a parameter of the module on both sides, as a reduced build sets it")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name], args.after_reset) for name in args.ids}
+    outcomes = {name: prove(rows[name], args.after_reset, args.parameter) for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
     return 0 if all(outcome != "not proved" and "line" not in outcome for outcome in outcomes.values()) else 1
