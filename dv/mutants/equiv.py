@@ -40,6 +40,20 @@ def netlist(module, source, name, others, folder, overrides):
           f"write_rtlil {folder / name}.il")
 
 
+def reset_values(netlist_file):
+    values = {}
+    cell = None
+    for line in netlist_file.read_text().splitlines():
+        words = line.split()
+        if words[:2] in (["cell", "$adff"], ["cell", "$aldff"]):
+            cell = words[2]
+        elif cell and words[:2] in (["parameter", "\\ARST_VALUE"], ["connect", "\\AD"]):
+            values[cell] = " ".join(words[2:])
+        elif words[:1] == ["end"]:
+            cell = None
+    return values
+
+
 def wrapper(miter):
     # holds the miter in reset for the first cycle only
     ports = re.findall(r"\n\s*wire (?:width (\d+) )?input \d+ \\(\S+)", miter.read_text())
@@ -70,7 +84,60 @@ def prove_after_reset(row, folder, module, cycle, overrides):
     return f"state equal from cycle {cycle} after reset" if result.returncode == 0 else "not proved"
 
 
-def prove(row, after_reset=None, parameters=()):
+def escaped(name):
+    return "\\" + name + " "
+
+
+def guarded_wrapper(miter, register, guard, value):
+    # every port and flop must match in every cycle after the first, except the register while the guard holds
+    ports = re.findall(r"\n\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)", miter.read_text())
+    declared = [f"    input [{int(width or 1) - 1}:0] {escaped(name)}" for width, kind, name in ports if kind == "input"]
+    wires = [f"  wire [{int(width or 1) - 1}:0] {escaped(name)};" for width, kind, name in ports if kind == "output"]
+    # reset is asserted in the first cycle and free from then on
+    connected = []
+    for _, _, name in ports:
+        signal = f"started && {escaped(name)}" if name == "in_rst_n" else escaped(name)
+        connected.append(f"      .{escaped(name)}({signal})")
+    checks = []
+    for _, kind, name in ports:
+        if kind != "output" or not name.startswith("gold_"):
+            continue
+        port = name[len("gold_"):]
+        same = f"{escaped('gold_' + port)} == {escaped('gate_' + port)}"
+        if port == register:
+            same = f"{same} || {escaped('gold_' + guard)} == {value}"
+        checks.append(f"      assert ({same});")
+    return ("module wrapper (\n" + ",\n".join(declared) + "\n);\n  reg started = 1'b0;\n\n" + "\n".join(wires) +
+            f"\n\n  always @(posedge {escaped('in_clk')}) started <= 1'b1;\n\n  always @* begin\n"
+            "    if (started) begin\n" + "\n".join(checks) + "\n    end\n  end\n\n  miter u_miter (\n" +
+            ",\n".join(connected) + "\n  );\nendmodule\n")
+
+
+def prove_unread(row, folder, module, register, guard, depth, overrides):
+    # k-induction over the two modules with every flop compared, so the proof holds for every cycle after reset
+    name, _, value = guard.partition("=")
+    others = units(row["file"])
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; "
+              f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+    yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
+          "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
+          f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
+    (folder / "wrapper.sv").write_text(guarded_wrapper(folder / "miter.il", register, name, value))
+    yosys(folder, "smt2.log", f"read_rtlil {folder / 'miter.il'}; read_verilog -formal {folder / 'wrapper.sv'}; "
+          "hierarchy -top wrapper; proc; flatten; async2sync; zinit -all; opt_clean; "
+          f"write_smt2 -wires {folder / 'wrapper.smt2'}")
+    for step, options in (("base", []), ("induction", ["-i"])):
+        result = subprocess.run(["yosys-smtbmc", "-s", "yices", *options, "-t", str(depth), "wrapper.smt2"],
+                                cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+        (folder / f"smtbmc_{step}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return f"not proved, {step} step failed"
+    return f"equal except {register} while {guard}, by {depth}-induction"
+
+
+def prove(row, after_reset=None, parameters=(), unread=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -82,9 +149,14 @@ def prove(row, after_reset=None, parameters=()):
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
         return prove_after_reset(row, folder, module, after_reset, overrides)
+    if unread is not None:
+        return prove_unread(row, folder, module, unread[0], unread[1], unread[2], overrides)
     others = units(row["file"])
     netlist(module, ROOT / row["file"], "gold", others, folder, overrides)
     netlist(module, folder / row["file"], "gate", others, folder, overrides)
+    # eqy passes a changed reset value of an asynchronously reset flop, so such a row is left to --after-reset
+    if reset_values(folder / "gold.il") != reset_values(folder / "gate.il"):
+        return "not proved, a reset value differs"
     (folder / "equiv.eqy").write_text(
         f"[gold]\nread_rtlil {folder / 'gold.il'}\nrename gold {module}\n\n"
         f"[gate]\nread_rtlil {folder / 'gate.il'}\nrename gate {module}\n\n"
@@ -102,16 +174,20 @@ def main():
                         help="instead prove the module state equal in this cycle after a reset, for any inputs")
     parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
                         help="override a parameter of the module on both sides, as a reduced build sets it")
+    parser.add_argument("--unread", nargs=3, metavar=("REGISTER", "FLOP=VALUE", "DEPTH"),
+                        help="instead prove by k-induction that the modules differ only in a register that may "
+                        "differ while a flop holds a value, as a reset value that is never read does")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name], args.after_reset, args.parameter) for name in args.ids}
+    unread = (args.unread[0], args.unread[1], int(args.unread[2])) if args.unread else None
+    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, unread) for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
-    return 0 if all(outcome != "not proved" and "line" not in outcome for outcome in outcomes.values()) else 1
+    return 0 if all(not outcome.startswith("not proved") and "line" not in outcome for outcome in outcomes.values()) else 1
 
 
 if __name__ == "__main__":
