@@ -113,7 +113,7 @@ def guarded_wrapper(miter, register, guard, value):
             ",\n".join(connected) + "\n  );\nendmodule\n")
 
 
-def prove_unread(row, folder, module, register, guard, depth, overrides):
+def prove_induction(row, folder, module, register, guard, depth, overrides):
     # k-induction over the two modules with every flop compared, so the proof holds for every cycle after reset
     name, _, value = guard.partition("=")
     others = units(row["file"])
@@ -134,10 +134,12 @@ def prove_unread(row, folder, module, register, guard, depth, overrides):
         (folder / f"smtbmc_{step}.log").write_text(result.stdout + result.stderr)
         if result.returncode != 0:
             return f"not proved, {step} step failed"
+    if register is None:
+        return f"equal by {depth}-induction"
     return f"equal except {register} while {guard}, by {depth}-induction"
 
 
-def prove(row, after_reset=None, parameters=(), unread=None):
+def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=")):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -149,8 +151,8 @@ def prove(row, after_reset=None, parameters=(), unread=None):
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
         return prove_after_reset(row, folder, module, after_reset, overrides)
-    if unread is not None:
-        return prove_unread(row, folder, module, unread[0], unread[1], unread[2], overrides)
+    if induction is not None:
+        return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides)
     others = units(row["file"])
     netlist(module, ROOT / row["file"], "gold", others, folder, overrides)
     netlist(module, folder / row["file"], "gate", others, folder, overrides)
@@ -174,17 +176,20 @@ def main():
                         help="instead prove the module state equal in this cycle after a reset, for any inputs")
     parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
                         help="override a parameter of the module on both sides, as a reduced build sets it")
-    parser.add_argument("--unread", nargs=3, metavar=("REGISTER", "FLOP=VALUE", "DEPTH"),
-                        help="instead prove by k-induction that the modules differ only in a register that may "
-                        "differ while a flop holds a value, as a reset value that is never read does")
+    parser.add_argument("--induction", type=int, metavar="DEPTH",
+                        help="instead prove by k-induction that every port and flop of the two modules matches in "
+                        "every cycle after reset")
+    parser.add_argument("--unread", nargs=2, default=(None, "="), metavar=("REGISTER", "FLOP=VALUE"),
+                        help="with --induction, let the register differ while the flop holds the value, as a reset "
+                        "value that is never read does")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    unread = (args.unread[0], args.unread[1], int(args.unread[2])) if args.unread else None
-    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, unread) for name in args.ids}
+    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread)
+                for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
     return 0 if all(not outcome.startswith("not proved") and "line" not in outcome for outcome in outcomes.values()) else 1
