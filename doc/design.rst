@@ -870,7 +870,9 @@ arrived and a slot of its window is free. The read covers the bytes that hold th
 items, at most 72 items and so at most 3 beats, and ends at the last symbol for a reversed query. The unit
 then extracts the jobs one at a time in the same order, and a job dropped after its read was issued is
 still started so that its slot is released. Start band reads go first, then the running job's reads,
-and otherwise the query and the target take turns. A job bound behind the running job reads at most the
+and otherwise the query and the target take turns. The query holds the turn after reset, and the turn
+passes to the other stream after every chunk read of either stream, for whichever job, while start band
+reads leave it where it is. A job bound behind the running job reads at most the
 first two chunks of the rest of each stream and reads the remainder once it is the running job. The main
 streams of a job begin after its lead items, and a main stream offers no item of a job until the start
 band unit has finished with that job. The start band rows are looked up in the table in cycles that the

@@ -247,6 +247,19 @@ class OrderChecker:
                 self.errors.append(f"cycle {shown}: job {index} read while job {index - 2} was still running")
             previous = (shown, index, stream, chunk)
 
+    def check_first_turn(self):
+        # after reset both windows are empty, so both streams of the first job can read from the cycle its
+        # context is set up, and the query's turn decides which goes first
+        first, second = self.log.reads[:2]
+        if first[1] == 0 and second[1] == 0 and first[2] != second[2] and second[0] == first[0] + 1:
+            self.turns_checked += 1
+            if first[2] != 0:
+                self.errors.append(f"cycle {first[0]}: the first chunk read after reset is of stream {first[2]}, "
+                                   "while the query holds the turn")
+        else:
+            self.errors.append(f"the first chunk reads after reset {self.log.reads[:2]} do not show both streams "
+                               "of the first job ready together")
+
     def check_chunks(self):
         for index in range(len(self.jobs)):
             for stream in (0, 1):
@@ -332,6 +345,7 @@ async def test_read_order(dut):
     checker = OrderChecker(jobs, band, log)
     checker.check_start_reads()
     checker.check_chunks()
+    checker.check_first_turn()
     checker.check()
     dut._log.info("%d chunk reads, %d start band reads, %d turns and %d reads of the job behind checked",
                   len(log.reads), sum(len(reads) for reads in log.start_reads), checker.turns_checked,
