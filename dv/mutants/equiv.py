@@ -162,7 +162,8 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     (folder / "equiv.eqy").write_text(
         f"[gold]\nread_rtlil {folder / 'gold.il'}\nrename gold {module}\n\n"
         f"[gate]\nread_rtlil {folder / 'gate.il'}\nrename gate {module}\n\n"
-        "[strategy sat]\nuse sat\ndepth 4\n")
+        # the sby strategy checks every partition, registers included, by bounded model checking with a solver
+        "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc yices\n")
     result = subprocess.run(["eqy", "-f", "-j", "4", "-d", str(folder / "eqy"), str(folder / "equiv.eqy")],
                             capture_output=True, text=True, preexec_fn=limit_memory)
     (folder / "eqy.log").write_text(result.stdout + result.stderr)
