@@ -124,6 +124,11 @@ def prove_induction(row, folder, module, register, guard, depth, overrides):
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
           "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
           f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
+    # a register or guard that is no flop of the miter would make the check compare nothing or read a free wire
+    outputs = set(re.findall(r"\n\s*wire (?:width \d+ )?output \d+ \\gold_(\S+)", (folder / "miter.il").read_text()))
+    missing = [flop for flop in (register, name) if flop and flop not in outputs]
+    if missing:
+        return f"not proved, no flop named {' '.join(missing)}"
     (folder / "wrapper.sv").write_text(guarded_wrapper(folder / "miter.il", register, name, value))
     yosys(folder, "smt2.log", f"read_rtlil {folder / 'miter.il'}; read_verilog -formal {folder / 'wrapper.sv'}; "
           "hierarchy -top wrapper; proc; flatten; async2sync; zinit -all; opt_clean; "
