@@ -97,7 +97,7 @@ wrappers behavioural, as the macros would be (see [doc/verification.rst](doc/ver
 these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
 `dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
 reasons are in `dv/mutants/waivers.tsv`, and rows proved equivalent in `dv/mutants/equivalent.tsv`.
-`dv/mutants/equiv.py` proves a row equivalent to its original module with eqy, keeping the RAM wrappers as
+`dv/mutants/equiv.py` proves a row equivalent to its original module with eqy's `sby` strategy, keeping the RAM wrappers as
 black boxes. With `--after-reset N` it instead
 compares every flop of the two modules in cycle N after a reset with yosys-smtbmc, for any inputs and with
 the flops that have no reset starting at zero.
@@ -273,12 +273,14 @@ Each line is a feature not yet built, a test that fails, a missed target or a we
   line (m17 differs in the first cycle after reset), and m18 was not proved so.
 - The proofs of `make formal` and the model's `test_speed` are limited in wall-clock time, so a loaded
   machine can fail them. Both failed in the measured run of `make ci` beside a layout run.
-- `dv/mutants/equiv.py` runs eqy's `sat` strategy, which does not check a partition that holds a
-  register. The `sat -set-init-undef -set-def-formal` call that eqy writes has no solution once the gate's
-  register becomes `$anyinit`, so such a partition passes even when the two sides differ. The script reports
-  m12 (`!(&disp_tag_busy_q)` made `!(|disp_tag_busy_q)`, which fetches only while no tag is busy) as
-  equivalent, and eqy's `sby` strategy finds the difference. The eqy proofs named in
-  `dv/mutants/equivalent.tsv` carry no weight until they are run again with the `sby` strategy.
+- `dv/mutants/equiv.py` ran eqy's `sat` strategy, which does not check a partition that holds a register, and
+  reported m12 (`!(&disp_tag_busy_q)` made `!(|disp_tag_busy_q)`) as equivalent. It now runs the `sby` strategy
+  (depth 4, smtbmc with yices), which reports m12 not equivalent. Rerun with it, m25 (13 minutes) and m38 at
+  ROW_W 256 (3 minutes) are proved again. The proofs of m19 (profile, 2,448 of 2,723 partitions) and m21
+  (registers, 2,506 of 2,889 partitions) did not finish in 25 minutes on the loaded machine, no partition
+  having failed, so both rows are off `dv/mutants/equivalent.tsv` and fail `make mutants` until proved.
+  m18 stays waived: the cell's checkpoint port carries pe_diag_v_q, so the cell alone differs in the first
+  cycle after reset and the induction mode cannot prove it.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
   (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
   its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
