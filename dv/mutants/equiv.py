@@ -124,6 +124,11 @@ def prove_induction(row, folder, module, register, guard, depth, overrides):
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
           "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
           f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
+    # a register or guard that is no flop of the miter would make the check compare nothing or read a free wire
+    outputs = set(re.findall(r"\n\s*wire (?:width \d+ )?output \d+ \\gold_(\S+)", (folder / "miter.il").read_text()))
+    missing = [flop for flop in (register, name) if flop and flop not in outputs]
+    if missing:
+        return f"not proved, no flop named {' '.join(missing)}"
     (folder / "wrapper.sv").write_text(guarded_wrapper(folder / "miter.il", register, name, value))
     yosys(folder, "smt2.log", f"read_rtlil {folder / 'miter.il'}; read_verilog -formal {folder / 'wrapper.sv'}; "
           "hierarchy -top wrapper; proc; flatten; async2sync; zinit -all; opt_clean; "
@@ -162,7 +167,8 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     (folder / "equiv.eqy").write_text(
         f"[gold]\nread_rtlil {folder / 'gold.il'}\nrename gold {module}\n\n"
         f"[gate]\nread_rtlil {folder / 'gate.il'}\nrename gate {module}\n\n"
-        "[strategy sat]\nuse sat\ndepth 4\n")
+        # the sby strategy checks every partition, registers included, by bounded model checking with a solver
+        "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc yices\n")
     result = subprocess.run(["eqy", "-f", "-j", "4", "-d", str(folder / "eqy"), str(folder / "equiv.eqy")],
                             capture_output=True, text=True, preexec_fn=limit_memory)
     (folder / "eqy.log").write_text(result.stdout + result.stderr)
