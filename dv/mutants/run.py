@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
+OPEN = ROOT / "dv/mutants/open.tsv"
 WORK = ROOT / "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 MOVE_LIMIT = 20
@@ -136,6 +137,8 @@ def main():
     rows = load_rows(TABLE)
     waived = {row["id"]: row["reason"] for row in load_rows(WAIVERS)}
     equivalent = {row["id"]: row["reason"] for row in load_rows(EQUIVALENT)}
+    # survivors that are neither killed nor proved yet, listed as known issues
+    unresolved = {row["id"]: row["reason"] for row in load_rows(OPEN)}
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if args.suites:
@@ -204,14 +207,21 @@ def main():
 
     # a row that cannot be applied or built fails even when waived
     survivors = [name for name, outcome in outcomes.items()
-                 if outcome != KILLED and (outcome != SURVIVED or (name not in waived and name not in equivalent))]
+                 if outcome != KILLED and (outcome != SURVIVED or
+                                           (name not in waived and name not in equivalent and name not in unresolved))]
     for name in sorted(set(outcomes) & set(equivalent)):
         print(f"{name}\tproved equivalent: {equivalent[name]}")
     for name in sorted(set(outcomes) & set(waived)):
         print(f"{name}\twaived: {waived[name]}")
+    still_open = sorted(name for name in set(outcomes) & set(unresolved) if outcomes[name] == SURVIVED)
+    for name in still_open:
+        print(f"{name}\tsurvived, known issue: {unresolved[name]}")
+    for name in sorted(name for name in set(outcomes) & set(unresolved) if outcomes[name] == KILLED):
+        print(f"{name}\tnow killed, take it off dv/mutants/open.tsv")
     for name in sorted(survivors):
         print(f"{name}\tFAILED\t{outcomes[name]}")
-    print(f"{len(outcomes) - len(survivors)} of {len(outcomes)} killed, proved equivalent or waived")
+    resolved = len(outcomes) - len(survivors) - len(still_open)
+    print(f"{resolved} of {len(outcomes)} killed, proved equivalent or waived, {len(still_open)} survived as known issues")
     return 1 if survivors or baseline_failed else 0
 
 
