@@ -8,10 +8,11 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 # neighbour registers
 # The engine's ports face registers of the top on the same clock tree. Their clock arrives with an
 # insertion delay close to the engine's own, so the ports are timed against a virtual clock whose source
-# latency stands for that shared delay. The value is below the shortest insertion delay that clock tree
-# synthesis gives the engine's registers at the BC corner, so hold at the ports stays pessimistic.
+# latency stands for that shared delay. The value is the shortest insertion delay that clock tree synthesis
+# gave the engine's registers at the BC corner (455 ps, against 455 to 660 ps at BC and 628 to 917 ps at
+# WC), so a neighbour is never assumed to launch later than the earliest register here.
 set neighbour_name clk_neighbour
-set neighbour_latency 80
+set neighbour_latency 455
 create_clock -name $neighbour_name -period $clk_period
 set_clock_latency -source $neighbour_latency [get_clocks $neighbour_name]
 
