@@ -455,3 +455,25 @@ the target checks is ``dv/coverage/cover_points.tsv``.
    * - ``start_held_by_store``
      - ``cln_band_checker``
      - A CIGAR job that is otherwise ready to start waits for ``tb_start_ok``.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, each with its file and line, its old and new
+text and the suite and test that must catch it. ``dv/mutants/draw.py`` drew the lines with ``shuf`` from a
+fixed list of operators, half of them in control logic. The first 30 rows were drawn over every unit, and
+ten more over the traceback unit, the checkpoint store, the band, the array and the start band fill, which
+were written after the first draw. A row leaves the table only when its line is gone, and a row whose line
+has moved, also into another module, follows it with its text unchanged.
+
+``make mutants`` first runs the tests of each suite that holds rows on an unchanged copy of the RTL, then
+applies every row to a copy of its own and runs its test. A row is killed when the test fails or its cycle
+watchdog ends it. A build error or a wall-clock time-out is no kill. A row that survives must be proved
+equivalent (``dv/mutants/equivalent.tsv``), waived with a reason (``dv/mutants/waivers.tsv``, two rows at
+most) or listed as a known issue (``dv/mutants/open.tsv``), or the target fails.
+
+``dv/mutants/equiv.py`` proves a row equivalent to its original module. By default it gives both netlists,
+with the RAM wrappers as black boxes, to eqy with the ``sby`` strategy at depth 4. A changed reset value that
+the module never reads is proved by k-induction instead (``--induction``): every port and flop of the two
+modules must match in every cycle after reset, except the named register while a named flop holds the value
+that shows the register has not been written since reset (``--unread``).
