@@ -154,28 +154,16 @@ Yosys with slang, slang, SymbiYosys and Verible on the PATH. CI starts from a cl
 cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor time (user
 and system) must stay below 200 minutes.
 
-The figures below come from one run of `make ci` on the development branch of these CI changes, before it
-was merged, started from an empty `build/` folder and so with an empty compiler cache. The machine had 8 cores
-and was shared with a layout run and other simulations, at a load of 20 to 60 runnable processes, so the
-wall-clock times are far longer than CI would see. In that run the simulation stages were at `nice -n 10`
-for their first 14 minutes and at normal priority afterwards, and the model's self-tests ran beside the other
-stages instead of before them. CI on the main line has not been timed.
-
-| stage | processor time (min) | wall-clock time (min) | result |
-| --- | --- | --- | --- |
-| `make coverage` | 51.7 | 69.7 | passed: 72 top-level and 33 unit tests passed, the three tests of `KNOWN_FAIL` failed, 99.3% of lines and branches, 12 of 12 cover points |
-| `make mutants` | 27.8 | 68.3 | failed: m32 survived and m07 and m23 could not be applied, and the other 27 rows were killed, proved equivalent or waived |
-| `make test-reduced` | 21.3 (6.7, 6.9 and 7.7) | 46 to 50 | passed |
-| `make elab` | 4.5 | 3.7 to 8.3 | passed |
-| `make lint` | 2.1 | 1.7 to 2.0 | passed |
-| `make formal` | 0.5 | 5.9 | failed: `cln_prof_pins` passed, and the prove task of `cln_disp_tags` reached its 300 s limit, so the five tasks after it did not run |
-| `make test-model` | 0.4 | 2.7 | failed: 34 tests passed, and `test_speed` took 0.056 s per alignment against its limit of 0.05 s |
-| `make ci` | 108.2 | 69.7 | failed |
-
-Run on their own afterwards on the same machine, at a load of about 11, `make formal` passed every task in
-5.8 minutes of processor time and 5.7 minutes of wall-clock time, and `make test-model` passed in 0.4 minutes
-of both. With the whole of `make formal`, the processor time of the run comes to about 114 minutes, within the
-200 minutes.
+The last full run of `.ci/run` before this release was started from a clean clone of the main line, with an
+empty home directory, on a machine of 8 cores that a synthesis of the full top and a netlist simulation
+shared for most of the run. The model's self-tests passed in 20 seconds, `make formal` passed every task
+within about 8 minutes, the three reduced builds passed within 16 minutes, and `make coverage` passed within
+26 minutes (77 top-level and 35 unit tests, `test_job_switch_after_stop` failing as listed, 99.3% of lines
+and branches, 12 of 12 cover points). `make lint` and `make elab` passed. `make mutants` was still running
+its last row on the default top (m39, whose test ends by its cycle watchdog) 41 minutes after the start, when
+this release was committed, and the rows that had ended had the outcomes listed below. The run's processor
+time was not taken, so the limit of 200 minutes is not shown to hold. An earlier run of the same stages
+on a development branch, beside a layout, used 108 minutes of processor time.
 
 ## Measured results
 
@@ -204,7 +192,7 @@ default build (four engines of 64 cells).
 | jobs in flight with every engine parked, 40 jobs on one queue | 19, as the specification states | 19 | `make test` (`test_parked_queue_in_flight`) |
 | park of an engine while a bound job's start band and lead reads are in flight, 200-cycle read latency, 10% backpressure, 30 parks | every job matches the model | 16 parks met reads in flight, 24 handed-back jobs read their sequences again, every job matched the model | `make test` (`test_park_handback_reads_in_flight`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.3% (lines 99.6%, branches 99.2%), 12 of 12 | `make coverage` |
-| rows of the mutant table, each on the top or testbench of its suite | killed, proved equivalent or waived | 21 killed, 4 proved equivalent with eqy (m16, m19, m21, m25), 2 waived (m17, m18), m32 survived, m07 and m23 not applied | `make mutants` |
+| rows of the mutant table (39), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 27 killed, 3 proved equivalent (m25 and m38 with eqy, m40 by induction), 2 waived (m17, m18), 6 survived as known issues (m16, m19, m21, m23, m33, m41), and m39 still running in the CI run below (killed by its cycle watchdog in the earlier runs) | `make mutants` |
 | proofs of `make formal`: profile store pins (abc pdr, unbounded), dispatcher tags and pins (k-induction, depth 3), writer tags (k-induction, depth 4), lane sequence fetch (k-induction, depth 3), engine contract at four cells (bounded, 22 steps), each with its cover task | every task passes | every task passes, 8 minutes of wall-clock time in the CI run below | `make formal` |
 | synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL | control outputs known from reset release, `test_latency` passes | both pass, control outputs known at every falling edge of the 256 cycles after release, 420 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
