@@ -95,9 +95,11 @@ verdict of the top-level suite and the unit testbenches comes from these coverag
 them only once.
 
 `make pnr` and `make synth-engine` take one engine of 16 cells through the OpenROAD flow on ASAP7
-(`syn/pnr/`). Its constraints leave hold at the engine's ports to the top, because the engine's
-neighbours are registers on the same clock tree and the block run has no clock at its inputs to pad them
-against. Hold between the engine's own registers and macros is checked. `make synth` takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then
+(`syn/pnr/`). Its constraints time every port for setup and hold against a virtual clock that stands for
+the neighbouring registers of the top on the same clock tree, with their insertion delay as its source
+latency. `make pnr` ends with `make pnr-report` (`syn/pnr/report.tcl`), which prints the worst setup and
+hold slack per corner, the router's violations and the unrouted nets, and fails on a miss or a missing
+report. `make synth` takes the whole `cln_top` through the flow's synthesis (`syn/synth/`) and then
 times the netlist before placement at 2,080 ps in the slow corner, writing `1_3_timing.rpt` and
 `1_3_timing_units.rpt` under `build/synth/reports/`. The synthesis is hierarchical, and identical module
 copies are merged before it (`syn/synth/merge_modules.py`), so ABC maps one array cell and one engine
