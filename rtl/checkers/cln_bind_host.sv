@@ -59,5 +59,14 @@ bind cln_top cln_tag_checker #(
     .disp_unpin_slot   (disp_unpin_slot),
     .disp_unpin_copy   (disp_unpin_copy),
     .regs_eng_park     (regs_eng_park),
-    .eng_busy          (eng_busy)
+    .eng_busy          (eng_busy),
+    .disp_tag_abort_q  (u_disp.disp_tag_abort_q),
+    .disp_tag_squash_q (u_disp.disp_tag_squash_q),
+    .disp_job_slot     (disp_job_slot),
+    .disp_job_copy     (disp_job_copy),
+    .prof_slot_gen     (prof_slot_gen),
+    .disp_bind_gen     (u_disp.u_bind.disp_bind_gen),
+    .tt_wr_en          (u_disp.u_bind.u_tag_table.wr_en),
+    .tt_wr_addr        (u_disp.u_bind.u_tag_table.wr_addr),
+    .tt_wr_data        (u_disp.u_bind.u_tag_table.wr_data)
 );

@@ -1,5 +1,6 @@
 module cln_tag_checker #(
-    parameter int NUM_ENGINES = 4
+    parameter int NUM_ENGINES = 4,
+    parameter int TT_W        = 200
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -29,10 +30,23 @@ module cln_tag_checker #(
     input logic [              2:0] disp_unpin_slot,
     input logic                     disp_unpin_copy,
     input logic [  NUM_ENGINES-1:0] regs_eng_park,
-    input logic [  NUM_ENGINES-1:0] eng_busy
+    input logic [  NUM_ENGINES-1:0] eng_busy,
+    input logic [             31:0] disp_tag_abort_q,
+    input logic [             31:0] disp_tag_squash_q,
+    input logic [              2:0] disp_job_slot,
+    input logic                     disp_job_copy,
+    input logic [            127:0] prof_slot_gen,
+    input logic [             15:0] disp_bind_gen,
+    input logic                     tt_wr_en,
+    input logic [              4:0] tt_wr_addr,
+    input logic [         TT_W-1:0] tt_wr_data
 );
 
+  `include "cln_defs.vh"
+
   localparam int TAGS = 32;
+  localparam int TT_GEN_LSB = 64 + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_SLOT_W;
+  localparam int TT_ENGINE_LSB = TT_GEN_LSB + CLN_GEN_W;
   localparam logic [2:0] TAG_FREE = 3'd0;
   localparam logic [2:0] TAG_FETCHED = 3'd1;
   localparam logic [2:0] TAG_BOUND = 3'd2;
@@ -56,6 +70,15 @@ module cln_tag_checker #(
   logic [4*TAGS-1:0] pin_copy_q;
   logic [2*TAGS-1:0] engine_q;
   logic [  TAGS-1:0] was_back_q;
+  logic [16*TAGS-1:0] pin_gen_q;
+
+  logic [     15:0] bind_gen        [TAGS];
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      bind_gen[tag] = life_q[tag] == TAG_BACK ? pin_gen_q[16*tag+:16] : prof_slot_gen[16*disp_job_slot+:16];
+    end
+  end
 
   // events per tag
   always_comb begin
@@ -95,6 +118,7 @@ module cln_tag_checker #(
       end
       pinned_q   <= '0;
       pin_copy_q <= '0;
+      pin_gen_q  <= '0;
       engine_q   <= '0;
       was_back_q <= '0;
     end else begin
@@ -109,6 +133,7 @@ module cln_tag_checker #(
         if (bound[tag] && !pinned_q[tag]) begin
           pinned_q[tag] <= 1'b1;
           pin_copy_q[4*tag+:4] <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
+          pin_gen_q[16*tag+:16] <= prof_slot_gen[16*disp_pin_slot+:16];
         end else if (released[tag]) begin
           pinned_q[tag] <= 1'b0;
         end
@@ -171,6 +196,31 @@ module cln_tag_checker #(
       no_unpin_unpinned :
       assert property (@(posedge clk) disable iff (!rst_n)
           released[tag] && !pinned_q[tag] |=> !disp_unpin_valid);
+
+      // a first binding pins, and a binding never meets a dispatcher completion of the same tag
+      pin_at_first_bind :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bound[tag] && life_q[tag] != TAG_BACK |-> disp_pin_valid);
+
+      bind_or_complete :
+      assert property (@(posedge clk) disable iff (!rst_n) !(bound[tag] && cpl_taken[tag]));
+
+      // the dispatcher completes a handed-back job only when its queue is aborted or reset
+      back_cpl_dropped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cpl_taken[tag] && life_q[tag] == TAG_BACK |-> disp_tag_abort_q[tag] || disp_tag_squash_q[tag]);
+
+      rebind_same_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bound[tag] && life_q[tag] == TAG_BACK |->
+          {disp_job_slot, disp_job_copy} == pin_copy_q[4*tag+:4] &&
+          disp_bind_gen == pin_gen_q[16*tag+:16]);
+
+      // every binding rewrites the tag table entry with its engine and generation
+      bind_writes_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bound[tag] |-> tt_wr_en && tt_wr_addr == 5'(tag) &&
+          tt_wr_data[TT_ENGINE_LSB+:2] == bind_engine && tt_wr_data[TT_GEN_LSB+:16] == bind_gen[tag]);
     end
   endgenerate
 

@@ -14,7 +14,9 @@ module cln_wr_checker #(
     input logic [32*NUM_ENGINES-1:0] eng_cig_word,
     input logic                      disp_cpl_valid,
     input logic                      wr_cpl_ready,
+    input logic [               4:0] disp_cpl_tag,
     input logic                      wr_release_valid,
+    input logic [               4:0] wr_release_tag,
     input logic [               7:0] wr_cpl_done,
     input logic                      m_axi_awvalid,
     input logic                      m_axi_awready,
@@ -59,6 +61,28 @@ module cln_wr_checker #(
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         open_q[tag] <= open_q[tag] + 6'(wr_issue_payload && wr_issue_tag == 5'(tag)) -
             6'(wr_b_payload_take && wr_b_tag == 5'(tag));
+      end
+    end
+  end
+
+  // tags taken in and not yet released
+  logic [NUM_TAGS-1:0] intake_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        logic taken;
+
+        taken = disp_cpl_valid && wr_cpl_ready && disp_cpl_tag == 5'(tag);
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          if (eng_res_valid[engine] && wr_res_ready[engine] && eng_res_tag[5*engine+:5] == 5'(tag)) begin
+            taken = 1'b1;
+          end
+        end
+        if (taken) intake_q[tag] <= 1'b1;
+        else if (wr_release_valid && wr_release_tag == 5'(tag)) intake_q[tag] <= 1'b0;
       end
     end
   end
@@ -129,6 +153,15 @@ module cln_wr_checker #(
     ) && $stable(
         eng_res_status[8*engine+:8]
     ));
+
+    // the lane registers sit in the lane instance of the writer, so they are reached by name from here
+    result_lane_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_res_valid[engine] && wr_res_ready[engine] |->
+        !(g_lane[engine].u_lane.lane_hold_valid_q &&
+          g_lane[engine].u_lane.lane_tag_q == eng_res_tag[5*engine+:5]) &&
+        !(g_lane[engine].u_lane.lane_out_valid_q &&
+          g_lane[engine].u_lane.lane_out_tag_q == eng_res_tag[5*engine+:5]));
   end
 
   // write channels
@@ -160,6 +193,12 @@ module cln_wr_checker #(
   payload_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) wr_issue_payload |->
       !disp_tag_abort[wr_issue_tag] && !disp_tag_squash[wr_issue_tag] && !wr_err_q[wr_issue_tag]);
+
+  release_after_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_release_valid |-> open_q[wr_release_tag] == 0);
+
+  no_payload_after_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue_payload |-> !intake_q[wr_issue_tag]);
 
   payload_response_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) wr_b_payload_take |-> open_q[wr_b_tag] != 0);
