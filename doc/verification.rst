@@ -288,6 +288,286 @@ Assumptions
        free. The cover task alone also fixes the job addresses and offsets at 0 and the sequences to
        two-bit DNA without reverse complement.
 
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+Every assertion of a proof is stated again as a concurrent assertion in a bound checker, so that its rule is
+also checked on the whole top, at every engine count and over runs far longer than a proof's bound. The
+checkers are listed in ``rtl/cln_checkers.f`` and bound by ``rtl/checkers/cln_bind_*.sv``. The default top and
+the small and reduced builds read that list (``FILELISTS`` in ``dv/tests/config.py`` and in their
+configurations under ``dv/tests/builds``), so every twin below runs in ``make test``, ``make coverage`` and
+``make test-reduced``. The manual build of one engine (``tests_one_engine``) is built without the checkers.
+``cln_tag_checker`` is bound to ``cln_top``, and each other checker to every instance of its unit.
+
+The checkers are compiled by Verilator 5.052 with ``--assert``. They use clocked ``assert property`` and
+``cover property`` with ``disable iff``, the implications ``|->`` and ``|=>``, a fixed ``##1`` delay in a
+consequent, and ``$past``, ``$stable``, ``$changed``, ``$onehot``, ``$onehot0`` and ``$countones``. The
+first assertion that fails stops the simulation with ``$stop``, so a test reports only the first rule that
+was broken. ``cln_wr_checker`` reads the registers of the writer's payload lanes by an upward hierarchical
+name (``g_lane[engine].u_lane``), which Verilator and slang resolve from the bound instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - property
+     - proof
+     - simulation checker
+   * - The pin count of every copy equals the pins taken minus the pins released.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.pin_conservation``
+   * - A copy holds at most 32 pins.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.pin_one_per_tag``
+   * - An unpin never meets a pin count of zero.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.no_underflow``
+   * - A pin never meets a pin count of 63.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.no_overflow``, which lets an unpin of the same copy in the same cycle pass, while
+       ``pin_one_per_tag`` keeps the count at 32 or below
+   * - While a commit runs, its copy is the shadow of its slot and holds no pin.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.commit_into_shadow``, ``shadow_unpinned``
+   * - The swap happens only with the shadow unpinned.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.swap_unpinned``
+   * - No pin lands on the copy under commit.
+     - ``cln_prof_pins``
+     - ``cln_prof_checker.pin_not_shadow``
+   * - A job is offered only to an engine that is ready and not parked.
+     - ``cln_disp_tags``
+     - ``cln_engine_checker.bind_free``, ``cln_disp_checker.bind_lowest_ready``
+   * - A job is offered to one engine at a time.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.bind_one_engine``
+   * - A tag is bound only while it is on no engine.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.bind_fetched``, ``cln_engine_checker.bind_free``
+   * - A tag is issued only while it is free.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.issue_free``
+   * - A first binding follows the issue, finds the tag without a pin and pins.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.bind_fetched``, ``pin_at_first_bind``
+   * - A dispatcher completion follows the issue, or a hand-back of a job whose queue is aborted or reset.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.cpl_fetched``, ``back_cpl_dropped``
+   * - A tag is not bound and completed by the dispatcher in the same cycle.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.bind_or_complete``
+   * - The busy bit of a tag is set from its issue to its release.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.busy_while_live``
+   * - A handed-back tag keeps its pin and is bound again without a new one.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.pin_kept_when_back``, ``rebind_unpinned``
+   * - A handed-back tag is bound again with the slot, copy and generation that it pinned.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.rebind_same_copy``
+   * - Every binding writes the tag's tag table entry with the engine and the generation.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.bind_writes_entry``
+   * - A pin comes only with a binding.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.pin_with_binding``
+   * - The release of a pinned tag is followed by the unpin of the copy it pinned.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.unpin_pinned``
+   * - The release of a tag without a pin is followed by no unpin, and every unpin follows a release.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.no_unpin_unpinned``, ``unpin_after_release``
+   * - A tag gets an entry write or a squash release only after its intake, and never both.
+     - ``cln_wr_tags``
+     - ``cln_tag_checker.write_once``
+   * - A tag is released only after its entry write or squash.
+     - ``cln_wr_tags``
+     - ``cln_tag_checker.release_ended``
+   * - A tag is taken in only while it is not taken in already.
+     - ``cln_wr_tags``
+     - ``cln_tag_checker.result_bound``, ``cpl_fetched``
+   * - An engine result is taken only with no payload write of its job in flight and no word of the job at
+       the engine's port.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.result_after_words``
+   * - An engine result is taken only while its engine's lane holds no word of the job.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.result_lane_clear``
+   * - The entry write, the squash and the release of a tag come with no payload write of it in flight.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.entry_after_payload``, ``skip_after_payload``, ``release_after_payload``
+   * - No payload write of a tag is issued from its intake to its release.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.no_payload_after_intake``
+   * - No payload write of a tag is issued while it is aborted, squashed or marked with a write error.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.payload_not_dropped``
+   * - Every payload response belongs to a payload write in flight.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.payload_response_tracked``
+   * - A stream asks for no chunk after its last one.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.chunk_in_stream``
+   * - Chunk k of a stream lies at its start address plus 256 (c + k) bytes, or 256 (c − k) for a reversed
+       query, and is 256 bytes long except the last one.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.chunk_placed``
+   * - A request holds its address and length until taken, and asks for 1 to 256 bytes.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.request_held``, ``request_length``
+   * - A read of the job behind the running one is issued only while the running job has no read ready,
+       and only for the first two chunks of the stream.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.running_first``, ``start_band_only``
+   * - Every chunk read reserves a free slot of its own stream's window.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.window_slot``
+   * - Every response beat is taken and belongs to a read in flight, of which there are at most 12.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.response_always_taken``, ``response_expected``, ``outstanding_bound``
+   * - A result, a hand-back or a CIGAR word names a tag that the engine holds.
+     - ``cln_engine_ends``
+     - ``cln_engine_checker.result_live``, ``handback_live``, ``word_live``
+   * - A hand-back comes without a result or a word of the same tag in its cycle.
+     - ``cln_engine_ends``
+     - ``cln_engine_checker.handback_alone``
+   * - Results and CIGAR words hold until taken.
+     - ``cln_engine_ends``
+     - ``cln_engine_checker.result_held``, ``word_held``
+   * - A word without the first mark carries the tag of the last word taken, and a job sends at most one
+       first word.
+     - ``cln_engine_ends``
+     - ``cln_engine_checker.word_follows_first``, ``one_first_word``
+   * - The words of a job end before its result is offered.
+     - ``cln_engine_ends``
+     - ``cln_engine_checker.word_before_result``
+
+The fetch harness also asserts that the start band read ports, which it ties off, stay idle. That
+assertion belongs to the harness and has no twin, because the top uses those ports. Their reads are
+checked by ``cln_unpack_read_checker`` and are counted by ``reads_booked`` below.
+
+The strengthening assertions of the induction proofs have twins where they state a rule of the unit's own
+registers. They are listed in the table below. The others describe the harness's own record of the watched
+tag and have no twin. They place the tag in one queue entry, check stage, writer stage, write response
+or release register, tie the job table entry and the return register to the copy it pinned, and count the
+tag's payload entries in the write response queue. The per-stream registers of the fetch unit (done,
+reverse, last chunk, last length and address) are compared with the harness's model only in the proof,
+and ``chunk_placed`` and ``chunk_in_stream`` check the requests that they produce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - strengthening assertion
+     - proof
+     - simulation checker
+   * - The count of every queue is at most its depth and agrees with its pointers, which wrap at the depth.
+     - ``cln_disp_tags``, ``cln_wr_tags``, ``cln_fetch_reads``
+     - ``cln_fifo_checker.count_bound``, ``pointers_agree``, ``pointers_in_range``
+   * - The descriptor request count equals the requests queued and in the two fetch stages.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.request_count``
+   * - The decision register equals the first fetch stage.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.decide_stage``
+   * - The descriptor queue holds one entry per request and per descriptor read without its last beat.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.meta_per_read``
+   * - The second-beat mark matches the beat count and is set only while a descriptor read is open.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.response_two_beats``, ``second_beat_open``
+   * - A free check stage holds no descriptor.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.check_free_empty``
+   * - The tag offered for the next issue is not busy.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.free_tag_idle``
+   * - The dispatcher's pin record of a tag matches its life, with the slot and copy it pinned.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.pin_recorded``
+   * - A tag is handed back exactly while its hand-back mark is set or it sits in the return register, and
+       never in both.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.back_marked``
+   * - The arbitration and issue pointers name a source that exists.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.source_pointers``
+   * - The payload count of every tag equals its payload writes without a response, and its pending bit
+       is set while the count is not zero.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.pending_kept``
+   * - The state of each payload lane agrees with the word stream: no word held while idle, a held word
+       only while running on a taken job, and a lookup only for a first word that waits with the lane's
+       tag.
+     - ``cln_wr_tags``
+     - ``cln_wr_lane_checker.state_known``, ``idle_empty``, ``hold_in_run``, ``taken_in_run``,
+       ``lookup_for_waiting_word``, ``run_on_taken_job``
+   * - The chunk count of every stream equals the chunks issued since its job was set up.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.chunks_counted``
+   * - The bookkeeping queue holds one entry per read in flight or waiting at the request port.
+     - ``cln_fetch_reads``
+     - ``cln_unpack_fetch_checker.reads_booked``
+
+Each assumption of a proof is discharged by an assertion of another proof or, where no proof covers the
+neighbour, by a concurrent assertion in simulation. The single reset at the start and the free inputs
+need no discharge, and neither do the cut image checks of the profile proof, because a cut only widens
+what the proof allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - assumption
+     - proof
+     - discharged by
+   * - An unpin names a copy that holds a pin, and a copy holds at most 32 pins, one per tag.
+     - ``cln_prof_pins``
+     - ``cln_disp_tags`` (a tag pins once, at its first binding, and its unpin names that copy), and
+       ``cln_prof_checker.no_underflow``, ``pin_one_per_tag`` and ``cln_tag_checker.unpin_pinned`` in
+       simulation
+   * - The read DMA answers every descriptor request with two beats, the second marked last, in order and
+       only while the dispatcher is ready.
+     - ``cln_disp_tags``
+     - ``cln_disp_checker.response_two_beats``, ``response_expected`` and ``cln_rdma_checker.a_rsp_offer``
+       in simulation
+   * - The writer releases a tag only after the dispatcher has handed it out, once per hand-out.
+     - ``cln_disp_tags``
+     - ``cln_wr_tags``, and ``cln_tag_checker.release_ended`` in simulation
+   * - An engine hands back only a job bound to it that has not ended, and not in the cycle of its release.
+     - ``cln_disp_tags``
+     - ``cln_engine_ends`` with ``cln_wr_tags``, and ``cln_tag_checker.handback_bound`` and
+       ``cln_engine_checker.handback_live`` in simulation
+   * - Results and dispatcher completions hold valid and tag until taken.
+     - ``cln_wr_tags``
+     - ``cln_engine_ends``, and ``cln_engine_checker.result_held`` and ``cln_disp_checker.cpl_held`` in
+       simulation
+   * - A tag is offered by one source at a time and not again until the writer releases it.
+     - ``cln_wr_tags``
+     - ``cln_engine_ends`` with ``cln_disp_tags``, and ``cln_tag_checker.result_bound``, ``cpl_fetched``
+       and ``bind_or_complete`` in simulation
+   * - A write response comes only for a write whose address and data were accepted, and holds BRESP
+       until taken.
+     - ``cln_wr_tags``
+     - ``cln_axi_wr_checker.b_after_write`` and ``b_held`` in simulation, against the testbench's memory
+       port
+   * - CIGAR words hold until taken, a word without the first mark carries the tag of the last word taken,
+       and no word is valid together with a result of its tag. An engine sends one first word of a job at
+       most and no word after offering its result.
+     - ``cln_wr_tags``
+     - ``cln_engine_ends``, and ``cln_engine_checker.word_held``, ``word_follows_first``,
+       ``one_first_word``, ``word_before_result`` and ``cln_wr_checker.word_of_job`` in simulation
+   * - The read DMA sends a lane a beat only while a read it has accepted lacks its last beat.
+     - ``cln_fetch_reads``, ``cln_engine_ends``
+     - ``cln_engine_checker.read_beat_asked`` in simulation
+   * - The dispatcher offers a job only while the engine is ready and not parked, and only for a tag that
+       the engine does not hold.
+     - ``cln_engine_ends``
+     - ``cln_disp_tags``, and ``cln_engine_checker.bind_free`` in simulation
+   * - The profile store answers each accepted table row request with one response.
+     - ``cln_engine_ends``
+     - ``cln_engine_checker.table_row_asked`` in simulation
+
 Bound checkers
 --------------
 

@@ -21,7 +21,9 @@ bind cln_disp cln_disp_checker #(
     .disp_head_pop         (u_bind.disp_head_pop),
     .disp_bad_push         (u_bind.disp_bad_push),
     .disp_ret_valid_q      (u_bind.disp_ret_valid_q),
-    .disp_ret_bind         (u_bind.disp_ret_bind)
+    .disp_ret_bind         (u_bind.disp_ret_bind),
+    .disp_decide_q         (u_arb.disp_decide_q),
+    .disp_chk_free_q       (u_bind.disp_chk_free_q)
 );
 
 bind cln_top cln_axil_checker u_axil_checker (.*);
@@ -68,5 +70,12 @@ bind cln_top cln_tag_checker #(
     .disp_bind_gen     (u_disp.u_bind.disp_bind_gen),
     .tt_wr_en          (u_disp.u_bind.u_tag_table.wr_en),
     .tt_wr_addr        (u_disp.u_bind.u_tag_table.wr_addr),
-    .tt_wr_data        (u_disp.u_bind.u_tag_table.wr_data)
+    .tt_wr_data        (u_disp.u_bind.u_tag_table.wr_data),
+    .disp_tag_pinned_q (u_disp.u_alloc.disp_tag_pinned_q),
+    .disp_tag_slot_q   (u_disp.u_alloc.disp_tag_slot_q),
+    .disp_tag_copy_q   (u_disp.u_alloc.disp_tag_copy_q),
+    .disp_tag_back_q   (u_disp.disp_tag_back_q),
+    .disp_ret_load     (u_disp.disp_ret_load),
+    .disp_back_tag     (u_disp.disp_back_tag),
+    .disp_ret_valid_q  (u_disp.u_bind.disp_ret_valid_q)
 );

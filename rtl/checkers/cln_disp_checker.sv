@@ -48,7 +48,10 @@ module cln_disp_checker #(
     input logic                     disp_new_bind,
     input logic [             31:0] disp_tag_back_q,
     input logic [  NUM_ENGINES-1:0] eng_handback_valid,
-    input logic [5*NUM_ENGINES-1:0] eng_handback_tag
+    input logic [5*NUM_ENGINES-1:0] eng_handback_tag,
+    input logic                     disp_decide_q,
+    input logic                     disp_tag_free_q,
+    input logic                     disp_chk_free_q
 );
 
   logic       rsp_take;
@@ -65,6 +68,17 @@ module cln_disp_checker #(
     inflight_sum = '0;
     for (int queue = 0; queue < 8; queue++) begin
       inflight_sum += 9'(disp_q_inflight[6*queue+:6]);
+    end
+  end
+
+  // descriptor reads accepted and still without their last beat
+  logic [4:0] desc_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_open_q <= '0;
+    end else begin
+      desc_open_q <= desc_open_q + 5'(disp_rdma_req_valid && rdma_req_ready) - 5'(rsp_take && rdma_rsp_last);
     end
   end
 
@@ -96,6 +110,13 @@ module cln_disp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) disp_req_count_q ==
       3'(disp_req_fifo_count) + 3'(disp_fetch_valid_s1) + 3'(disp_fetch_valid_s2));
 
+  decide_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_decide_q == disp_fetch_valid_s1);
+
+  free_tag_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !disp_decide_q && disp_tag_free_q |-> !disp_tag_busy_q[disp_free_tag_q]);
+
   request_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_fetch_valid_s2 |-> disp_req_fifo_in_ready);
@@ -120,6 +141,16 @@ module cln_disp_checker #(
   response_two_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_take |-> rdma_rsp_last == disp_rsp_beat_q);
+
+  meta_per_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      6'(disp_meta_count) == 6'(disp_req_count_q) + 6'(desc_open_q));
+
+  second_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_rsp_beat_q |-> desc_open_q != 5'd0);
+
+  check_free_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_chk_free_q |-> !disp_chk_valid_q);
 
   // binding
   bind_one_engine :

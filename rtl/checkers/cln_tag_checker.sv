@@ -39,7 +39,14 @@ module cln_tag_checker #(
     input logic [             15:0] disp_bind_gen,
     input logic                     tt_wr_en,
     input logic [              4:0] tt_wr_addr,
-    input logic [         TT_W-1:0] tt_wr_data
+    input logic [         TT_W-1:0] tt_wr_data,
+    input logic [             31:0] disp_tag_pinned_q,
+    input logic [             95:0] disp_tag_slot_q,
+    input logic [             31:0] disp_tag_copy_q,
+    input logic [             31:0] disp_tag_back_q,
+    input logic                     disp_ret_load,
+    input logic [              4:0] disp_back_tag,
+    input logic                     disp_ret_valid_q
 );
 
   `include "cln_defs.vh"
@@ -144,6 +151,17 @@ module cln_tag_checker #(
     end
   end
 
+  // tag in the dispatcher's return register
+  logic [4:0] ret_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_tag_q <= '0;
+    end else if (disp_ret_load) begin
+      ret_tag_q <= disp_back_tag;
+    end
+  end
+
   generate
     for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
       // one step of each kind per issue, in order
@@ -221,6 +239,17 @@ module cln_tag_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           bound[tag] |-> tt_wr_en && tt_wr_addr == 5'(tag) &&
           tt_wr_data[TT_ENGINE_LSB+:2] == bind_engine && tt_wr_data[TT_GEN_LSB+:16] == bind_gen[tag]);
+
+      // the dispatcher's own pin record and hand-back marks agree with the life of the tag
+      pin_recorded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          disp_tag_pinned_q[tag] == pinned_q[tag] &&
+          (!pinned_q[tag] || {disp_tag_slot_q[3*tag+:3], disp_tag_copy_q[tag]} == pin_copy_q[4*tag+:4]));
+
+      back_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (life_q[tag] == TAG_BACK) == (disp_tag_back_q[tag] || (disp_ret_valid_q && ret_tag_q == 5'(tag))) &&
+          !(disp_tag_back_q[tag] && disp_ret_valid_q && ret_tag_q == 5'(tag)));
     end
   endgenerate
 

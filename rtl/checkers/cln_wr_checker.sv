@@ -44,7 +44,11 @@ module cln_wr_checker #(
     input logic [               4:0] wr_tag_s2,
     input logic [              31:0] disp_tag_abort,
     input logic [              31:0] disp_tag_squash,
-    input logic [              31:0] wr_err_q
+    input logic [              31:0] wr_err_q,
+    input logic [              31:0] wr_pend_q,
+    input logic [            6*32-1:0] wr_pend_count_q,
+    input logic [$clog2(NUM_ENGINES+1)-1:0] wr_arb_ptr_q,
+    input logic [$clog2(NUM_ENGINES+1)-1:0] wr_issue_ptr_q
 );
 
   localparam int NUM_TAGS = 32;
@@ -202,6 +206,16 @@ module cln_wr_checker #(
 
   payload_response_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) wr_b_payload_take |-> open_q[wr_b_tag] != 0);
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
+    pending_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_pend_count_q[6*tag+:6] == open_q[tag] && wr_pend_q[tag] == (open_q[tag] != 0));
+  end
+
+  source_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wr_arb_ptr_q) <= NUM_ENGINES && 32'(wr_issue_ptr_q) <= NUM_ENGINES);
 
   // release port
   release_single :

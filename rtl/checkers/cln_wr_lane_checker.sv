@@ -4,6 +4,10 @@ module cln_wr_lane_checker (
     input logic        eng_cig_valid,
     input logic        wr_cig_ready,
     input logic        eng_cig_first,
+    input logic [ 4:0] eng_cig_tag,
+    input logic [ 2:0] lane_state_q,
+    input logic        lane_taken_q,
+    input logic [ 4:0] lane_tag_q,
     input logic        lane_rd_grant,
     input logic [63:0] disp_tag_raddr,
     input logic [31:0] disp_tag_rsize,
@@ -57,6 +61,53 @@ module cln_wr_lane_checker (
   first_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_cig_valid && wr_cig_ready |-> eng_cig_first == (taken_q == 0));
+
+  // lane states against the word stream
+  localparam logic [2:0] LANE_IDLE = 3'd0;
+  localparam logic [2:0] LANE_RUN = 3'd6;
+
+  logic       word_wait_q;
+  logic       word_first_q;
+  logic [4:0] word_tag_q;
+  logic [4:0] taken_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_wait_q  <= 1'b0;
+      word_first_q <= 1'b0;
+      word_tag_q   <= '0;
+      taken_tag_q  <= '0;
+    end else begin
+      word_wait_q  <= eng_cig_valid && !wr_cig_ready;
+      word_first_q <= eng_cig_first;
+      word_tag_q   <= eng_cig_tag;
+      if (eng_cig_valid && wr_cig_ready) taken_tag_q <= eng_cig_tag;
+    end
+  end
+
+  state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_state_q <= LANE_RUN);
+
+  idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_state_q == LANE_IDLE |-> !lane_hold_valid_q && !lane_out_valid_q);
+
+  hold_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_hold_valid_q |-> lane_state_q == LANE_RUN && lane_taken_q);
+
+  taken_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_state_q != LANE_IDLE && lane_state_q != LANE_RUN |-> !lane_taken_q);
+
+  lookup_for_waiting_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_state_q != LANE_IDLE && !(lane_state_q == LANE_RUN && lane_taken_q) |->
+      word_wait_q && word_first_q && word_tag_q == lane_tag_q);
+
+  run_on_taken_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_state_q == LANE_RUN && lane_taken_q |-> taken_tag_q == lane_tag_q);
 
   // beats carry at least one word
   beat_not_empty :
