@@ -23,9 +23,9 @@ module cln_fifo_checker #(
   logic [COUNT_W-1:0] count_next;
   int                 ptr_distance;
 
-  assign fifo_push  = in_valid && in_ready;
-  assign fifo_pop   = out_valid && out_ready;
-  assign out_stall  = out_valid && !out_ready;
+  assign fifo_push = in_valid && in_ready;
+  assign fifo_pop = out_valid && out_ready;
+  assign out_stall = out_valid && !out_ready;
   assign count_next = count + COUNT_W'(fifo_push) - COUNT_W'(fifo_pop);
 
   // the pointers wrap at DEPTH, which need not be a power of two

@@ -61,25 +61,25 @@ module cln_tag_checker #(
   localparam logic [2:0] TAG_ENDED = 3'd4;
   localparam logic [2:0] TAG_BACK = 3'd5;
 
-  logic [  TAGS-1:0] issue;
-  logic [  TAGS-1:0] bound;
-  logic [  TAGS-1:0] handed_back;
-  logic [  TAGS-1:0] back_wrong_engine;
-  logic [  TAGS-1:0] result_wrong_engine;
-  logic [       1:0] bind_engine;
-  logic [  TAGS-1:0] cpl_taken;
-  logic [  TAGS-1:0] result_taken;
-  logic [  TAGS-1:0] written;
-  logic [  TAGS-1:0] skipped;
-  logic [  TAGS-1:0] released;
-  logic [       2:0] life_q              [TAGS];
-  logic [  TAGS-1:0] pinned_q;
-  logic [4*TAGS-1:0] pin_copy_q;
-  logic [2*TAGS-1:0] engine_q;
-  logic [  TAGS-1:0] was_back_q;
+  logic [   TAGS-1:0] issue;
+  logic [   TAGS-1:0] bound;
+  logic [   TAGS-1:0] handed_back;
+  logic [   TAGS-1:0] back_wrong_engine;
+  logic [   TAGS-1:0] result_wrong_engine;
+  logic [        1:0] bind_engine;
+  logic [   TAGS-1:0] cpl_taken;
+  logic [   TAGS-1:0] result_taken;
+  logic [   TAGS-1:0] written;
+  logic [   TAGS-1:0] skipped;
+  logic [   TAGS-1:0] released;
+  logic [        2:0] life_q              [TAGS];
+  logic [   TAGS-1:0] pinned_q;
+  logic [ 4*TAGS-1:0] pin_copy_q;
+  logic [ 2*TAGS-1:0] engine_q;
+  logic [   TAGS-1:0] was_back_q;
   logic [16*TAGS-1:0] pin_gen_q;
 
-  logic [     15:0] bind_gen        [TAGS];
+  logic [       15:0] bind_gen            [TAGS];
 
   always_comb begin
     for (int tag = 0; tag < TAGS; tag++) begin

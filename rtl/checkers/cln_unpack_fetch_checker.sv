@@ -43,10 +43,10 @@ module cln_unpack_fetch_checker #(
   localparam int STREAMS = 4;
 
   // chunks of every stream, counted from its start address
-  logic [       63:0] base_q     [STREAMS];
-  logic [        8:0] count_q    [STREAMS];
-  logic [        8:0] final_q    [STREAMS];
-  logic [        8:0] tail_q     [STREAMS];
+  logic [       63:0] base_q      [STREAMS];
+  logic [        8:0] count_q     [STREAMS];
+  logic [        8:0] final_q     [STREAMS];
+  logic [        8:0] tail_q      [STREAMS];
   logic [STREAMS-1:0] reverse_q;
   logic [STREAMS-1:0] short_top_q;
   logic [STREAMS-1:0] ended_q;
