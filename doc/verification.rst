@@ -291,13 +291,14 @@ Assumptions
 Simulation twins
 ~~~~~~~~~~~~~~~~
 
-Every assertion of a proof is stated again as a concurrent assertion in a bound checker, so that its rule is
-also checked on the whole top, at every engine count and over runs far longer than a proof's bound. The
-checkers are listed in ``rtl/cln_checkers.f`` and bound by ``rtl/checkers/cln_bind_*.sv``. The default top and
-the small and reduced builds read that list (``FILELISTS`` in ``dv/tests/config.py`` and in their
-configurations under ``dv/tests/builds``), so every twin below runs in ``make test``, ``make coverage`` and
-``make test-reduced``. The manual build of one engine (``tests_one_engine``) is built without the checkers.
-``cln_tag_checker`` is bound to ``cln_top``, and each other checker to every instance of its unit.
+Every property that a proof asserts is stated again as a concurrent assertion in a bound checker, so that its
+rule is also checked on the whole top, with the real neighbours of the unit and over runs far longer than a
+proof's bound. The checkers are listed in ``rtl/cln_checkers.f`` and bound by ``rtl/checkers/cln_bind_*.sv``.
+The default top and the small and reduced builds read that list (``FILELISTS`` in ``dv/tests/config.py`` and
+in their configurations under ``dv/tests/builds``), so every twin below runs in ``make test``,
+``make coverage`` and ``make test-reduced``. The manual build of one engine (``tests_one_engine``) is built
+without the checkers. ``cln_tag_checker``, ``cln_axil_checker`` and ``cln_axi_wr_checker`` are bound to ``cln_top``,
+and each other checker to every instance of its unit.
 
 The checkers are compiled by Verilator 5.052 with ``--assert``. They use clocked ``assert property`` and
 ``cover property`` with ``disable iff``, the implications ``|->`` and ``|=>``, a fixed ``##1`` delay in a
@@ -567,6 +568,106 @@ what the proof allows.
    * - The profile store answers each accepted table row request with one response.
      - ``cln_engine_ends``
      - ``cln_engine_checker.table_row_asked`` in simulation
+
+Each twin in the table below was shown to fail on a copy of the RTL with a one-line fault. Each copy ran
+one test, either ``test_random_global`` on the small top (``dv/run.py tests_small``) or,
+for the rules of the writer, ``test_random_traffic`` on the writer testbench (``dv/run.py wr``). No test of
+the small top completes a CIGAR job, because the profiles of those tests have bands wider than its 16 cells
+and their commits are refused, and its single engine leaves the writer's source pointers no value to
+exceed. Every copy was deleted after its run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 14 34
+
+   * - fault
+     - test
+     - first assertion that failed
+   * - ``cln_fifo.v``: the read pointer resets to the last entry
+     - small top
+     - ``cln_fifo_checker.pointers_agree``
+   * - ``cln_fifo.v``: the write pointer does not wrap at the depth
+     - small top
+     - ``cln_fifo_checker.pointers_in_range``
+   * - ``cln_top.v``: the dispatcher's ``disp_pin_valid`` output is left open
+     - small top
+     - ``cln_tag_checker.pin_at_first_bind``
+   * - ``cln_disp_bind.v``: the generation written at a binding has bit 0 inverted
+     - small top
+     - ``cln_tag_checker.bind_writes_entry``
+   * - ``cln_disp_alloc.v``: a first binding clears the tag's pin record instead of setting it
+     - small top
+     - ``cln_tag_checker.pin_recorded``
+   * - ``cln_disp_arb.v``: the decision register stays low
+     - small top
+     - ``cln_disp_checker.decide_stage``
+   * - ``cln_disp_bind.v``: the check stage counts as free while it holds a descriptor
+     - small top
+     - ``cln_disp_checker.check_free_empty``
+   * - ``cln_disp_arb.v``: a decision pushes no entry into the descriptor queue
+     - small top
+     - ``cln_disp_checker.meta_per_read``
+   * - ``cln_disp_bind.v``: the second-beat mark resets high
+     - small top
+     - ``cln_disp_checker.second_beat_open``
+   * - ``cln_disp_alloc.v``: the free-tag mark stays high while every tag is busy
+     - small top
+     - ``cln_disp_checker.free_tag_idle``
+   * - ``cln_unpack_fetch.v``: a stream is never marked done after a chunk
+     - small top
+     - ``cln_unpack_fetch_checker.chunk_in_stream``
+   * - ``cln_unpack_fetch.v``: the first chunk address is 256 bytes too high
+     - small top
+     - ``cln_unpack_fetch_checker.chunk_placed``
+   * - ``cln_unpack_fetch.v``: the chunk count of a stream advances by two
+     - small top
+     - ``cln_unpack_fetch_checker.chunks_counted``
+   * - ``cln_unpack_fetch.v``: every chunk issue also allocates a query window slot
+     - small top
+     - ``cln_unpack_fetch_checker.window_slot``
+   * - ``cln_unpack_fetch.v``: start band reads are not booked
+     - small top
+     - ``cln_unpack_fetch_checker.reads_booked``
+   * - ``cln_wr.v``: the arbitration pointer does not wrap after the last source
+     - writer testbench
+     - ``cln_wr_checker.source_pointers``
+   * - ``cln_wr.v``: the pending bit of a tag stays low
+     - writer testbench
+     - ``cln_wr_checker.pending_kept``
+   * - ``cln_wr.v``: an engine result is taken without waiting for its lane
+     - writer testbench
+     - ``cln_wr_checker.result_lane_clear``
+   * - ``cln_wr_lane.v``: a lane marks a new job as taken when it starts the lookup
+     - writer testbench
+     - ``cln_wr_lane_checker.taken_in_run``
+   * - ``cln_wr_lane.v``: a lane records the tag of a new job with bit 0 inverted
+     - writer testbench
+     - ``cln_wr_lane_checker.lookup_for_waiting_word``
+   * - ``cln_wr_lane.v``: the last step of the lookup enters an unused state
+     - writer testbench
+     - ``cln_wr_lane_checker.state_known``
+
+The twins ``bind_or_complete``, ``back_cpl_dropped``, ``rebind_same_copy`` and ``back_marked`` have not been
+shown to fail. They need a hand-back or the completion of a handed-back job, and no test of the small top
+reaches one. Its park, hand-back and abort tests fail at that size on the unchanged RTL, with no assertion
+failing. ``release_after_payload`` and ``no_payload_after_intake`` were preceded by ``result_lane_clear`` for
+the one fault tried that lets a payload write follow the intake, because that fault is caught at its cause. No
+fault was tried for ``idle_empty``, ``hold_in_run`` and ``run_on_taken_job``. Every twin passes on the
+unchanged RTL in the runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - run on the unchanged RTL
+     - result
+   * - ``dv/run.py tests_small --testcase test_random_global -j 3``
+     - passes
+   * - ``dv/run.py lane rdma wr -j 3``
+     - all 24 tests pass
+   * - ``dv/run.py -j 3 --testcase test_random_global``
+     - passes on the default top and on the three reduced builds, and the five unit testbenches, which
+       have no test of that name, report that they ran none
 
 Bound checkers
 --------------
