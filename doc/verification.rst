@@ -672,7 +672,8 @@ unchanged RTL in the runs below.
 Bound checkers
 --------------
 
-Every property of the proofs is also a concurrent assertion that runs in the top-level simulation.
+Every property of the proofs is also a concurrent assertion that runs in the top-level simulation, as the
+table under Simulation twins lists.
 ``cln_tag_checker`` is bound to ``cln_top`` and follows the life and pin of all 32 tags across the dispatcher,
 the engines and the writer. It also checks that a tag is held by one engine at a time, that only that engine
 hands it back or reports its result, and that a handed-back tag is bound again without a pin.
@@ -696,7 +697,9 @@ register with it whenever a load is answered (``load_data``), whether the entry 
    * - ``cln_tag_checker``
      - ``issue_free``, ``bind_fetched``, ``rebind_unpinned``, ``pin_kept_when_back``, ``handback_bound``,
        ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
-       ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_with_binding``, ``unpin_after_release``
+       ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_at_first_bind``, ``bind_or_complete``,
+       ``back_cpl_dropped``, ``rebind_same_copy``, ``bind_writes_entry``, ``pin_recorded``, ``back_marked``,
+       ``pin_with_binding``, ``unpin_after_release``
    * - ``cln_engine_checker``
      - ``bind_free``, ``table_row_asked``, ``read_beat_asked``, ``result_live``, ``handback_live``,
        ``handback_alone``, ``word_live``, ``word_held``, ``word_follows_first``, ``one_first_word``,
