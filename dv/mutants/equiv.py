@@ -144,7 +144,43 @@ def prove_induction(row, folder, module, register, guard, depth, overrides):
     return f"equal except {register} while {guard}, by {depth}-induction"
 
 
-def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=")):
+def prove_induction_ram_ports(row, folder, module, register, guard, depth, overrides):
+    # the RAM wrappers are cut out, their inputs become compared outputs and their read data a free input that
+    # both sides share. The read data is registered, so equal RAM inputs in every earlier cycle give equal read
+    # data, and a free input covers every value a RAM can return.
+    name, _, value = guard.partition("=")
+    others = units(row["file"])
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; "
+              f"expose -evert -sep __ {module}/t:cln_ram*; delete =A:blackbox; "
+              f"memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+    yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
+          "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
+          f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
+    miter = (folder / "miter.il").read_text()
+    if re.search(r"cell \\cln_ram", miter):
+        return "not proved, a RAM wrapper was not cut"
+    outputs = set(re.findall(r"\n\s*wire (?:width \d+ )?output \d+ \\gold_(\S+)", miter))
+    missing = [flop for flop in (register, name) if flop and flop not in outputs]
+    if missing:
+        return f"not proved, no flop named {' '.join(missing)}"
+    (folder / "wrapper.sv").write_text(guarded_wrapper(folder / "miter.il", register, name, value))
+    yosys(folder, "smt2.log", f"read_rtlil {folder / 'miter.il'}; read_verilog -formal {folder / 'wrapper.sv'}; "
+          "hierarchy -top wrapper; proc; flatten; async2sync; zinit -all; opt_clean; "
+          f"write_smt2 -wires {folder / 'wrapper.smt2'}")
+    for step, options in (("base", []), ("induction", ["-i"])):
+        result = subprocess.run(["yosys-smtbmc", "-s", "yices", *options, "-t", str(depth), "wrapper.smt2"],
+                                cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+        (folder / f"smtbmc_{step}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return f"not proved, {step} step failed"
+    if register is None:
+        return f"equal with RAM ports compared, by {depth}-induction"
+    return f"equal with RAM ports compared, except {register} while {guard}, by {depth}-induction"
+
+
+def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -156,6 +192,8 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
         return prove_after_reset(row, folder, module, after_reset, overrides)
+    if induction is not None and ram_ports:
+        return prove_induction_ram_ports(row, folder, module, unread[0], unread[1], induction, overrides)
     if induction is not None:
         return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides)
     others = units(row["file"])
@@ -188,13 +226,16 @@ def main():
     parser.add_argument("--unread", nargs=2, default=(None, "="), metavar=("REGISTER", "FLOP=VALUE"),
                         help="with --induction, let the register differ while the flop holds the value, as a reset "
                         "value that is never read does")
+    parser.add_argument("--ram-ports", action="store_true",
+                        help="with --induction, cut out the RAM wrappers and compare their inputs on both sides")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread)
+    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
+                             args.ram_ports)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
