@@ -180,7 +180,47 @@ def prove_induction_ram_ports(row, folder, module, register, guard, depth, overr
     return f"equal with RAM ports compared, except {register} while {guard}, by {depth}-induction"
 
 
-def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False):
+def assumed_wrapper(miter, assumption):
+    # the guarded wrapper with one more constraint, written over the miter's own names (gold_ flops, in_ inputs)
+    text = guarded_wrapper(miter, None, "", "")
+    names = set(re.findall(r"\\((?:gold|in)_\S+)", text))
+    for name in sorted(names, key=len, reverse=True):
+        assumption = re.sub(rf"(?<![\w\\]){re.escape(name)}(?!\w)", lambda match: escaped(match.group(0)), assumption)
+    check = f"      assume ({assumption});\n"
+    return text.replace("    if (started) begin\n", "    if (started) begin\n" + check, 1)
+
+
+def prove_induction_assumed(row, folder, module, assumption, depth, overrides):
+    # every port and flop must match while the assumption holds, which must itself be an assertion of a proof
+    # of the design around the module
+    others = units(row["file"])
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; "
+              f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+    yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
+          "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
+          f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
+    miter = (folder / "miter.il").read_text()
+    known = set(re.findall(r"\n\s*wire (?:width \d+ )?(?:input|output) \d+ \\(\S+)", miter))
+    unknown = sorted(set(re.findall(r"\b(?:gold|in)_\w+", assumption)) - known)
+    if unknown:
+        return f"not proved, the assumption names {' '.join(unknown)}, which the miter does not have"
+    (folder / "wrapper.sv").write_text(assumed_wrapper(folder / "miter.il", assumption))
+    yosys(folder, "smt2.log", f"read_rtlil {folder / 'miter.il'}; read_verilog -formal {folder / 'wrapper.sv'}; "
+          "hierarchy -top wrapper; proc; flatten; async2sync; zinit -all; opt_clean; "
+          f"write_smt2 -wires {folder / 'wrapper.smt2'}")
+    for step, options in (("base", []), ("induction", ["-i"])):
+        result = subprocess.run(["yosys-smtbmc", "-s", "yices", *options, "-t", str(depth), "wrapper.smt2"],
+                                cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+        (folder / f"smtbmc_{step}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return f"not proved, {step} step failed"
+    return f"equal while {assumption}, by {depth}-induction"
+
+
+def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False,
+          assumption=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -192,6 +232,8 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
         return prove_after_reset(row, folder, module, after_reset, overrides)
+    if induction is not None and assumption is not None:
+        return prove_induction_assumed(row, folder, module, assumption, induction, overrides)
     if induction is not None and ram_ports:
         return prove_induction_ram_ports(row, folder, module, unread[0], unread[1], induction, overrides)
     if induction is not None:
@@ -228,6 +270,9 @@ def main():
                         "value that is never read does")
     parser.add_argument("--ram-ports", action="store_true",
                         help="with --induction, cut out the RAM wrappers and compare their inputs on both sides")
+    parser.add_argument("--assume", metavar="EXPRESSION",
+                        help="with --induction, compare the two modules only while this Verilog expression over "
+                        "gold_FLOP and in_INPUT names holds, an assertion of another proof")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
@@ -235,7 +280,7 @@ def main():
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
     outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
-                             args.ram_ports)
+                             args.ram_ports, args.assume)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
