@@ -1,0 +1,339 @@
+module cln_band_rows_formal #(
+    parameter int NUM_CELLS = 8,
+    parameter int ROW_W     = 40,
+    parameter int COPIES    = 1,
+    parameter int CKPT_W    = 123
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic lane_job_valid,
+    input logic [4:0] lane_job_tag,
+    input logic [1:0] lane_job_mode,
+    input logic lane_job_cigar,
+    input logic lane_job_protein,
+    input logic [15:0] lane_job_qlen,
+    input logic [15:0] lane_job_tlen,
+    input logic [111:0] lane_job_header,
+    input logic [7:0] lane_job_status,
+    input logic lane_qrow_valid,
+    input logic [ROW_W-1:0] lane_qrow_data,
+    input logic lane_qrow_error,
+    input logic lane_tsym_valid,
+    input logic [4:0] lane_tsym_data,
+    input logic lane_tsym_error,
+    input logic lane_qstart_valid,
+    input logic [ROW_W-1:0] lane_qstart_data,
+    input logic lane_qstart_error,
+    input logic lane_tstart_valid,
+    input logic [4:0] lane_tstart_data,
+    input logic lane_tstart_error,
+    input logic lane_rewind_ready,
+    input logic disp_park,
+    input logic [31:0] eng_tag_kill,
+    input logic term_kmax_valid,
+    input logic [5:0] term_kmax,
+    input logic term_kmax_has,
+    input logic term_stop,
+    input logic [1:0] term_stop_seq,
+    input logic term_res_done,
+    input logic tb_start_ok,
+    input logic tb_row_stall,
+    input logic tb_tile_ok,
+    input logic tb_bwd_valid,
+    input logic tb_bwd_walk,
+    input logic [16:0] tb_bwd_step,
+    input logic tb_bwd_stop,
+    input logic ckpt_load_done,
+    input logic ckpt_busy,
+    input logic [CKPT_W-1:0] ckpt_band_in
+);
+
+  logic band_job_ready;
+  logic band_qrow_ready;
+  logic band_tsym_ready;
+  logic band_qstart_ready;
+  logic band_tstart_ready;
+  logic band_flush;
+  logic band_rewind_valid;
+  logic [15:0] band_rewind_qrow;
+  logic [15:0] band_rewind_tsym;
+  logic band_busy;
+  logic band_back;
+  logic [4:0] band_back_tag;
+  logic arr_adv;
+  logic arr_load;
+  logic [COPIES-1:0] arr_adv_copy;
+  logic [COPIES-1:0] arr_load_copy;
+  logic [COPIES-1:0] arr_restore_copy;
+  logic [COPIES-1:0] arr_fill_copy;
+  logic arr_pipe_adv;
+  logic arr_restore;
+  logic arr_restore_first;
+  logic arr_fill;
+  logic arr_move_cur;
+  logic [COPIES-1:0] arr_move_cur_copy;
+  logic [COPIES-1:0] arr_move_next_copy;
+  logic arr_load_local;
+  logic [7:0] arr_load_gap_open;
+  logic [7:0] arr_load_gap_extend;
+  logic [5:0] arr_load_center;
+  logic [NUM_CELLS-1:0] arr_live;
+  logic [ROW_W-1:0] arr_row_data;
+  logic [4:0] arr_sym_data;
+  logic arr_shadow_row_we;
+  logic [5:0] arr_shadow_row_idx;
+  logic arr_shadow_sym_we;
+  logic [5:0] arr_shadow_sym_idx;
+  logic band_info_valid;
+  logic [1:0] band_info_seq;
+  logic [4:0] band_info_tag;
+  logic [1:0] band_info_mode;
+  logic band_info_cigar;
+  logic [7:0] band_info_status;
+  logic [15:0] band_info_qlen;
+  logic [15:0] band_info_tlen;
+  logic [31:0] band_info_zdrop;
+  logic [31:0] band_info_min;
+  logic band_tok_valid;
+  logic band_tok_empty;
+  logic band_tok_first;
+  logic band_tok_last;
+  logic band_tok_kill;
+  logic band_tok_err;
+  logic [15:0] band_tok_step;
+  logic [15:0] band_tok_i0;
+  logic [18:0] band_tok_diag;
+  logic [5:0] band_tok_kend;
+  logic band_tok_row;
+  logic [24:0] band_tok_bound;
+  logic [7:0] band_tok_gap_extend;
+  logic [NUM_CELLS-1:0] band_tok_mat;
+  logic tb_row_valid;
+  logic tb_row_first;
+  logic tb_row_move;
+  logic tb_row_last;
+  logic band_bwd_err;
+  logic band_bwd_end;
+  logic ckpt_save;
+  logic [4:0] ckpt_save_idx;
+  logic [CKPT_W-1:0] ckpt_band;
+  logic ckpt_late;
+  logic [6:0] ckpt_late_data;
+  logic ckpt_load;
+  logic [4:0] ckpt_load_idx;
+  logic ckpt_next_valid;
+  logic [4:0] ckpt_next_idx;
+
+  cln_band #(
+      .NUM_CELLS(NUM_CELLS),
+      .ROW_W    (ROW_W),
+      .CKPT_W   (CKPT_W),
+      .COPIES   (COPIES)
+  ) u_band (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_job_valid(lane_job_valid),
+      .band_job_ready(band_job_ready),
+      .lane_job_tag(lane_job_tag),
+      .lane_job_mode(lane_job_mode),
+      .lane_job_cigar(lane_job_cigar),
+      .lane_job_protein(lane_job_protein),
+      .lane_job_qlen(lane_job_qlen),
+      .lane_job_tlen(lane_job_tlen),
+      .lane_job_header(lane_job_header),
+      .lane_job_status(lane_job_status),
+      .lane_qrow_valid(lane_qrow_valid),
+      .band_qrow_ready(band_qrow_ready),
+      .lane_qrow_data(lane_qrow_data),
+      .lane_qrow_error(lane_qrow_error),
+      .lane_tsym_valid(lane_tsym_valid),
+      .band_tsym_ready(band_tsym_ready),
+      .lane_tsym_data(lane_tsym_data),
+      .lane_tsym_error(lane_tsym_error),
+      .lane_qstart_valid(lane_qstart_valid),
+      .band_qstart_ready(band_qstart_ready),
+      .lane_qstart_data(lane_qstart_data),
+      .lane_qstart_error(lane_qstart_error),
+      .lane_tstart_valid(lane_tstart_valid),
+      .band_tstart_ready(band_tstart_ready),
+      .lane_tstart_data(lane_tstart_data),
+      .lane_tstart_error(lane_tstart_error),
+      .band_flush(band_flush),
+      .band_rewind_valid(band_rewind_valid),
+      .lane_rewind_ready(lane_rewind_ready),
+      .band_rewind_qrow(band_rewind_qrow),
+      .band_rewind_tsym(band_rewind_tsym),
+      .band_busy(band_busy),
+      .disp_park(disp_park),
+      .eng_tag_kill(eng_tag_kill),
+      .band_back(band_back),
+      .band_back_tag(band_back_tag),
+      .arr_adv(arr_adv),
+      .arr_load(arr_load),
+      .arr_adv_copy(arr_adv_copy),
+      .arr_load_copy(arr_load_copy),
+      .arr_restore_copy(arr_restore_copy),
+      .arr_fill_copy(arr_fill_copy),
+      .arr_pipe_adv(arr_pipe_adv),
+      .arr_restore(arr_restore),
+      .arr_restore_first(arr_restore_first),
+      .arr_fill(arr_fill),
+      .arr_move_cur(arr_move_cur),
+      .arr_move_cur_copy(arr_move_cur_copy),
+      .arr_move_next_copy(arr_move_next_copy),
+      .arr_load_local(arr_load_local),
+      .arr_load_gap_open(arr_load_gap_open),
+      .arr_load_gap_extend(arr_load_gap_extend),
+      .arr_load_center(arr_load_center),
+      .arr_live(arr_live),
+      .arr_row_data(arr_row_data),
+      .arr_sym_data(arr_sym_data),
+      .arr_shadow_row_we(arr_shadow_row_we),
+      .arr_shadow_row_idx(arr_shadow_row_idx),
+      .arr_shadow_sym_we(arr_shadow_sym_we),
+      .arr_shadow_sym_idx(arr_shadow_sym_idx),
+      .band_info_valid(band_info_valid),
+      .band_info_seq(band_info_seq),
+      .band_info_tag(band_info_tag),
+      .band_info_mode(band_info_mode),
+      .band_info_cigar(band_info_cigar),
+      .band_info_status(band_info_status),
+      .band_info_qlen(band_info_qlen),
+      .band_info_tlen(band_info_tlen),
+      .band_info_zdrop(band_info_zdrop),
+      .band_info_min(band_info_min),
+      .band_tok_valid(band_tok_valid),
+      .band_tok_empty(band_tok_empty),
+      .band_tok_first(band_tok_first),
+      .band_tok_last(band_tok_last),
+      .band_tok_kill(band_tok_kill),
+      .band_tok_err(band_tok_err),
+      .band_tok_step(band_tok_step),
+      .band_tok_i0(band_tok_i0),
+      .band_tok_diag(band_tok_diag),
+      .band_tok_kend(band_tok_kend),
+      .band_tok_row(band_tok_row),
+      .band_tok_bound(band_tok_bound),
+      .band_tok_gap_extend(band_tok_gap_extend),
+      .band_tok_mat(band_tok_mat),
+      .term_kmax_valid(term_kmax_valid),
+      .term_kmax(term_kmax),
+      .term_kmax_has(term_kmax_has),
+      .term_stop(term_stop),
+      .term_stop_seq(term_stop_seq),
+      .term_res_done(term_res_done),
+      .tb_start_ok(tb_start_ok),
+      .tb_row_stall(tb_row_stall),
+      .tb_row_valid(tb_row_valid),
+      .tb_row_first(tb_row_first),
+      .tb_row_move(tb_row_move),
+      .tb_row_last(tb_row_last),
+      .tb_tile_ok(tb_tile_ok),
+      .tb_bwd_valid(tb_bwd_valid),
+      .tb_bwd_walk(tb_bwd_walk),
+      .tb_bwd_step(tb_bwd_step),
+      .tb_bwd_stop(tb_bwd_stop),
+      .band_bwd_err(band_bwd_err),
+      .band_bwd_end(band_bwd_end),
+      .ckpt_save(ckpt_save),
+      .ckpt_save_idx(ckpt_save_idx),
+      .ckpt_band(ckpt_band),
+      .ckpt_late(ckpt_late),
+      .ckpt_late_data(ckpt_late_data),
+      .ckpt_load(ckpt_load),
+      .ckpt_load_idx(ckpt_load_idx),
+      .ckpt_next_valid(ckpt_next_valid),
+      .ckpt_next_idx(ckpt_next_idx),
+      .ckpt_load_done(ckpt_load_done),
+      .ckpt_busy(ckpt_busy),
+      .ckpt_band_in(ckpt_band_in)
+  );
+
+  localparam int POS_W = 19;
+
+  // fields of a saved and a loaded checkpoint
+  logic [POS_W-1:0] save_i0;
+  logic [POS_W-1:0] save_next_i0;
+  logic [POS_W-1:0] load_i0;
+  logic [POS_W-1:0] load_next_i0;
+
+  assign save_i0 = ckpt_band[0+:POS_W];
+  assign save_next_i0 = ckpt_band[POS_W+:POS_W];
+  assign load_i0 = ckpt_band_in[0+:POS_W];
+  assign load_next_i0 = ckpt_band_in[POS_W+:POS_W];
+
+  function automatic logic above_end(input logic [POS_W-1:0] row, input logic [15:0] qlen);
+    return $signed(row) < $signed({3'd0, qlen});
+  endfunction
+
+  // one reset at the start
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // a job has been loaded since reset, so the running job registers hold one
+  logic loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (arr_load) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  logic [POS_W-1:0] qlen_pos;
+  logic [POS_W-1:0] nj_start_i0;
+  logic nj_right;
+
+  assign qlen_pos = {3'd0, u_band.cj_qlen_q};
+  assign nj_start_i0 = -POS_W'(u_band.nj_width_q[6:1]);
+  assign nj_right = $signed(nj_start_i0 + POS_W'(u_band.nj_width_q)) >= $signed({3'd0, u_band.nj_qlen_q});
+
+  always_comb begin
+    if (rst_n) begin
+      // checked by width_in_range of the band checker
+      assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) ||
+              (u_band.nj_width_q >= 7'd1 && 32'(u_band.nj_width_q) <= NUM_CELLS));
+
+      // the dispatcher refuses a descriptor of query length 0 with BAD_LENGTH
+      assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) || u_band.nj_qlen_q != 16'd0);
+
+      // restored rows, the induction hypothesis over the checkpoint store
+      assume (!arr_restore || (above_end(load_i0, u_band.cj_qlen_q) && above_end(load_next_i0, u_band.cj_qlen_q)));
+
+      // step 0 of the next job
+      assert (!(u_band.nj_valid_q && u_band.nj_geo_q) || u_band.u_step.nj_move_q == !nj_right);
+
+      // running job
+      assert (loaded_q || (u_band.u_backward.bwd_idle && !u_band.cj_active_q));
+      assert (!ckpt_save || loaded_q);
+      if (loaded_q) begin
+        assert (u_band.u_step.cj_next_i0_q + u_band.u_step.cj_next_hi_q == qlen_pos - 1'b1);
+        assert (above_end(u_band.u_step.cj_i0_q, u_band.cj_qlen_q));
+        assert (above_end(u_band.u_step.cj_next_i0_q, u_band.cj_qlen_q));
+        assert (u_band.u_step.cj_width_q >= 7'd1);
+      end
+
+      // every save
+      assert (!ckpt_save || (above_end(save_i0, u_band.cj_qlen_q) && above_end(save_next_i0, u_band.cj_qlen_q)));
+
+      // reachable cases
+      cover (ckpt_save && u_band.cj_tiled_q);
+      cover (arr_restore && !load_i0[POS_W-1]);
+      cover (u_band.u_backward.bwd_run && arr_adv && u_band.u_step.move_after == 1'b1);
+      cover (arr_adv && u_band.cj_active_q && u_band.u_step.cj_next_i0_q == qlen_pos - 1'b1);
+    end
+  end
+
+endmodule
