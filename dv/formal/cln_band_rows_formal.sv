@@ -1,8 +1,8 @@
 module cln_band_rows_formal #(
-    parameter int NUM_CELLS = 8,
+    parameter int NUM_CELLS = 64,
     parameter int ROW_W     = 40,
-    parameter int COPIES    = 1,
-    parameter int CKPT_W    = 123
+    parameter int COPIES    = (NUM_CELLS + 7) / 8,
+    parameter int CKPT_W    = 107 + 2 * NUM_CELLS
 ) (
     input logic clk,
     input logic rst_n,
@@ -250,6 +250,16 @@ module cln_band_rows_formal #(
   );
 
   localparam int POS_W = 19;
+  localparam int STEP_W = 18;
+  localparam int TILE_W = 8;
+  localparam int TILES = 128;
+  localparam int ENTRIES = 32;
+  localparam [2:0] BWD_HOLD = 3'd1;
+  localparam [2:0] BWD_LOAD = 3'd2;
+  localparam [2:0] BWD_READ = 3'd3;
+  localparam [2:0] BWD_REWIND = 3'd4;
+  localparam [2:0] BWD_FILL = 3'd5;
+  localparam [2:0] BWD_RUN = 3'd6;
 
   // fields of a saved and a loaded checkpoint
   logic [POS_W-1:0] save_i0;
@@ -264,6 +274,16 @@ module cln_band_rows_formal #(
 
   function automatic logic above_end(input logic [POS_W-1:0] row, input logic [15:0] qlen);
     return $signed(row) < $signed({3'd0, qlen});
+  endfunction
+
+  function automatic logic [4:0] entry(input logic grouped, input logic [TILE_W-1:0] tile);
+    if (!grouped) begin
+      return tile[4:0];
+    end else if (tile[2:0] == 3'd0) begin
+      return {1'b0, tile[6:3]};
+    end else begin
+      return {2'b10, tile[2:0]};
+    end
   endfunction
 
   // one reset at the start
@@ -281,24 +301,82 @@ module cln_band_rows_formal #(
     end
   end
 
-  // a job has been loaded since reset, so the running job registers hold one
+  // entries saved since the running job was loaded, the rows of every entry as last saved, the last
+  // step of the forward pass and the open load
   logic loaded_q;
+  logic [ENTRIES-1:0] saved_q;
+  logic [POS_W-1:0] saved_i0_q[ENTRIES];
+  logic [POS_W-1:0] saved_next_i0_q[ENTRIES];
+  logic fwd_adv_q;
+  logic [STEP_W-1:0] fwd_step_q;
+  logic load_open_q;
+  logic [4:0] load_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded_q <= 1'b0;
-    end else if (arr_load) begin
-      loaded_q <= 1'b1;
+      saved_q <= '0;
+      fwd_adv_q <= 1'b0;
+      load_open_q <= 1'b0;
+    end else begin
+      if (arr_load) begin
+        loaded_q <= 1'b1;
+        saved_q <= '0;
+        fwd_adv_q <= 1'b0;
+      end else begin
+        if (ckpt_save) begin
+          saved_q[ckpt_save_idx] <= 1'b1;
+        end
+        if (arr_adv && u_band.cj_active_q) begin
+          fwd_adv_q <= 1'b1;
+        end
+      end
+      if (ckpt_load) begin
+        load_open_q <= 1'b1;
+      end else if (ckpt_load_done) begin
+        load_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ckpt_save) begin
+      saved_i0_q[ckpt_save_idx] <= save_i0;
+      saved_next_i0_q[ckpt_save_idx] <= save_next_i0;
+    end
+    if (arr_adv && u_band.cj_active_q) begin
+      fwd_step_q <= u_band.cj_step_q;
+    end
+    if (ckpt_load) begin
+      load_idx_q <= ckpt_load_idx;
     end
   end
 
   logic [POS_W-1:0] qlen_pos;
   logic [POS_W-1:0] nj_start_i0;
   logic nj_right;
+  logic [16:0] nj_sum;
+  logic [2:0] bwd_state;
+  logic grouped;
+  logic refill;
+  logic [TILE_W-1:0] bwd_tile;
+  logic [TILE_W-1:0] load_tile;
+  logic [TILE_W-1:0] fwd_tile;
+  logic [STEP_W-1:0] step;
+  logic backward;
 
   assign qlen_pos = {3'd0, u_band.cj_qlen_q};
   assign nj_start_i0 = -POS_W'(u_band.nj_width_q[6:1]);
   assign nj_right = $signed(nj_start_i0 + POS_W'(u_band.nj_width_q)) >= $signed({3'd0, u_band.nj_qlen_q});
+  assign nj_sum = {1'b0, u_band.nj_qlen_q} + {1'b0, u_band.nj_tlen_q};
+  assign bwd_state = u_band.u_backward.bwd_state_q;
+  assign grouped = u_band.cj_grouped_q;
+  assign refill = u_band.bwd_refill_q;
+  assign bwd_tile = u_band.u_backward.bwd_tile_q;
+  assign load_tile = refill ? {bwd_tile[TILE_W-1:3], 3'd0} : bwd_tile;
+  assign fwd_tile = fwd_step_q[STEP_W-1:10];
+  assign step = u_band.cj_step_q;
+  assign backward = bwd_state inside {BWD_LOAD, BWD_READ, BWD_REWIND, BWD_FILL, BWD_RUN};
 
   always_comb begin
     if (rst_n) begin
@@ -309,11 +387,18 @@ module cln_band_rows_formal #(
       // the dispatcher refuses a descriptor of query length 0 with BAD_LENGTH
       assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) || u_band.nj_qlen_q != 16'd0);
 
-      // restored rows, the induction hypothesis over the checkpoint store
-      assume (!arr_restore || (above_end(load_i0, u_band.cj_qlen_q) && above_end(load_next_i0, u_band.cj_qlen_q)));
+      // checked by done_for_load and load_data of the checkpoint store checker
+      assume (!ckpt_load_done || load_open_q);
+      assume (!ckpt_load_done || (load_i0 == saved_i0_q[load_idx_q] && load_next_i0 == saved_next_i0_q[load_idx_q]));
 
-      // step 0 of the next job
+      // the walk starts on a step that the forward pass took, which no proof covers yet
+      assume (!(bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_walk) ||
+              (fwd_adv_q && {1'b0, tb_bwd_step} <= fwd_step_q));
+
+      // next job
       assert (!(u_band.nj_valid_q && u_band.nj_geo_q) || u_band.u_step.nj_move_q == !nj_right);
+      assert (!u_band.nj_valid_q || u_band.nj_grouped_q == (nj_sum > 17'd32769));
+      assert (!u_band.nj_valid_q || !u_band.nj_tiled_q || nj_sum > 17'd1025);
 
       // running job
       assert (loaded_q || (u_band.u_backward.bwd_idle && !u_band.cj_active_q));
@@ -323,10 +408,71 @@ module cln_band_rows_formal #(
         assert (above_end(u_band.u_step.cj_i0_q, u_band.cj_qlen_q));
         assert (above_end(u_band.u_step.cj_next_i0_q, u_band.cj_qlen_q));
         assert (u_band.u_step.cj_width_q >= 7'd1);
+        assert (grouped || !u_band.cj_tiled_q || u_band.u_step.cj_last_q <= 18'd32767);
       end
 
-      // every save
+      // every save and every entry saved in this job
       assert (!ckpt_save || (above_end(save_i0, u_band.cj_qlen_q) && above_end(save_next_i0, u_band.cj_qlen_q)));
+      for (int index = 0; index < ENTRIES; index++) begin
+        assert (!saved_q[index] || (above_end(saved_i0_q[index], u_band.cj_qlen_q) &&
+                                    above_end(saved_next_i0_q[index], u_band.cj_qlen_q)));
+      end
+
+      // forward pass, every tile it entered is saved
+      if (u_band.cj_active_q) begin
+        assert (fwd_adv_q ? step == fwd_step_q + 1'b1 : step == '0);
+        assert (step <= u_band.u_step.cj_last_q);
+      end
+      if (loaded_q && fwd_adv_q) begin
+        assert (fwd_step_q <= u_band.u_step.cj_last_q);
+      end
+      if (loaded_q && fwd_adv_q && u_band.cj_tiled_q) begin
+        for (int tile = 0; tile < TILES; tile++) begin
+          if (tile <= int'(fwd_tile) && (!grouped || tile % 8 == 0)) begin
+            assert (saved_q[entry(grouped, TILE_W'(tile))]);
+          end
+        end
+      end
+
+      // backward pass
+      assert (load_open_q == (bwd_state == BWD_READ));
+      assert (!load_open_q || saved_q[load_idx_q]);
+      if (!u_band.u_backward.bwd_idle) begin
+        assert (loaded_q);
+        assert (u_band.cj_tiled_q);
+        assert (!u_band.cj_active_q);
+      end
+      if (backward) begin
+        assert (fwd_adv_q);
+        assert (bwd_tile <= fwd_tile);
+        assert (!refill || (grouped && bwd_tile[2:0] != 3'd0));
+        assert (saved_q[entry(grouped, load_tile)]);
+        if (grouped && !refill) begin
+          for (int part = 1; part < 8; part++) begin
+            if (part <= int'(bwd_tile[2:0])) begin
+              assert (saved_q[16+part]);
+            end
+          end
+        end
+      end
+      if (bwd_state inside {BWD_REWIND, BWD_FILL}) begin
+        assert (step == {load_tile, 10'd0});
+      end
+      if (bwd_state == BWD_RUN) begin
+        assert (step >= {load_tile, 10'd0});
+        assert (step <= u_band.u_backward.bwd_end_step);
+      end
+      if (refill && bwd_state inside {BWD_REWIND, BWD_FILL, BWD_RUN}) begin
+        for (int part = 1; part < 8; part++) begin
+          if ({bwd_tile[TILE_W-1:3], 3'(part), 10'd0} < step && 3'(part) <= bwd_tile[2:0]) begin
+            assert (saved_q[16+part]);
+          end
+        end
+      end
+
+      // every load and restore
+      assert (!ckpt_load || saved_q[ckpt_load_idx]);
+      assert (!arr_restore || (above_end(load_i0, u_band.cj_qlen_q) && above_end(load_next_i0, u_band.cj_qlen_q)));
 
       // reachable cases
       cover (ckpt_save && u_band.cj_tiled_q);
