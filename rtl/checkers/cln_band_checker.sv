@@ -43,8 +43,19 @@ module cln_band_checker #(
     input logic                           job_start,
     input logic                           shadow_row_want,
     input logic                           shadow_sym_want,
-    input logic [                   31:0] eng_tag_kill
+    input logic [                   31:0] eng_tag_kill,
+    input logic [                   15:0] nj_qlen_q,
+    input logic [                   15:0] nj_tlen_q,
+    input logic                           arr_adv,
+    input logic                           cj_active_q,
+    input logic [                   17:0] cj_step_q,
+    input logic [                    2:0] bwd_state_q,
+    input logic                           tb_bwd_valid,
+    input logic                           tb_bwd_walk,
+    input logic [                   16:0] tb_bwd_step
 );
+
+  localparam [2:0] BWD_HOLD = 3'd1;
 
   // a rewind drops what the streams hold, as a flush does
   wire rewind = band_rewind_valid && lane_rewind_ready;
@@ -105,6 +116,34 @@ module cln_band_checker #(
   cigar_start_on_free_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_run && nj_cigar_q && !nj_tiled_q |-> tb_start_ok && !tb_pend_q);
+
+  // descriptor checks
+  // a descriptor of query or target length 0 completes with BAD_LENGTH and never reaches an engine
+  lengths_above_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nj_valid_q && !nj_refuse_q |-> nj_qlen_q != 16'd0 && nj_tlen_q != 16'd0);
+
+  // last step of the forward pass
+  logic forward_taken_q;
+  logic [17:0] forward_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_taken_q <= 1'b0;
+      forward_last_q <= '0;
+    end else if (arr_load) begin
+      forward_taken_q <= 1'b0;
+    end else if (arr_adv && cj_active_q) begin
+      forward_taken_q <= 1'b1;
+      forward_last_q <= cj_step_q;
+    end
+  end
+
+  // the result step of a held tiled job is a step its forward pass took
+  walk_on_forward_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_walk |->
+      forward_taken_q && {1'b0, tb_bwd_step} <= forward_last_q);
 
   // test plan covers
   start_held_by_store :

@@ -4,7 +4,10 @@ bind cln_band cln_band_checker #(
     .NUM_CELLS(NUM_CELLS),
     .ROW_W    (ROW_W),
     .RES_DEPTH(RES_DEPTH)
-) u_checker (.*);
+) u_checker (
+    .*,
+    .bwd_state_q(u_backward.bwd_state_q)
+);
 
 bind cln_band_step cln_band_step_checker #(.NUM_CELLS(NUM_CELLS)) u_checker (.*);
 
