@@ -384,14 +384,14 @@ module cln_band_rows_formal #(
       assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) ||
               (u_band.nj_width_q >= 7'd1 && 32'(u_band.nj_width_q) <= NUM_CELLS));
 
-      // the dispatcher refuses a descriptor of query length 0 with BAD_LENGTH
+      // checked by lengths_above_zero of the band checker
       assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) || u_band.nj_qlen_q != 16'd0);
 
       // checked by done_for_load and load_data of the checkpoint store checker
       assume (!ckpt_load_done || load_open_q);
       assume (!ckpt_load_done || (load_i0 == saved_i0_q[load_idx_q] && load_next_i0 == saved_next_i0_q[load_idx_q]));
 
-      // the walk starts on a step that the forward pass took, which no proof covers yet
+      // checked by walk_on_forward_step of the band checker
       assume (!(bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_walk) ||
               (fwd_adv_q && {1'b0, tb_bwd_step} <= fwd_step_q));
 
