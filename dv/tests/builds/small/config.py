@@ -6,11 +6,12 @@ SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 1, "NUM_CELLS": 16}
 DEFINES = {}
 TEST_MODULE = ("test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,"
-               "test_park_tiles,test_coverage_gaps")
+               "test_park_tiles,test_coverage_gaps,test_window_chunks")
 # top-level tests that pass unchanged at one engine of 16 cells, for the mutant rows that run on this top
 TESTCASES = [
     "test_random_global",
     "test_fetch_ahead",
+    "test_chunked_sequences",
     "test_idle_queue_reset",
     "test_lite_split_write",
     "test_queue_reset",
