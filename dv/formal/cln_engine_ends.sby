@@ -8,6 +8,7 @@ prove: depth 22
 cover: mode cover
 cover: depth 24
 timeout 900
+vcd_sim on
 
 [engines]
 prove: smtbmc --nopresat bitwuzla

@@ -8,6 +8,7 @@ prove: depth 3
 cover: mode cover
 cover: depth 20
 timeout 300
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla

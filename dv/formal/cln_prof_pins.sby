@@ -7,6 +7,7 @@ prove: mode prove
 cover: mode cover
 cover: depth 40
 timeout 300
+vcd_sim on
 
 [engines]
 prove: abc pdr

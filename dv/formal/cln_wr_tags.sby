@@ -8,10 +8,11 @@ prove: depth 4
 cover: mode cover
 cover: depth 20
 timeout 300
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 prove: read_slang -I. cln_fifo.v cln_wr_lane.v cln_wr.v cln_wr_formal.sv --top cln_wr_formal
