@@ -94,11 +94,9 @@ squash, an intake after a payload write, the last beat of a query and of a targe
 query, a read of the job behind the running one, an engine result taken, a result after CIGAR words, a result
 of a killed job and a hand-back after a result), which shows that the assumptions leave the properties
 something to check. ``make formal`` runs the proof and the cover task of every harness, three tasks at a time
-(``FORMAL_JOBS``), and fails when any of them fails, errors, stays undecided, leaves a cover unreached or
-passes its time limit. The limit is 300 s, and 900 s for the engine tasks, whose run time grows most with the
-load of the machine. On the shared 8-core build machine at a load average of 30 to 55 the target took 824 s.
-The engine proof took 821 s of it, the engine cover task 354 s and the writer's cover task 299 s. The runs and
-their logs are kept in ``build/formal``.
+(``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays undecided,
+leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are kept in
+``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -287,6 +285,116 @@ Assumptions
        beat. The park input, the kill marks, the ready inputs, the job fields and all response data are
        free. The cover task alone also fixes the job addresses and offsets at 0 and the sequences to
        two-bit DNA without reverse complement.
+
+Run time
+~~~~~~~~
+
+Every task has a limit in wall-clock time, which only guards against a hang. The wall-clock time of a task
+grows with the load of the machine, while the processor time that sby reports changes much less, so the
+table gives both. Each figure comes from one run of ``make formal-<proof>_<task>`` on the shared 8-core build
+machine, one task at a time, with the other work on the machine at a load average of 16 to 36 for the
+earlier setup and 10 to 15 for the current one. In the last CI run, at a load average of 30 to 55 and three
+tasks at a time, the target took 824 s, the engine proof 821 s, the engine cover task 354 s and the writer's
+cover task 299 s. With the current setup ``make formal`` took 353 s at a load average of about 30, and the
+engine proof 352 s of it (302 s of processor time).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 11 11 11 11
+
+   * - task
+     - engine
+     - limit (s)
+     - earlier wall (s)
+     - earlier processor (s)
+     - wall (s)
+     - processor (s)
+   * - ``cln_engine_ends_prove``
+     - ``smtbmc --nopresat bitwuzla``
+     - 900
+     - 215
+     - 213
+     - 242
+     - 242
+   * - ``cln_engine_ends_cover``
+     - ``smtbmc yices``
+     - 900
+     - 86
+     - 83
+     - 69
+     - 72
+   * - ``cln_disp_tags_prove``
+     - ``smtbmc yices``
+     - 300
+     - 36
+     - 35
+     - 39
+     - 38
+   * - ``cln_disp_tags_cover``
+     - ``smtbmc yices``
+     - 300
+     - 36
+     - 34
+     - 36
+     - 34
+   * - ``cln_wr_tags_prove``
+     - ``smtbmc bitwuzla``
+     - 300
+     - 49
+     - 47
+     - 46
+     - 45
+   * - ``cln_wr_tags_cover``
+     - ``smtbmc yices``
+     - 300
+     - 76
+     - 72
+     - 4
+     - 3
+   * - ``cln_prof_pins_prove``
+     - ``abc pdr``
+     - 300
+     - 8
+     - 6
+     - 6
+     - 5
+   * - ``cln_prof_pins_cover``
+     - ``smtbmc yices``
+     - 300
+     - 2
+     - 1
+     - 2
+     - 1
+   * - ``cln_fetch_reads_prove``
+     - ``smtbmc bitwuzla``
+     - 300
+     - 9
+     - 8
+     - 6
+     - 5
+   * - ``cln_fetch_reads_cover``
+     - ``smtbmc yices``
+     - 300
+     - 2
+     - 1
+     - 1
+     - 0
+
+The solver writes a cover trace only as a Yosys witness, and ``yosys sim`` turns the witness into the VCD
+file (``vcd_sim on``). Reading every signal of a long trace back from bitwuzla took most of the writer's
+cover task, and the task now runs on yices, which reaches its three covers in 4 s of processor time. The
+earlier setup ran the writer's cover task on bitwuzla and wrote the VCD files from the solver.
+
+The engine proof is unchanged and is the one task that a loaded machine can still push past its limit.
+In four runs alone it took 213 to 278 s of processor time and 215 to 473 s of wall-clock time, the longer
+times at a load average of 30 to 48. Bitwuzla without the presat check is the fastest engine found for it.
+Yices, boolector, btormc and ``abc bmc3`` were 2 to 14 times slower by step 15, and bitwuzla with
+``--syn``, ``--stbv``, a lower rewrite level, no skeleton preprocessing or without incremental solving
+gained nothing or failed. Cutting the sequence beats, the table rows, the checkpoint staging register and
+the score registers of the termination unit did not shorten it measurably. Most of its time goes to the last
+four steps and to the assertions that results, hand-backs and CIGAR words name a held tag. The other tasks
+keep their engines. Bitwuzla was slower on the dispatcher tasks and yices on the writer's proof, and
+``abc pdr`` stops on the undefined bits of their models.
 
 Bound checkers
 --------------

@@ -9,14 +9,13 @@ def related(rng, length, rate=0.05):
 
 @testcase(cycles=150_000)
 async def test_chunked_sequences(env):
-    # the band fits the top's own engines, so the jobs reach the array on a reduced top too
+    # a band wider than the engine is rejected at commit, and its jobs would end before any read
     rng = env.rng
     host = Host(env)
     await host.commit(0, dna_profile(band_width=env.num_cells))
     await host.setup_queue(0, sq_log2=4, cq_log2=4)
 
-    # three jobs per engine, every sequence over two to four window chunks, both encodings and both
-    # query directions, all rung at once so the next job's chunks arrive while the window still reads
+    # sequences of two to four window chunks, rung at once so the next job's chunks arrive early
     jobs = []
     for index in range(3 * env.num_engines):
         query, target = related(rng, rng.randint(1100, 1600))
