@@ -113,14 +113,26 @@ def guarded_wrapper(miter, register, guard, value):
             ",\n".join(connected) + "\n  );\nendmodule\n")
 
 
-def prove_induction(row, folder, module, register, guard, depth, overrides):
+def cut_ram_sides(row, folder, module, overrides):
+    # every RAM wrapper becomes ports, so its inputs are compared like flops and both sides read the same data
+    others = units(row["file"])
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}; memory; "
+              f"opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+
+
+def prove_induction(row, folder, module, register, guard, depth, overrides, cut_rams=False):
     # k-induction over the two modules with every flop compared, so the proof holds for every cycle after reset
     name, _, value = guard.partition("=")
     others = units(row["file"])
-    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
-              f"hierarchy -top {module}; "
-              f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+    if cut_rams:
+        cut_ram_sides(row, folder, module, overrides)
+    else:
+        for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+            yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+                  f"hierarchy -top {module}; "
+                  f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
           "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
           f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
@@ -144,7 +156,80 @@ def prove_induction(row, folder, module, register, guard, depth, overrides):
     return f"equal except {register} while {guard}, by {depth}-induction"
 
 
-def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=")):
+def evert_flops(netlist_file, top):
+    # each flop becomes an input that gives its state and an output that takes its next state, named after the cell
+    lines = netlist_file.read_text().splitlines()
+    kept = []
+    ports = []
+    links = []
+    clocks = set()
+    cell = None
+    attributes = []
+    for line in lines:
+        words = line.split()
+        if words[:1] == ["attribute"]:
+            attributes.append(line)
+            continue
+        if words[:2] == ["cell", "$dff"]:
+            cell = {"name": words[2]}
+            attributes = []
+            continue
+        kept.extend(attributes)
+        attributes = []
+        if cell is not None:
+            if words[:1] == ["parameter"] and words[1] == "\\WIDTH":
+                cell["width"] = int(words[2])
+            elif words[:1] == ["parameter"] and words[1] == "\\CLK_POLARITY":
+                cell["polarity"] = words[2].lstrip("0")[-1:] or "0"
+            elif words[:1] == ["connect"]:
+                cell[words[1]] = line.split(None, 2)[2]
+            elif words[:1] == ["end"]:
+                # a second clock or a falling edge would make one step of the whole module meaningless
+                clocks.add((cell["\\CLK"], cell.get("polarity", "1")))
+                name = cell["name"].lstrip("\\")
+                ports.append((f"\\state:{name}", f"\\next:{name}", cell["width"]))
+                links.append((cell["\\Q"], f"\\state:{name}"))
+                links.append((f"\\next:{name}", cell["\\D"]))
+                cell = None
+            continue
+        kept.append(line)
+    module = kept.index(f"module \\{top}")
+    close = kept.index("end", module)
+    number = max([int(word) for line in kept[module:close]
+                  for word in re.findall(r"^\s*wire .*(?:input|output) (\d+) ", line)], default=0)
+    declared = []
+    for state, next_state, width in ports:
+        declared.append(f"  wire width {width} input {number + 1} {state}")
+        declared.append(f"  wire width {width} output {number + 2} {next_state}")
+        number += 2
+    connected = [f"  connect {target} {source}" for target, source in links]
+    kept = kept[:module + 1] + declared + kept[module + 1:close] + connected + kept[close:]
+    netlist_file.write_text("\n".join(kept) + "\n")
+    if len(clocks) > 1 or any(polarity != "1" for _, polarity in clocks):
+        return "the flops do not share one rising clock edge"
+    return None
+
+
+def prove_step(row, folder, module, overrides):
+    # both sides take the same state and inputs, so equal next state and outputs give equal behaviour from reset on
+    cut_ram_sides(row, folder, module, overrides)
+    for side in ("gold", "gate"):
+        yosys(folder, f"{side}_flops.log", f"read_rtlil {folder / side}.il; async2sync; dffunmap; opt_clean; "
+              f"write_rtlil {folder / side}_flops.il")
+        problem = evert_flops(folder / f"{side}_flops.il", side)
+        if problem:
+            return f"not proved, {problem}"
+    yosys(folder, "miter.log", f"read_rtlil {folder / 'gold_flops.il'}; read_rtlil {folder / 'gate_flops.il'}; "
+          "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
+          "miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; opt; "
+          f"stat; write_smt2 -wires {folder / 'miter.smt2'}")
+    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", "1", "miter.smt2"], cwd=folder,
+                            capture_output=True, text=True, preexec_fn=limit_memory)
+    (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
+    return "next state and outputs equal" if result.returncode == 0 else "not proved"
+
+
+def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), cut_rams=False, step=False):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -156,8 +241,10 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
         return prove_after_reset(row, folder, module, after_reset, overrides)
+    if step:
+        return prove_step(row, folder, module, overrides)
     if induction is not None:
-        return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides)
+        return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides, cut_rams)
     others = units(row["file"])
     netlist(module, ROOT / row["file"], "gold", others, folder, overrides)
     netlist(module, folder / row["file"], "gate", others, folder, overrides)
@@ -188,13 +275,22 @@ def main():
     parser.add_argument("--unread", nargs=2, default=(None, "="), metavar=("REGISTER", "FLOP=VALUE"),
                         help="with --induction, let the register differ while the flop holds the value, as a reset "
                         "value that is never read does")
+    parser.add_argument("--cut-rams", action="store_true",
+                        help="with --induction, cut the RAM wrappers out, comparing their inputs and giving both "
+                        "sides the same free read data, instead of modelling their arrays as flops")
+    parser.add_argument("--step", action="store_true",
+                        help="instead prove that from the same state and inputs the two modules reach the same next "
+                        "state and outputs, with the RAM wrappers cut out as --cut-rams does")
     args = parser.parse_args()
+    if args.cut_rams and args.induction is None:
+        parser.error("--cut-rams needs --induction")
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread)
+    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread, args.cut_rams,
+                            args.step)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
