@@ -118,8 +118,8 @@ def cut_ram_sides(row, folder, module, overrides):
     others = units(row["file"])
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
         yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
-              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}; memory; "
-              f"opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}/t:cln_ram*; "
+              f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
 
 
 def prove_induction(row, folder, module, register, guard, depth, overrides, cut_rams=False):
@@ -156,6 +156,11 @@ def prove_induction(row, folder, module, register, guard, depth, overrides, cut_
     return f"equal except {register} while {guard}, by {depth}-induction"
 
 
+def flop_name(cell):
+    # hierarchical flop name without the markers that read_slang and flatten add
+    return cell.replace("$flatten", "").replace("$driver$", "").replace("\\", "")
+
+
 def evert_flops(netlist_file, top):
     # each flop becomes an input that gives its state and an output that takes its next state, named after the cell
     lines = netlist_file.read_text().splitlines()
@@ -186,7 +191,7 @@ def evert_flops(netlist_file, top):
             elif words[:1] == ["end"]:
                 # a second clock or a falling edge would make one step of the whole module meaningless
                 clocks.add((cell["\\CLK"], cell.get("polarity", "1")))
-                name = cell["name"].lstrip("\\")
+                name = flop_name(cell["name"])
                 ports.append((f"\\state:{name}", f"\\next:{name}", cell["width"]))
                 links.append((cell["\\Q"], f"\\state:{name}"))
                 links.append((f"\\next:{name}", cell["\\D"]))
@@ -202,6 +207,8 @@ def evert_flops(netlist_file, top):
         declared.append(f"  wire width {width} input {number + 1} {state}")
         declared.append(f"  wire width {width} output {number + 2} {next_state}")
         number += 2
+    if len({state for state, _, _ in ports}) != len(ports):
+        return "two flops have the same name"
     connected = [f"  connect {target} {source}" for target, source in links]
     kept = kept[:module + 1] + declared + kept[module + 1:close] + connected + kept[close:]
     netlist_file.write_text("\n".join(kept) + "\n")
@@ -219,6 +226,8 @@ def prove_step(row, folder, module, overrides):
         problem = evert_flops(folder / f"{side}_flops.il", side)
         if problem:
             return f"not proved, {problem}"
+    if sorted(module_ports(folder / "gold_flops.il", "gold")) != sorted(module_ports(folder / "gate_flops.il", "gate")):
+        return "not proved, the two sides have different flops or ports"
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold_flops.il'}; read_rtlil {folder / 'gate_flops.il'}; "
           "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
           "miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; opt; "
@@ -229,7 +238,119 @@ def prove_step(row, folder, module, overrides):
     return "next state and outputs equal" if result.returncode == 0 else "not proved"
 
 
-def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), cut_rams=False, step=False):
+def module_ports(netlist_file, top):
+    lines = netlist_file.read_text().splitlines()
+    start = lines.index(f"module \\{top}")
+    ports = []
+    for line in lines[start:lines.index("end", start)]:
+        found = re.match(r"\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$", line)
+        if found:
+            ports.append((found.group(3), found.group(2), int(found.group(1) or 1)))
+    return ports
+
+
+def flops_named(flops, name):
+    return [flop for flop in flops if flop == name or flop.endswith("." + name)]
+
+
+def guard_terms(guard, flops, side):
+    # each term names one or more flops by their last name, and every one of them must equal a value or a flop
+    terms = []
+    for term in guard.split(","):
+        name, _, value = term.partition("=")
+        matched = flops_named(flops, name)
+        if not matched or not value:
+            return None
+        if value.isdigit():
+            other = value
+        elif len(flops_named(flops, value)) == 1:
+            other = escaped(side + flops_named(flops, value)[0])
+        else:
+            return None
+        terms += [f"({escaped(side + flop)} == {other})" for flop in matched]
+    return " && ".join(terms)
+
+
+def same_bits(first, second):
+    # one compare of two concatenations, because a long chain of terms overflows the Verilog frontend
+    return f"{{{', '.join(escaped(name) for name in first)}}} == {{{', '.join(escaped(name) for name in second)}}}"
+
+
+def unread_wrapper(ports, register, guard):
+    # the register keeps its own state on each side, and may differ only while the guard holds on the shared state
+    flops = [name[len("state:"):] for name, kind, _ in ports if name.startswith("state:")]
+    split = flops_named(flops, register)
+    now = guard_terms(guard, flops, "state:")
+    after = guard_terms(guard, flops, "gold.next:")
+    if not split or now is None or ("rst_n", "input", 1) not in ports:
+        return None
+    if any(flops_named(split, term.partition("=")[0]) for term in guard.split(",")):
+        return None
+    inputs = [(name, width) for name, kind, width in ports if kind == "input"]
+    inputs += [("gate.state:" + flop, width) for name, kind, width in ports for flop in split
+               if name == "state:" + flop]
+    outputs = [(name, width) for name, kind, width in ports if kind == "output"]
+    lines = ["module wrapper ("]
+    lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in inputs))
+    lines.append(");")
+    for side in ("gold", "gate"):
+        lines += [f"  wire [{width - 1}:0] {escaped(side + '.' + name)};" for name, width in outputs]
+    for side in ("gold", "gate"):
+        connected = []
+        for name, kind, _ in ports:
+            if kind == "output":
+                signal = escaped(side + "." + name)
+            elif side == "gate" and name[len("state:"):] in split:
+                signal = escaped("gate." + name)
+            else:
+                signal = escaped(name)
+            connected.append(f"      .{escaped(name)}({signal})")
+        lines.append(f"  {side} u_{side} (\n" + ",\n".join(connected) + "\n  );")
+    kept = [name for name, _ in outputs if name[len("next:"):] not in split]
+    same_now = same_bits(["state:" + flop for flop in split], ["gate.state:" + flop for flop in split])
+    same_after = same_bits(["gold.next:" + flop for flop in split], ["gate.next:" + flop for flop in split])
+    same_kept = same_bits(["gold." + name for name in kept], ["gate." + name for name in kept])
+    lines.append("  always @* begin")
+    # a cycle in reset starts from any state, so power-up values are covered too
+    lines.append(f"    assume (!{escaped('rst_n')} || ({same_now}) || ({now}));")
+    lines.append(f"    assert ({same_kept});")
+    lines.append(f"    assert (({same_after}) || ({after}));")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove_step_unread(row, folder, module, register, guard, overrides):
+    # the shared state must hold the register equal or the guard, and one step must keep it so
+    cut_ram_sides(row, folder, module, overrides)
+    for side in ("gold", "gate"):
+        # undefined bits become 0 on both sides, or the solver would choose them for each side on its own
+        yosys(folder, f"{side}_flops.log", f"read_rtlil {folder / side}.il; async2sync; dffunmap; "
+              f"setundef -undriven -zero; opt_clean; write_rtlil {folder / side}_flops.il")
+        problem = evert_flops(folder / f"{side}_flops.il", side)
+        if problem:
+            return f"not proved, {problem}"
+    ports = module_ports(folder / "gold_flops.il", "gold")
+    if sorted(ports) != sorted(module_ports(folder / "gate_flops.il", "gate")):
+        return "not proved, the two sides have different flops or ports"
+    text = unread_wrapper(ports, register, guard)
+    if text is None:
+        return f"not proved, no rst_n input, or no flop matches {register} or a term of {guard}"
+    (folder / "wrapper.sv").write_text(text)
+    yosys(folder, "wrapper.log", f"read_rtlil {folder / 'gold_flops.il'}; read_rtlil {folder / 'gate_flops.il'}; "
+          "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
+          f"read_verilog -formal {folder / 'wrapper.sv'}; hierarchy -top wrapper; proc; flatten; async2sync; opt; "
+          f"stat; write_smt2 -wires {folder / 'wrapper.smt2'}")
+    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", "1", "--dump-vcd", "trace.vcd", "wrapper.smt2"],
+                            cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+    (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
+    if result.returncode != 0:
+        return "not proved"
+    return f"next state and outputs equal, except {register} while {guard}"
+
+
+def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), cut_rams=False, step=False,
+          top=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -241,8 +362,10 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
         return prove_after_reset(row, folder, module, after_reset, overrides)
+    if step and unread[0]:
+        return prove_step_unread(row, folder, top or module, unread[0], unread[1], overrides)
     if step:
-        return prove_step(row, folder, module, overrides)
+        return prove_step(row, folder, top or module, overrides)
     if induction is not None:
         return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides, cut_rams)
     others = units(row["file"])
@@ -281,6 +404,9 @@ def main():
     parser.add_argument("--step", action="store_true",
                         help="instead prove that from the same state and inputs the two modules reach the same next "
                         "state and outputs, with the RAM wrappers cut out as --cut-rams does")
+    parser.add_argument("--top", metavar="MODULE",
+                        help="with --step, compare this module, which holds the changed one, instead of the "
+                        "changed one")
     args = parser.parse_args()
     if args.cut_rams and args.induction is None:
         parser.error("--cut-rams needs --induction")
@@ -290,7 +416,7 @@ def main():
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
     outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread, args.cut_rams,
-                            args.step)
+                            args.step, args.top)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
