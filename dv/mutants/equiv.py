@@ -250,7 +250,9 @@ def module_ports(netlist_file, top):
 
 
 def flops_named(flops, name):
-    return [flop for flop in flops if flop == name or flop.endswith("." + name)]
+    # a name matches every flop with that last name, and every bit that read_slang keeps as a flop of its own
+    bases = {flop: re.sub(r"\[\d+:\d+\]$", "", flop) for flop in flops}
+    return [flop for flop in flops if bases[flop] == name or bases[flop].endswith("." + name)]
 
 
 def guard_terms(guard, flops, side):
