@@ -113,26 +113,14 @@ def guarded_wrapper(miter, register, guard, value):
             ",\n".join(connected) + "\n  );\nendmodule\n")
 
 
-def cut_ram_sides(row, folder, module, overrides):
-    # every RAM wrapper becomes ports, so its inputs are compared like flops and both sides read the same data
-    others = units(row["file"])
-    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
-              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}/t:cln_ram*; "
-              f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
-
-
-def prove_induction(row, folder, module, register, guard, depth, overrides, cut_rams=False):
+def prove_induction(row, folder, module, register, guard, depth, overrides):
     # k-induction over the two modules with every flop compared, so the proof holds for every cycle after reset
     name, _, value = guard.partition("=")
     others = units(row["file"])
-    if cut_rams:
-        cut_ram_sides(row, folder, module, overrides)
-    else:
-        for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-            yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
-                  f"hierarchy -top {module}; "
-                  f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; "
+              f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
           "expose -dff -shared gold gate; miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter; "
           f"hierarchy -top miter; write_rtlil {folder / 'miter.il'}")
@@ -154,6 +142,15 @@ def prove_induction(row, folder, module, register, guard, depth, overrides, cut_
     if register is None:
         return f"equal by {depth}-induction"
     return f"equal except {register} while {guard}, by {depth}-induction"
+
+
+def cut_ram_sides(row, folder, module, overrides):
+    # every RAM wrapper becomes ports, so its inputs are compared like flops and both sides read the same data
+    others = units(row["file"])
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}/t:cln_ram*; "
+              f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
 
 
 def flop_name(cell):
@@ -351,8 +348,7 @@ def prove_step_unread(row, folder, module, register, guard, overrides):
     return f"next state and outputs equal, except {register} while {guard}"
 
 
-def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), cut_rams=False, step=False,
-          top=None):
+def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), step=False, top=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -369,7 +365,7 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     if step:
         return prove_step(row, folder, top or module, overrides)
     if induction is not None:
-        return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides, cut_rams)
+        return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides)
     others = units(row["file"])
     netlist(module, ROOT / row["file"], "gold", others, folder, overrides)
     netlist(module, folder / row["file"], "gate", others, folder, overrides)
@@ -400,25 +396,20 @@ def main():
     parser.add_argument("--unread", nargs=2, default=(None, "="), metavar=("REGISTER", "FLOP=VALUE"),
                         help="with --induction, let the register differ while the flop holds the value, as a reset "
                         "value that is never read does")
-    parser.add_argument("--cut-rams", action="store_true",
-                        help="with --induction, cut the RAM wrappers out, comparing their inputs and giving both "
-                        "sides the same free read data, instead of modelling their arrays as flops")
     parser.add_argument("--step", action="store_true",
                         help="instead prove that from the same state and inputs the two modules reach the same next "
-                        "state and outputs, with the RAM wrappers cut out as --cut-rams does")
+                        "state and outputs, with the RAM wrappers cut out and their read data shared")
     parser.add_argument("--top", metavar="MODULE",
                         help="with --step, compare this module, which holds the changed one, instead of the "
                         "changed one")
     args = parser.parse_args()
-    if args.cut_rams and args.induction is None:
-        parser.error("--cut-rams needs --induction")
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread, args.cut_rams,
-                            args.step, args.top)
+    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread, args.step,
+                            args.top)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
