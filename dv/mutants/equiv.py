@@ -219,8 +219,212 @@ def prove_induction_assumed(row, folder, module, assumption, depth, overrides):
     return f"equal while {assumption}, by {depth}-induction"
 
 
+def cut_ram_sides(row, folder, module, overrides):
+    # every RAM wrapper becomes ports, so its inputs are compared like flops and both sides read the same data
+    others = units(row["file"])
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}/t:cln_ram*; "
+              f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
+
+
+def flop_name(cell):
+    # hierarchical flop name without the markers that read_slang and flatten add
+    return cell.replace("$flatten", "").replace("$driver$", "").replace("\\", "")
+
+
+def evert_flops(netlist_file, top):
+    # each flop becomes an input that gives its state and an output that takes its next state, named after the cell
+    lines = netlist_file.read_text().splitlines()
+    kept = []
+    ports = []
+    links = []
+    clocks = set()
+    cell = None
+    attributes = []
+    for line in lines:
+        words = line.split()
+        if words[:1] == ["attribute"]:
+            attributes.append(line)
+            continue
+        if words[:2] == ["cell", "$dff"]:
+            cell = {"name": words[2]}
+            attributes = []
+            continue
+        kept.extend(attributes)
+        attributes = []
+        if cell is not None:
+            if words[:1] == ["parameter"] and words[1] == "\\WIDTH":
+                cell["width"] = int(words[2])
+            elif words[:1] == ["parameter"] and words[1] == "\\CLK_POLARITY":
+                cell["polarity"] = words[2].lstrip("0")[-1:] or "0"
+            elif words[:1] == ["connect"]:
+                cell[words[1]] = line.split(None, 2)[2]
+            elif words[:1] == ["end"]:
+                # a second clock or a falling edge would make one step of the whole module meaningless
+                clocks.add((cell["\\CLK"], cell.get("polarity", "1")))
+                name = flop_name(cell["name"])
+                ports.append((f"\\state:{name}", f"\\next:{name}", cell["width"]))
+                links.append((cell["\\Q"], f"\\state:{name}"))
+                links.append((f"\\next:{name}", cell["\\D"]))
+                cell = None
+            continue
+        kept.append(line)
+    module = kept.index(f"module \\{top}")
+    close = kept.index("end", module)
+    number = max([int(word) for line in kept[module:close]
+                  for word in re.findall(r"^\s*wire .*(?:input|output) (\d+) ", line)], default=0)
+    declared = []
+    for state, next_state, width in ports:
+        declared.append(f"  wire width {width} input {number + 1} {state}")
+        declared.append(f"  wire width {width} output {number + 2} {next_state}")
+        number += 2
+    if len({state for state, _, _ in ports}) != len(ports):
+        return "two flops have the same name"
+    connected = [f"  connect {target} {source}" for target, source in links]
+    kept = kept[:module + 1] + declared + kept[module + 1:close] + connected + kept[close:]
+    netlist_file.write_text("\n".join(kept) + "\n")
+    if len(clocks) > 1 or any(polarity != "1" for _, polarity in clocks):
+        return "the flops do not share one rising clock edge"
+    return None
+
+
+def prove_step(row, folder, module, overrides):
+    # both sides take the same state and inputs, so equal next state and outputs give equal behaviour from reset on
+    cut_ram_sides(row, folder, module, overrides)
+    for side in ("gold", "gate"):
+        yosys(folder, f"{side}_flops.log", f"read_rtlil {folder / side}.il; async2sync; dffunmap; opt_clean; "
+              f"write_rtlil {folder / side}_flops.il")
+        problem = evert_flops(folder / f"{side}_flops.il", side)
+        if problem:
+            return f"not proved, {problem}"
+    if sorted(module_ports(folder / "gold_flops.il", "gold")) != sorted(module_ports(folder / "gate_flops.il", "gate")):
+        return "not proved, the two sides have different flops or ports"
+    yosys(folder, "miter.log", f"read_rtlil {folder / 'gold_flops.il'}; read_rtlil {folder / 'gate_flops.il'}; "
+          "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
+          "miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; opt; "
+          f"stat; write_smt2 -wires {folder / 'miter.smt2'}")
+    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", "1", "miter.smt2"], cwd=folder,
+                            capture_output=True, text=True, preexec_fn=limit_memory)
+    (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
+    return "next state and outputs equal" if result.returncode == 0 else "not proved"
+
+
+def module_ports(netlist_file, top):
+    lines = netlist_file.read_text().splitlines()
+    start = lines.index(f"module \\{top}")
+    ports = []
+    for line in lines[start:lines.index("end", start)]:
+        found = re.match(r"\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$", line)
+        if found:
+            ports.append((found.group(3), found.group(2), int(found.group(1) or 1)))
+    return ports
+
+
+def flops_named(flops, name):
+    # a name matches every flop with that last name, and every bit that read_slang keeps as a flop of its own
+    bases = {flop: re.sub(r"\[\d+:\d+\]$", "", flop) for flop in flops}
+    return [flop for flop in flops if bases[flop] == name or bases[flop].endswith("." + name)]
+
+
+def guard_terms(guard, flops, side):
+    # each term names one or more flops by their last name, and every one of them must equal a value or a flop
+    terms = []
+    for term in guard.split(","):
+        name, _, value = term.partition("=")
+        matched = flops_named(flops, name)
+        if not matched or not value:
+            return None
+        if value.isdigit():
+            other = value
+        elif len(flops_named(flops, value)) == 1:
+            other = escaped(side + flops_named(flops, value)[0])
+        else:
+            return None
+        terms += [f"({escaped(side + flop)} == {other})" for flop in matched]
+    return " && ".join(terms)
+
+
+def same_bits(first, second):
+    # one compare of two concatenations, because a long chain of terms overflows the Verilog frontend
+    return f"{{{', '.join(escaped(name) for name in first)}}} == {{{', '.join(escaped(name) for name in second)}}}"
+
+
+def unread_wrapper(ports, register, guard):
+    # the register keeps its own state on each side, and may differ only while the guard holds on the shared state
+    flops = [name[len("state:"):] for name, kind, _ in ports if name.startswith("state:")]
+    split = flops_named(flops, register)
+    now = guard_terms(guard, flops, "state:")
+    after = guard_terms(guard, flops, "gold.next:")
+    if not split or now is None or ("rst_n", "input", 1) not in ports:
+        return None
+    if any(flops_named(split, term.partition("=")[0]) for term in guard.split(",")):
+        return None
+    inputs = [(name, width) for name, kind, width in ports if kind == "input"]
+    inputs += [("gate.state:" + flop, width) for name, kind, width in ports for flop in split
+               if name == "state:" + flop]
+    outputs = [(name, width) for name, kind, width in ports if kind == "output"]
+    lines = ["module wrapper ("]
+    lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in inputs))
+    lines.append(");")
+    for side in ("gold", "gate"):
+        lines += [f"  wire [{width - 1}:0] {escaped(side + '.' + name)};" for name, width in outputs]
+    for side in ("gold", "gate"):
+        connected = []
+        for name, kind, _ in ports:
+            if kind == "output":
+                signal = escaped(side + "." + name)
+            elif side == "gate" and name[len("state:"):] in split:
+                signal = escaped("gate." + name)
+            else:
+                signal = escaped(name)
+            connected.append(f"      .{escaped(name)}({signal})")
+        lines.append(f"  {side} u_{side} (\n" + ",\n".join(connected) + "\n  );")
+    kept = [name for name, _ in outputs if name[len("next:"):] not in split]
+    same_now = same_bits(["state:" + flop for flop in split], ["gate.state:" + flop for flop in split])
+    same_after = same_bits(["gold.next:" + flop for flop in split], ["gate.next:" + flop for flop in split])
+    same_kept = same_bits(["gold." + name for name in kept], ["gate." + name for name in kept])
+    lines.append("  always @* begin")
+    # a cycle in reset starts from any state, so power-up values are covered too
+    lines.append(f"    assume (!{escaped('rst_n')} || ({same_now}) || ({now}));")
+    lines.append(f"    assert ({same_kept});")
+    lines.append(f"    assert (({same_after}) || ({after}));")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove_step_unread(row, folder, module, register, guard, overrides):
+    # the shared state must hold the register equal or the guard, and one step must keep it so
+    cut_ram_sides(row, folder, module, overrides)
+    for side in ("gold", "gate"):
+        # undefined bits become 0 on both sides, or the solver would choose them for each side on its own
+        yosys(folder, f"{side}_flops.log", f"read_rtlil {folder / side}.il; async2sync; dffunmap; "
+              f"setundef -undriven -zero; opt_clean; write_rtlil {folder / side}_flops.il")
+        problem = evert_flops(folder / f"{side}_flops.il", side)
+        if problem:
+            return f"not proved, {problem}"
+    ports = module_ports(folder / "gold_flops.il", "gold")
+    if sorted(ports) != sorted(module_ports(folder / "gate_flops.il", "gate")):
+        return "not proved, the two sides have different flops or ports"
+    text = unread_wrapper(ports, register, guard)
+    if text is None:
+        return f"not proved, no rst_n input, or no flop matches {register} or a term of {guard}"
+    (folder / "wrapper.sv").write_text(text)
+    yosys(folder, "wrapper.log", f"read_rtlil {folder / 'gold_flops.il'}; read_rtlil {folder / 'gate_flops.il'}; "
+          "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
+          f"read_verilog -formal {folder / 'wrapper.sv'}; hierarchy -top wrapper; proc; flatten; async2sync; opt; "
+          f"stat; write_smt2 -wires {folder / 'wrapper.smt2'}")
+    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", "1", "--dump-vcd", "trace.vcd", "wrapper.smt2"],
+                            cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+    (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
+    if result.returncode != 0:
+        return "not proved"
+    return f"next state and outputs equal, except {register} while {guard}"
+
+
 def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False,
-          assumption=None):
+          assumption=None, step=False, top=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -236,6 +440,10 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
         return prove_induction_assumed(row, folder, module, assumption, induction, overrides)
     if induction is not None and ram_ports:
         return prove_induction_ram_ports(row, folder, module, unread[0], unread[1], induction, overrides)
+    if step and unread[0]:
+        return prove_step_unread(row, folder, top or module, unread[0], unread[1], overrides)
+    if step:
+        return prove_step(row, folder, top or module, overrides)
     if induction is not None:
         return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides)
     others = units(row["file"])
@@ -273,6 +481,12 @@ def main():
     parser.add_argument("--assume", metavar="EXPRESSION",
                         help="with --induction, compare the two modules only while this Verilog expression over "
                         "gold_FLOP and in_INPUT names holds, an assertion of another proof")
+    parser.add_argument("--step", action="store_true",
+                        help="instead prove that from the same state and inputs the two modules reach the same next "
+                        "state and outputs, with the RAM wrappers cut out and their read data shared")
+    parser.add_argument("--top", metavar="MODULE",
+                        help="with --step, compare this module, which holds the changed one, instead of the "
+                        "changed one")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
@@ -280,7 +494,7 @@ def main():
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
     outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
-                             args.ram_ports, args.assume)
+                            args.ram_ports, args.assume, args.step, args.top)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
