@@ -150,6 +150,13 @@ leaves a cover unreached or passes its time limit (see `Run time`_). The runs an
        without the first mark carries the tag of the last word taken, a job sends at most one first word,
        and its words end before its result is offered.
      - bounded (``smtbmc bitwuzla``, depth 22)
+   * - ``cln_band_rows``
+     - ``cln_band``
+     - Every checkpoint that the band saves, and every checkpoint that it restores for the backward pass,
+       has its top row and the top row of its next step above the last query row. The band harness keeps
+       its own copy of every saved entry and asserts the step counter, the tile being walked and the
+       entries that a load may read against it.
+     - k-induction (``smtbmc bitwuzla``, depth 4) at 64 cells, unbounded. The cover task runs at 8 cells.
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
 The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
@@ -285,6 +292,14 @@ Assumptions
        beat. The park input, the kill marks, the ready inputs, the job fields and all response data are
        free. The cover task alone also fixes the job addresses and offsets at 0 and the sequences to
        two-bit DNA without reverse complement.
+   * - ``cln_band_rows``
+     - A job that the band takes and does not refuse has a band width of 1 to the number of cells and a
+       query length above 0. A checkpoint load is answered only while the band waits for one, with the
+       entry that the band saved at that index. The traceback unit starts a walk only on a step that the
+       forward pass of the job has taken. The first rule is asserted by ``width_in_range``, the second
+       and the last by ``lengths_above_zero`` and ``walk_on_forward_step`` of ``cln_band_checker``, and
+       the load rules by ``done_for_load`` and ``load_data`` of ``cln_ckpt_checker``, all in simulation
+       only.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
