@@ -296,10 +296,10 @@ Assumptions
      - A job that the band takes and does not refuse has a band width of 1 to the number of cells and a
        query length above 0. A checkpoint load is answered only while the band waits for one, with the
        entry that the band saved at that index. The traceback unit starts a walk only on a step that the
-       forward pass of the job has taken. The first rule is asserted by ``width_in_range``, the second
-       and the last by ``lengths_above_zero`` and ``walk_on_forward_step`` of ``cln_band_checker``, and
-       the load rules by ``done_for_load`` and ``load_data`` of ``cln_ckpt_checker``, all in simulation
-       only.
+       forward pass of the job has taken. In simulation ``cln_band_checker`` asserts the width
+       (``width_in_range``), the query length (``lengths_above_zero``) and the start of the walk
+       (``walk_on_forward_step``), and ``cln_ckpt_checker`` the load rules (``done_for_load``,
+       ``load_data``). No proof covers them.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
