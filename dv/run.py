@@ -28,7 +28,7 @@ PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
 # line coverage counts every branch arm as its own point, toggle coverage is left out to keep the top small
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 TESTCASES = []
-OPTIONS = {"coverage": False, "jobs": 1}
+OPTIONS = {"coverage": False, "jobs": 1, "build": True, "test": True}
 
 
 def discover():
@@ -154,21 +154,27 @@ def run_suite(name, path):
         filelist_args += ["-f", str(ROOT / filelist)]
 
     sim = cocotb_runner.get_runner("verilator")
-    try:
-        sim.build(
-            sources=[ROOT / source for source in config.SOURCES],
-            hdl_toplevel=config.TOPLEVEL,
-            parameters=config.PARAMETERS,
-            defines=config.DEFINES,
-            build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []) + filelist_args +
-            list(getattr(config, "BUILD_ARGS", [])),
-            build_dir=build_dir,
-            cwd=ROOT,
-            log_file=build_dir / "build.log",
-        )
-    except (RuntimeError, SystemExit, ValueError) as error:
-        print(f"{name}: build failed ({error}), see {build_dir / 'build.log'}")
+    if OPTIONS["build"]:
+        try:
+            sim.build(
+                sources=[ROOT / source for source in config.SOURCES],
+                hdl_toplevel=config.TOPLEVEL,
+                parameters=config.PARAMETERS,
+                defines=config.DEFINES,
+                build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []) + filelist_args +
+                list(getattr(config, "BUILD_ARGS", [])),
+                build_dir=build_dir,
+                cwd=ROOT,
+                log_file=build_dir / "build.log",
+            )
+        except (RuntimeError, SystemExit, ValueError) as error:
+            print(f"{name}: build failed ({error}), see {build_dir / 'build.log'}")
+            return "build"
+    elif not (build_dir / config.TOPLEVEL).is_file():
+        print(f"{name}: no simulator in {build_dir}, run the build first")
         return "build"
+    if not OPTIONS["test"]:
+        return "built"
 
     # cocotb reads the simulator prefix from the environment
     os.environ["SIM_CMD_PREFIX"] = f"timeout {getattr(config, 'TIMEOUT_S', DEFAULT_TIMEOUT_S)}"
@@ -235,11 +241,16 @@ def main():
     parser.add_argument("--testcase", action="append", default=[])
     parser.add_argument("--coverage", action="store_true",
                         help="build in build/cov with coverage and write build/cov/<suite>/coverage*.dat")
+    stages = parser.add_mutually_exclusive_group()
+    stages.add_argument("--build-only", action="store_true", help="build the selected suites and run no test")
+    stages.add_argument("--no-build", action="store_true", help="run the tests on the simulator built before")
     args = parser.parse_args()
     TESTCASES[:] = args.testcase
     use_compiler_cache()
     OPTIONS["coverage"] = args.coverage
     OPTIONS["jobs"] = args.jobs
+    OPTIONS["build"] = not args.no_build
+    OPTIONS["test"] = not args.build_only
 
     suites = discover()
     if args.list:
@@ -262,6 +273,9 @@ def main():
     no_results = False
     for name in selected:
         outcome = run_suite(name, suites[name])
+        if outcome == "built":
+            lines.append(f"BUILT  {name}")
+            continue
         if outcome == "build":
             build_failed = True
             counts["FAIL"] += 1
@@ -283,6 +297,9 @@ def main():
             lines.append(f"{status:<6} {name}.{test}")
 
     print("\n".join(lines))
+    if not OPTIONS["test"]:
+        print(f"{len(selected) - counts['FAIL']} of {len(selected)} suites built")
+        return 2 if build_failed else 0
     if counts["XFAIL"] or counts["XPASS"]:
         print(f"known issues: {counts['XFAIL']} still failing, {counts['XPASS']} now passing")
     passed = counts["PASS"] + counts["XPASS"]

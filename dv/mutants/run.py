@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import heapq
 import importlib.util
+import itertools
 import os
 import shutil
 import subprocess
@@ -34,6 +36,7 @@ def load_module(name, path):
 
 
 COVERAGE_SUITES = set(load_module("coverage_run", ROOT / "dv/coverage/run.py").SUITES)
+RUNNER = load_module("dv_run", ROOT / "dv/run.py")
 
 
 def load_rows(path):
@@ -42,14 +45,25 @@ def load_rows(path):
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def suite_config(suite):
+def suite_path(suite):
     if suite == "tests":
-        path = ROOT / "dv/tests/config.py"
-    elif suite.startswith("tests_"):
-        path = ROOT / "dv/tests/builds" / suite[len("tests_"):] / "config.py"
-    else:
-        path = ROOT / "dv/units" / suite / "config.py"
+        return ROOT / "dv/tests/config.py"
+    if suite.startswith("tests_"):
+        return ROOT / "dv/tests/builds" / suite[len("tests_"):] / "config.py"
+    return ROOT / "dv/units" / suite / "config.py"
+
+
+def suite_config(suite):
+    path = suite_path(suite)
     return load_module(f"config_{suite}", path) if path.is_file() else None
+
+
+def watchdog_budgets(suite, config):
+    # the top-level tests carry a cycle watchdog, which orders the runs, the longest first; a unit testbench
+    # has none and its runs go last
+    if not suite.startswith("tests"):
+        return {}
+    return dict(RUNNER.listed_tests(config, suite_path(suite)))
 
 
 def check_row(row, configs):
@@ -87,16 +101,17 @@ def apply(row, copy):
     return None
 
 
-def run(name, suite, tests, row, python, build_jobs):
+def run(name, suite, tests, row, python, build_jobs, stage=None):
     copy = WORK / name
-    shutil.rmtree(copy, ignore_errors=True)
-    copy.mkdir(parents=True)
-    for item in COPIED:
-        source = ROOT / item
-        if source.is_dir():
-            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
-        else:
-            shutil.copy2(source, copy / item)
+    if stage != "--no-build":
+        shutil.rmtree(copy, ignore_errors=True)
+        copy.mkdir(parents=True)
+        for item in COPIED:
+            source = ROOT / item
+            if source.is_dir():
+                shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+            else:
+                shutil.copy2(source, copy / item)
     if row:
         problem = apply(row, copy)
         if problem:
@@ -104,6 +119,8 @@ def run(name, suite, tests, row, python, build_jobs):
     command = [python, "dv/run.py", suite, "-j", str(build_jobs)]
     if suite in COVERAGE_SUITES:
         command.append("--coverage")
+    if stage:
+        command.append(stage)
     for test in tests:
         command += ["--testcase", test]
 
@@ -113,7 +130,8 @@ def run(name, suite, tests, row, python, build_jobs):
     started = time.monotonic()
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=environment)
     elapsed = time.monotonic() - started
-    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    log = "build.log" if stage == "--build-only" else "mutant.log"
+    (copy / log).write_text(result.stdout + result.stderr)
     if result.returncode == TEST_FAILED:
         return KILLED, elapsed
     if result.returncode == 0:
@@ -156,49 +174,92 @@ def main():
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{problem}", flush=True)
     rows = [row for row in rows if row["id"] not in outcomes]
 
-    # each suite first runs its rows' tests on the unchanged RTL, which fills the compiler cache for the
-    # mutant builds and shows that a failing test is down to the mutant
+    # each suite first runs its rows' tests on the unchanged RTL, which shows that a failing test is down to
+    # the mutant; the unchanged copy is built first, which fills the compiler cache, and its tests then run
+    # beside the rows, whose outcomes wait for that verdict
     suites = {}
     for row in rows:
         tests = suites.setdefault(row["suite"], [])
         if row["test"] and row["test"] not in tests:
             tests.append(row["test"])
+    budgets = {suite: watchdog_budgets(suite, configs[suite]) for suite in suites}
 
     # suites that make coverage also builds are built here with coverage too, so that their objects come
     # from its cache, and they start last to give that build time to fill it
     early = [suite for suite in suites if suite not in COVERAGE_SUITES]
     late = [suite for suite in suites if suite in COVERAGE_SUITES]
+    waiting = late if early else []
     baseline_failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        def start(batch):
-            build_jobs = max(1, args.jobs // max(1, len(batch)))
-            return {pool.submit(run, f"base_{suite}", suite, suites[suite], None, args.python, build_jobs): suite
-                    for suite in batch}
+    verdicts = {}
+    held = {suite: [] for suite in suites}
+    ready = []
+    running = {}
+    order = itertools.count()
 
-        pending = start(early or late)
-        waiting = late if early else []
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+    def queue(kind, item, priority):
+        heapq.heappush(ready, (priority, next(order), kind, item))
+
+    def queue_builds(batch):
+        for suite in batch:
+            queue("build", suite, (0, 0))
+        return max(1, args.jobs // max(1, len(batch)))
+
+    def report(suite, line):
+        if suite in baseline_failed:
+            return
+        if suite in verdicts:
+            print(line, flush=True)
+        else:
+            held[suite].append(line)
+
+    build_jobs = queue_builds(early or late)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        while ready or running:
+            while ready and len(running) < args.jobs:
+                _, _, kind, item = heapq.heappop(ready)
+                if kind == "build":
+                    future = pool.submit(run, f"base_{item}", item, suites[item], None, args.python, build_jobs,
+                                         "--build-only")
+                elif kind == "base":
+                    shards = max(1, min(len(suites[item]), args.jobs // 2))
+                    future = pool.submit(run, f"base_{item}", item, suites[item], None, args.python, shards,
+                                         "--no-build")
+                else:
+                    tests = [item["test"]] if item["test"] else []
+                    future = pool.submit(run, item["id"], item["suite"], tests, item, args.python, 1)
+                running[future] = (kind, item)
+
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                item = pending.pop(future)
+                kind, item = running.pop(future)
                 outcome, elapsed = future.result()
-                if isinstance(item, str):
+                if kind == "build":
+                    if outcome != SURVIVED:
+                        print(f"base\t{item}\t{outcome}\t{elapsed:.0f} s", flush=True)
+                        baseline_failed.append(item)
+                        verdicts[item] = outcome
+                        continue
+                    # the longest watchdog budget starts first
+                    base_budget = max((budgets[item].get(test, 0) for test in suites[item]), default=0)
+                    queue("base", item, (1, -base_budget))
+                    for row in rows:
+                        if row["suite"] == item:
+                            queue("row", row, (1, -budgets[item].get(row["test"], 0)))
+                elif kind == "base":
                     verdict = "passed" if outcome == SURVIVED else outcome
                     print(f"base\t{item}\t{verdict}\t{elapsed:.0f} s", flush=True)
+                    verdicts[item] = verdict
                     if outcome != SURVIVED:
                         baseline_failed.append(item)
-                    else:
-                        for row in rows:
-                            if row["suite"] == item:
-                                tests = [row["test"]] if row["test"] else []
-                                pending[pool.submit(run, row["id"], item, tests, row, args.python, 1)] = row
-                    if waiting and not any(isinstance(other, str) for other in pending.values()):
-                        pending.update(start(waiting))
-                        waiting = []
+                    for line in held.pop(item):
+                        report(item, line)
                 else:
                     outcomes[item["id"]] = outcome
-                    print(f"{item['id']}\t{item['file']}:{item['line']}\t{item['suite']}\t{outcome}\t"
-                          f"{elapsed:.0f} s", flush=True)
+                    report(item["suite"], f"{item['id']}\t{item['file']}:{item['line']}\t{item['suite']}\t"
+                                          f"{outcome}\t{elapsed:.0f} s")
+                if waiting and all(suite in verdicts for suite in early):
+                    build_jobs = queue_builds(waiting)
+                    waiting = []
 
     for suite in baseline_failed:
         for row in rows:
