@@ -381,8 +381,9 @@ Coverage
 ``make coverage`` builds the top-level suite and the testbenches of the read DMA, the lane, the array, the
 traceback walker and the result writer with Verilator line and user coverage in ``build/cov/<suite>``, runs
 them and merges their data files with ``verilator_coverage``. The top-level suite runs in the same shards as
-in ``make test``, each shard writing a data file of its own, beside the five unit testbenches, which run one
-after another. In ``make ci`` this run also gives the verdict of these suites, so they are not simulated a
+in ``make test``, each shard writing a data file of its own, beside the five unit testbenches. These run in two
+streams, the array and traceback testbenches in one and the lane, read DMA and result writer testbenches in
+the other, each stream one testbench after another. In ``make ci`` this run also gives the verdict of these suites, so they are not simulated a
 second time without coverage. Verilator gives a block of statements and every arm of an ``if``
 or ``case`` statement a point of its own, filed either as a line or as a branch, and the target reports both
 kinds as Verilator files them. A point counts as hit when any instance of its module hits it, and the unit
@@ -466,8 +467,9 @@ ten more over the traceback unit, the checkpoint store, the band, the array and 
 were written after the first draw. A row leaves the table only when its line is gone, and a row whose line
 has moved, also into another module, follows it with its text unchanged.
 
-``make mutants`` first runs the tests of each suite that holds rows on an unchanged copy of the RTL, then
-applies every row to a copy of its own and runs its test. A row is killed when the test fails or its cycle
+``make mutants`` builds an unchanged copy of the RTL for each suite that holds rows and runs the rows' tests
+on it. Beside these runs, every row is applied to a copy of its own and runs its test, and its outcome counts
+only when the unchanged copy has passed. A row is killed when the test fails or its cycle
 watchdog ends it. A build error or a wall-clock time-out is no kill. A row that survives must be proved
 equivalent (``dv/mutants/equivalent.tsv``), waived with a reason (``dv/mutants/waivers.tsv``, two rows at
 most) or listed as a known issue (``dv/mutants/open.tsv``), or the target fails.

@@ -185,12 +185,15 @@ def main():
     budgets = {suite: watchdog_budgets(suite, configs[suite]) for suite in suites}
 
     # suites that make coverage also builds are built here with coverage too, so that their objects come
-    # from its cache, and they start last to give that build time to fill it
-    early = [suite for suite in suites if suite not in COVERAGE_SUITES]
-    late = [suite for suite in suites if suite in COVERAGE_SUITES]
+    # from its cache, and the unit testbenches start after the top-level builds to give that build time to
+    # fill it; the default top starts at once, because its rows run longest and its build runs behind the
+    # faster coverage build of the same top
+    early = [suite for suite in suites if suite not in COVERAGE_SUITES or budgets[suite]]
+    late = [suite for suite in suites if suite not in early]
     waiting = late if early else []
     baseline_failed = []
     verdicts = {}
+    built = set()
     held = {suite: [] for suite in suites}
     ready = []
     running = {}
@@ -239,6 +242,7 @@ def main():
                         baseline_failed.append(item)
                         verdicts[item] = outcome
                         continue
+                    built.add(item)
                     # the longest watchdog budget starts first
                     base_budget = max((budgets[item].get(test, 0) for test in suites[item]), default=0)
                     queue("base", item, (1, -base_budget))
@@ -257,7 +261,7 @@ def main():
                     outcomes[item["id"]] = outcome
                     report(item["suite"], f"{item['id']}\t{item['file']}:{item['line']}\t{item['suite']}\t"
                                           f"{outcome}\t{elapsed:.0f} s")
-                if waiting and all(suite in verdicts for suite in early):
+                if waiting and all(suite in verdicts or suite in built for suite in early):
                     build_jobs = queue_builds(waiting)
                     waiting = []
 

@@ -119,9 +119,12 @@ The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl
 
 ### Mutant rows
 
-Each suite that holds mutant rows first runs the tests of its rows on an unchanged copy of the RTL, and
-these must pass. The rows then run side by side, `JOBS` at a time, and every copy compiles through one
-compiler cache (`build/ccache`), so a row recompiles little more than its own module. A row fails
+Each suite that holds mutant rows is first built from an unchanged copy of the RTL. Every copy compiles
+through one compiler cache (`build/ccache`), so a row recompiles little more than its own module. The tests
+of the suite's rows then run on the unchanged build, and these must pass. The rows run beside them, `JOBS`
+runs at a time, and a row's outcome counts only once its suite's unchanged run has passed. Builds start
+first, and the runs follow in order of their test's watchdog budget, the longest first, so that m33, m39
+and m41 (`test_tiled_cigar`, 1,500,000 cycles) start as soon as the default top is built. A row fails
 `make mutants` when it survives without a row in `dv/mutants/equivalent.tsv`, `dv/mutants/waivers.tsv` or
 `dv/mutants/open.tsv`. The last lists the survivors that are neither killed nor proved yet, which are known
 issues, and a row of it that is killed is reported so that it can leave the list. A row also fails, waived or not, when it cannot be applied, does not build, leaves no result, or names a test
@@ -145,8 +148,10 @@ band, the array and the start band fill, which were written after the first draw
 into, with their old and new text unchanged.
 
 The rows of the suites that `make coverage` also builds (the default top and the unit testbenches) are
-built with coverage, so that their objects come from the cache that the coverage build has filled. Their
-rows start after those of the reduced top to give that build time to finish.
+built with coverage, so that their objects come from the cache that the coverage build fills. The default
+top is built at once, beside the reduced top and behind the coverage build of the same top, which runs
+ahead with more build jobs. The unit testbenches are built once the top-level builds are done, to give the
+coverage build time to build them first.
 
 ### CI
 
