@@ -8,4 +8,4 @@ DEFINES = {}
 TEST_MODULE = "test_top"
 TESTCASES = ["test_worked_example"]
 TIMEOUT_S = 3600
-BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parents[2] / "cln_top.vlt")]
+BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parents[2] / "cln_top.vlt"), "-CFLAGS", "-O0"]
