@@ -35,7 +35,11 @@ def load_module(name, path):
     return module
 
 
-COVERAGE_SUITES = set(load_module("coverage_run", ROOT / "dv/coverage/run.py").SUITES)
+# the unit testbenches are built with coverage so that their objects come from the cache of make coverage;
+# the top-level suites are built without it, because their rows run long and such a build simulates the
+# default top about 1.6 times as fast
+COVERAGE_BUILDS = {suite for suite in load_module("coverage_run", ROOT / "dv/coverage/run.py").SUITES
+                   if not suite.startswith("tests")}
 RUNNER = load_module("dv_run", ROOT / "dv/run.py")
 
 
@@ -117,7 +121,7 @@ def run(name, suite, tests, row, python, build_jobs, stage=None):
         if problem:
             return problem, 0.0
     command = [python, "dv/run.py", suite, "-j", str(build_jobs)]
-    if suite in COVERAGE_SUITES:
+    if suite in COVERAGE_BUILDS:
         command.append("--coverage")
     if stage:
         command.append(stage)
@@ -184,12 +188,9 @@ def main():
             tests.append(row["test"])
     budgets = {suite: watchdog_budgets(suite, configs[suite]) for suite in suites}
 
-    # suites that make coverage also builds are built here with coverage too, so that their objects come
-    # from its cache, and the unit testbenches start after the top-level builds to give that build time to
-    # fill it; the default top starts at once, because its rows run longest and its build runs behind the
-    # faster coverage build of the same top
-    early = [suite for suite in suites if suite not in COVERAGE_SUITES or budgets[suite]]
-    late = [suite for suite in suites if suite not in early]
+    # the unit testbenches start after the top-level builds to give make coverage time to fill the cache
+    early = [suite for suite in suites if suite not in COVERAGE_BUILDS]
+    late = [suite for suite in suites if suite in COVERAGE_BUILDS]
     waiting = late if early else []
     baseline_failed = []
     verdicts = {}

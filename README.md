@@ -147,11 +147,10 @@ band, the array and the start band fill, which were written after the first draw
 (`dv/mutants/draw.py --files`). Rows follow their lines into the modules that the large units were split
 into, with their old and new text unchanged.
 
-The rows of the suites that `make coverage` also builds (the default top and the unit testbenches) are
-built with coverage, so that their objects come from the cache that the coverage build fills. The default
-top is built at once, beside the reduced top and behind the coverage build of the same top, which runs
-ahead with more build jobs. The unit testbenches are built once the top-level builds are done, to give the
-coverage build time to build them first.
+The rows of the unit testbenches are built with coverage, so that their objects come from the cache that
+`make coverage` fills, and their unchanged copies are built once the top-level builds are done, to give that
+stage time to build the testbenches first. The rows on the default top are built without coverage, because
+they run longest and such a build simulates the default top about 1.6 times as fast.
 
 ### CI
 
