@@ -178,9 +178,9 @@ def main():
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{problem}", flush=True)
     rows = [row for row in rows if row["id"] not in outcomes]
 
-    # each suite first runs its rows' tests on the unchanged RTL, which shows that a failing test is down to
-    # the mutant; the unchanged copy is built first, which fills the compiler cache, and its tests then run
-    # beside the rows, whose outcomes wait for that verdict
+    # the rows' tests also run on an unchanged copy of each suite, which shows that a failing test is down to
+    # the mutant. That copy is built first to fill the compiler cache, and its tests run beside the rows,
+    # whose outcomes wait for its verdict.
     suites = {}
     for row in rows:
         tests = suites.setdefault(row["suite"], [])
