@@ -719,6 +719,20 @@ engine proof 352 s of it (302 s of processor time).
      - 83
      - 69
      - 72
+   * - ``cln_band_rows_prove``
+     - ``smtbmc bitwuzla``
+     - 600
+     - new
+     - new
+     - 97
+     - 98
+   * - ``cln_band_rows_cover``
+     - ``smtbmc yices``
+     - 600
+     - new
+     - new
+     - 8
+     - 9
    * - ``cln_disp_tags_prove``
      - ``smtbmc yices``
      - 300
