@@ -78,7 +78,7 @@ that fails does not stop the others, and `make ci` fails when any of them fails.
 | --- | --- |
 | `make test-model` | the reference model's self-tests |
 | `make coverage` | the top-level suite and the read DMA, lane, array, traceback and result writer testbenches, each built once with Verilator line and user coverage, failing on a test that is not listed in `KNOWN_FAIL`, below 90% of the RTL's lines and branches, or on a cover point of `dv/coverage/cover_points.tsv` that is never hit |
-| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines, and a bounded proof of the engine's contract at four cells (one end per job, nothing for a tag the engine does not hold, CIGAR word order), three tasks at a time |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines, a bounded proof of the engine's contract at four cells (one end per job, nothing for a tag the engine does not hold, CIGAR word order), and a proof on the band at 64 cells that every saved and restored checkpoint lies above the query end, three tasks at a time |
 | `make mutants` | every row of the mutant table, each applied to a copy of the RTL and run against its test on the top or testbench that its suite column names |
 | `make test-reduced` | `test_worked_example` on each of the three reduced builds at four engines of 64 cells, built side by side |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
@@ -109,11 +109,14 @@ wrappers behavioural, as the macros would be (see [doc/verification.rst](doc/ver
 these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
 `dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
 reasons are in `dv/mutants/waivers.tsv`, and rows proved equivalent in `dv/mutants/equivalent.tsv`.
-`dv/mutants/equiv.py` proves a row equivalent to its original module with eqy's `sby` strategy (depth 4,
-smtbmc with yices), keeping the RAM wrappers as black boxes. With `--induction N` and `--unread` it proves a
-changed reset value that is never read, and with `--after-reset N` it instead
-compares every flop of the two modules in cycle N after a reset with yosys-smtbmc, for any inputs and with
-the flops that have no reset starting at zero.
+`dv/mutants/equiv.py` proves a row equivalent to its original module. Its main mode (`--step`) cuts the RAM
+wrappers out of both modules, turns every flop into a state input and a next-state output, and shows with
+yosys-smtbmc that from the same state and inputs both reach the same next state and outputs, reset values
+included. Its other modes are eqy's `sby` strategy, k-induction over both modules with every flop compared
+(`--induction`), optionally with the RAM inputs compared instead of their arrays (`--ram-ports`), with a
+reset value that is never read (`--unread`) or under an assumption that another proof asserts (`--assume`),
+and a comparison of every flop in a given cycle after reset (`--after-reset`). The doc/verification.rst
+Mutants section describes each mode and the killed rows that each one reports as not proved.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
@@ -125,16 +128,17 @@ of the suite's rows then run on the unchanged build, and these must pass. The ro
 runs at a time, and a row's outcome counts only once its suite's unchanged run has passed. Builds start
 first, and the runs follow in order of their test's watchdog budget, the longest first, so that m33, m39
 and m41 (`test_tiled_cigar`, 1,500,000 cycles) start as soon as the default top is built. A row fails
-`make mutants` when it survives without a row in `dv/mutants/equivalent.tsv`, `dv/mutants/waivers.tsv` or
-`dv/mutants/open.tsv`. The last lists the survivors that are neither killed nor proved yet, which are known
-issues, and a row of it that is killed is reported so that it can leave the list. A row also fails, waived or not, when it cannot be applied, does not build, leaves no result, or names a test
-that its suite does not list. A row whose line has moved is applied where its old text now stands, when that
+`make mutants` when it survives without a row in `dv/mutants/equivalent.tsv` or `dv/mutants/waivers.tsv`
+(two rows at most). Each row of either file names its `equiv.py` proof, and `make mutants` runs these proofs
+beside the simulations and fails when one of them does not report its outcome. A row also fails, waived or
+not, when it cannot be applied, does not build, leaves no result, or names a test that its suite does not
+list. A row whose line has moved is applied where its old text now stands, when that
 text is found only once or when one copy lies within 20 lines of the drawn line and at most half as far
 from it as any other copy.
 
 | suite | top or testbench | rows |
 | --- | --- | --- |
-| `tests_small` | `cln_top` at one engine of 16 cells (`dv/tests/builds/small/`), running only the seven tests of its `TESTCASES`, each of which passes unchanged at that size | m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 |
+| `tests_small` | `cln_top` at one engine of 16 cells (`dv/tests/builds/small/`), running only the eight tests of its `TESTCASES`, each of which passes unchanged at that size | m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 |
 | `tests` | `cln_top` at four engines of 64 cells, for m19 because `test_profile_commit_errors` commits profiles with a band of 64 cells, and for the rows drawn later because they were run only on this top | m19, m33, m37 and m39 to m42 |
 | `rdma` | the read DMA testbench | m13, m14, m20, m22 and m26 to m28 |
 | `lane` | the lane testbench | m32 and m35 |
@@ -281,18 +285,21 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   never reach a later job on that engine.
 - The read DMA's 32 reorder slots are shared by every client, so under load from the other engines a lane's
   read issued before a kill can still reach `m_axi` more than 64 cycles after the request. No test covers it.
-- Six rows of the mutant table survive without a test that kills them or a finished proof, and are listed
-  in `dv/mutants/open.tsv`: m16 (a reset value in the dispatcher, whose induction step did not finish in 25
-  minutes), m19 and m21 (whose eqy proofs with the `sby` strategy did not finish in 25 minutes, no partition
-  having failed), m23 (the beat reader's chunk count, not seen by `test_fetch_ahead` on the top of one engine
-  of 16 cells), m33 (bits above the checkpoint staging register's width, no proof finished) and m41 (a fill
-  flag that the band's move rules keep from differing, which needs an invariant over the checkpoint store).
-  `make mutants` runs and reports them without failing. Mutants m17 and m18 are waived in
-  `dv/mutants/waivers.tsv` with their reasons, and neither is proved equivalent.
-- `dv/mutants/equiv.py` ran eqy's `sat` strategy before this release, which passes a partition that holds a
-  register even when the two sides differ. It now runs the `sby` strategy (depth 4, smtbmc with yices), which
-  reports m12 not equivalent, and the rows of `dv/mutants/equivalent.tsv` were proved again with it (m25,
-  and m38 at the default row width of 256 bits only) or with the induction mode (m40).
+- Mutants m17 and m41 are waived in `dv/mutants/waivers.tsv`, the two waivers that the table allows. m17 is
+  proved to leave the dispatcher's state unchanged from the second cycle after reset, not in every cycle.
+  m41 is proved to leave the backward pass unchanged only while every restored checkpoint lies above the
+  query end. `dv/formal/cln_band_rows.sby` proves that rule on the band, but that proof assumes a query
+  length above 0, a walk that starts on a step the forward pass took and a checkpoint store that returns
+  what was saved, which are asserted in simulation only (`lengths_above_zero`, `walk_on_forward_step`,
+  `done_for_load`, `load_data`).
+- The equivalence proof of m18 (`equiv.py --step --top cln_engine`) lets the cell's `pe_diag_v_q` differ
+  only while no job steps and every copy of the band's next-job valid bit equals the original, and it takes
+  about 8 minutes, the longest proof of `make mutants`. The step proofs give the flops without reset the same
+  start value on both sides.
+- The top of one engine of 16 cells (`tests_small`), on which 21 mutant rows run, refuses the profiles of
+  band 64 that most tests commit, so only `test_random_global` and `test_chunked_sequences` reach the engine
+  there, and no CIGAR job or hand-back runs on it. A fault in those paths on a row of that suite would not be
+  seen. Every row of that suite is killed, proved or waived today.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
   (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
   its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
@@ -310,5 +317,13 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   trace of both (18 cycles) does not finish within the 300 s limit. The sequence fetch proof ties off the
   start band read ports, so the start band reads are checked only by simulation.
 - The proofs of `make formal` and the model's `test_speed` are limited in wall-clock time, so a heavily
-  loaded machine can fail them. The engine proof took 821 s of its 900 s limit and the writer's cover task
-  299 s of its 300 s limit at a load average of 30 to 55.
+  loaded machine can fail them. The engine proof, the longest task, took 213 to 278 s of processor time and
+  215 to 473 s of its 900 s limit in four runs on its own at load averages up to 48 (`make
+  formal-cln_engine_ends_prove`). No faster solver or cut was found for it.
+- Nine of the simulation twins of the proofs' properties have not been seen to fail on a planted fault
+  (`bind_or_complete`, `back_cpl_dropped`, `rebind_same_copy` and `back_marked`, which need a hand-back,
+  `release_after_payload` and `no_payload_after_intake`, which an earlier check beat on the one fault tried,
+  and `idle_empty`, `hold_in_run` and `run_on_taken_job`, for which none was tried). The manual build of one
+  engine (`tests_one_engine`) is built without the bound checkers. `no_overflow` of `cln_prof_checker` lets
+  a pin and an unpin of the same copy in one cycle pass at a count of 63, where the proof does not, and
+  `pin_one_per_tag` keeps the count at 32 or below.
