@@ -182,13 +182,15 @@ def run_suite(name, path):
     results = build_dir / "results.xml"
     plusargs = list(PLUSARGS)
     shard_count = min(getattr(config, "SHARDS", 1), OPTIONS["jobs"])
+    # tests named on the command line, or else the tests a reduced top lists
+    selected = TESTCASES or getattr(config, "TESTCASES", None)
     if coverage:
         for data in build_dir.glob("coverage*.dat"):
             data.unlink()
     if shard_count > 1:
         tests = listed_tests(config, path)
-        if TESTCASES:
-            tests = [item for item in tests if item[0] in TESTCASES]
+        if selected:
+            tests = [item for item in tests if item[0] in selected]
         shards = deal(tests, shard_count)
         if len(shards) > 1:
             try:
@@ -197,6 +199,10 @@ def run_suite(name, path):
                 del sys.path[:4]
             if outcomes is None:
                 return None
+            for test in selected or []:
+                if test not in outcomes:
+                    print(f"{name}: {test} is not a test of {config.TEST_MODULE}")
+                    outcomes[test] = "FAIL"
             return outcomes, set(getattr(config, "KNOWN_FAIL", []))
     if coverage:
         plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
@@ -205,7 +211,7 @@ def run_suite(name, path):
             test_module=config.TEST_MODULE,
             hdl_toplevel=config.TOPLEVEL,
             hdl_toplevel_lang="verilog",
-            testcase=TESTCASES or getattr(config, "TESTCASES", None),
+            testcase=selected,
             seed=SEED,
             plusargs=plusargs,
             build_dir=build_dir,
