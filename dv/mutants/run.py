@@ -5,7 +5,9 @@ import heapq
 import importlib.util
 import itertools
 import os
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,11 +17,14 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
-OPEN = ROOT / "dv/mutants/open.tsv"
+PROVER = ROOT / "dv/mutants/equiv.py"
 WORK = ROOT / "build/mutants"
+WAIVER_LIMIT = 2
+PROOF_TIMEOUT_S = 1800
 COPIED = ["rtl", "dv", "Makefile"]
 MOVE_LIMIT = 20
 KILLED = "killed"
+PROVED = "proved"
 SURVIVED = "survived"
 
 # exit codes of dv/run.py
@@ -147,6 +152,102 @@ def run(name, suite, tests, row, python, build_jobs, stage=None):
     return f"run error {result.returncode}", elapsed
 
 
+def proof_options(arguments):
+    # the options of equiv.py, read again here to know the outcome its proof prints
+    parser = argparse.ArgumentParser(prog="equiv.py", add_help=False, exit_on_error=False)
+    parser.add_argument("ids", nargs="+")
+    parser.add_argument("--after-reset", type=int)
+    parser.add_argument("--parameter", action="append", default=[])
+    parser.add_argument("--induction", type=int)
+    parser.add_argument("--unread", nargs=2, default=(None, "="))
+    parser.add_argument("--ram-ports", action="store_true")
+    parser.add_argument("--assume")
+    parser.add_argument("--step", action="store_true")
+    parser.add_argument("--top")
+    try:
+        options, unknown = parser.parse_known_args(shlex.split(arguments))
+    except (argparse.ArgumentError, ValueError, SystemExit):
+        return None
+    return None if unknown else options
+
+
+def proved_outcome(options):
+    # equiv.py picks its mode in this order
+    register, guard = options.unread
+    depth = options.induction
+    if options.after_reset is not None:
+        return f"state equal from cycle {options.after_reset} after reset"
+    if depth is not None and options.assume is not None:
+        return f"equal while {options.assume}, by {depth}-induction"
+    if depth is not None and options.ram_ports:
+        if register is None:
+            return f"equal with RAM ports compared, by {depth}-induction"
+        return f"equal with RAM ports compared, except {register} while {guard}, by {depth}-induction"
+    if options.step and register:
+        return f"next state and outputs equal, except {register} while {guard}"
+    if options.step:
+        return "next state and outputs equal"
+    if depth is not None:
+        return f"equal by {depth}-induction" if register is None else \
+            f"equal except {register} while {guard}, by {depth}-induction"
+    return "equivalent"
+
+
+def prove(name, arguments, python):
+    options = proof_options(arguments)
+    if options is None or options.ids != [name]:
+        return f"unparsed proof arguments, expected options of equiv.py and the row {name} alone", 0.0
+    expected = proved_outcome(options)
+
+    # equiv.py runs yosys and the solvers as children, so a time-out ends its whole process group
+    started = time.monotonic()
+    process = subprocess.Popen([python, str(PROVER), *shlex.split(arguments)], cwd=PROVER.parent,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=PROOF_TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return f"proof error, no outcome within {PROOF_TIMEOUT_S} s", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    (WORK / "equiv").mkdir(parents=True, exist_ok=True)
+    (WORK / "equiv" / f"{name}.log").write_text(output)
+
+    lines = [line.split("\t", 2) for line in output.splitlines() if line.startswith(name + "\t")]
+    if process.returncode not in (0, 1) or len(lines) != 1 or len(lines[0]) != 3:
+        return f"proof error, exit code {process.returncode}, see build/mutants/equiv/{name}.log", elapsed
+    outcome = lines[0][2]
+    if outcome == expected and process.returncode == 0:
+        return f"{PROVED}, {outcome}", elapsed
+    if outcome == "not proved" or outcome.startswith("not proved, ") or outcome == "line gone":
+        return outcome, elapsed
+    return f"proof error, unparsed outcome: {outcome}", elapsed
+
+
+def check_lists(rows, waivers, equivalent):
+    problems = []
+    if len(waivers) > WAIVER_LIMIT:
+        problems.append(f"dv/mutants/waivers.tsv holds {len(waivers)} rows, at most {WAIVER_LIMIT} are allowed")
+    names = {row["id"] for row in rows}
+    for path, listed in ((WAIVERS, waivers), (EQUIVALENT, equivalent)):
+        for row in listed:
+            if row["id"] not in names:
+                problems.append(f"{row['id']} of {path.name} is no row of {TABLE.name}")
+            if not row.get("reason"):
+                problems.append(f"{row['id']} of {path.name} gives no reason")
+    for row in equivalent:
+        if not row.get("proof"):
+            problems.append(f"{row['id']} of {EQUIVALENT.name} lists no proof")
+    for row in waivers + equivalent:
+        options = proof_options(row["proof"]) if row.get("proof") else None
+        if row.get("proof") and (options is None or options.ids != [row["id"]]):
+            problems.append(f"the proof of {row['id']} is not a call of equiv.py on that row alone")
+    for name in sorted({row["id"] for row in waivers} & {row["id"] for row in equivalent}):
+        problems.append(f"{name} is both waived and proved equivalent")
+    return problems
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
@@ -157,10 +258,16 @@ def main():
     args = parser.parse_args()
 
     rows = load_rows(TABLE)
-    waived = {row["id"]: row["reason"] for row in load_rows(WAIVERS)}
-    equivalent = {row["id"]: row["reason"] for row in load_rows(EQUIVALENT)}
-    # survivors that are neither killed nor proved yet, listed as known issues
-    unresolved = {row["id"]: row["reason"] for row in load_rows(OPEN)}
+    waiver_rows = load_rows(WAIVERS)
+    equivalent_rows = load_rows(EQUIVALENT)
+    problems = check_lists(rows, waiver_rows, equivalent_rows)
+    for problem in problems:
+        print(f"FAILED\t{problem}")
+    if problems:
+        return 1
+    waived = {row["id"]: row["reason"] for row in waiver_rows}
+    equivalent = {row["id"]: row["reason"] for row in equivalent_rows}
+    proofs = {row["id"]: row["proof"] for row in waiver_rows + equivalent_rows if row.get("proof")}
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if args.suites:
@@ -171,6 +278,8 @@ def main():
 
     configs = {suite: suite_config(suite) for suite in {row["suite"] for row in rows}}
     outcomes = {}
+    proved = {}
+    selected_proofs = [row["id"] for row in rows if row["id"] in proofs]
     for row in rows:
         problem = check_row(row, configs)
         if problem:
@@ -217,6 +326,10 @@ def main():
             held[suite].append(line)
 
     build_jobs = queue_builds(early or late)
+    # a proof over a module that holds the changed one runs for minutes and starts first, the others follow
+    # the first builds
+    for name in selected_proofs:
+        queue("proof", name, (-1, 0) if proof_options(proofs[name]).top else (0, 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         while ready or running:
             while ready and len(running) < args.jobs:
@@ -224,6 +337,8 @@ def main():
                 if kind == "build":
                     future = pool.submit(run, f"base_{item}", item, suites[item], None, args.python, build_jobs,
                                          "--build-only")
+                elif kind == "proof":
+                    future = pool.submit(prove, item, proofs[item], args.python)
                 elif kind == "base":
                     shards = max(1, min(len(suites[item]), args.jobs // 2))
                     future = pool.submit(run, f"base_{item}", item, suites[item], None, args.python, shards,
@@ -237,7 +352,10 @@ def main():
             for future in done:
                 kind, item = running.pop(future)
                 outcome, elapsed = future.result()
-                if kind == "build":
+                if kind == "proof":
+                    proved[item] = outcome
+                    print(f"proof\t{item}\t{outcome}\t{elapsed:.1f} s", flush=True)
+                elif kind == "build":
                     if outcome != SURVIVED:
                         print(f"base\t{item}\t{outcome}\t{elapsed:.0f} s", flush=True)
                         baseline_failed.append(item)
@@ -273,22 +391,20 @@ def main():
 
     # a row that cannot be applied or built fails even when waived
     survivors = [name for name, outcome in outcomes.items()
-                 if outcome != KILLED and (outcome != SURVIVED or
-                                           (name not in waived and name not in equivalent and name not in unresolved))]
+                 if outcome != KILLED and (outcome != SURVIVED or (name not in waived and name not in equivalent))]
     for name in sorted(set(outcomes) & set(equivalent)):
         print(f"{name}\tproved equivalent: {equivalent[name]}")
     for name in sorted(set(outcomes) & set(waived)):
         print(f"{name}\twaived: {waived[name]}")
-    still_open = sorted(name for name in set(outcomes) & set(unresolved) if outcomes[name] == SURVIVED)
-    for name in still_open:
-        print(f"{name}\tsurvived, known issue: {unresolved[name]}")
-    for name in sorted(name for name in set(outcomes) & set(unresolved) if outcomes[name] == KILLED):
-        print(f"{name}\tnow killed, take it off dv/mutants/open.tsv")
     for name in sorted(survivors):
         print(f"{name}\tFAILED\t{outcomes[name]}")
-    resolved = len(outcomes) - len(survivors) - len(still_open)
-    print(f"{resolved} of {len(outcomes)} killed, proved equivalent or waived, {len(still_open)} survived as known issues")
-    return 1 if survivors or baseline_failed else 0
+    # the proof of a waived row backs its reason, so it must hold as well
+    unproved = sorted(name for name, outcome in proved.items() if not outcome.startswith(PROVED + ", "))
+    for name in unproved:
+        print(f"{name}\tFAILED\tproof {proofs[name]}: {proved[name]}")
+    print(f"{len(outcomes) - len(survivors)} of {len(outcomes)} killed, proved equivalent or waived, "
+          f"{len(proved) - len(unproved)} of {len(proved)} proofs proved")
+    return 1 if survivors or baseline_failed or unproved else 0
 
 
 if __name__ == "__main__":
