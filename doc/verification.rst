@@ -978,11 +978,75 @@ has moved, also into another module, follows it with its text unchanged.
 on it. Beside these runs, every row is applied to a copy of its own and runs its test, and its outcome counts
 only when the unchanged copy has passed. A row is killed when the test fails or its cycle
 watchdog ends it. A build error or a wall-clock time-out is no kill. A row that survives must be proved
-equivalent (``dv/mutants/equivalent.tsv``), waived with a reason (``dv/mutants/waivers.tsv``, two rows at
-most) or listed as a known issue (``dv/mutants/open.tsv``), or the target fails.
+equivalent (``dv/mutants/equivalent.tsv``) or waived with a reason (``dv/mutants/waivers.tsv``), or the
+target fails. The waiver list may hold two rows at most, and ``make mutants`` fails before any run when it
+holds more.
 
-``dv/mutants/equiv.py`` proves a row equivalent to its original module. By default it gives both netlists,
-with the RAM wrappers as black boxes, to eqy with the ``sby`` strategy at depth 4. A changed reset value that
-the module never reads is proved by k-induction instead (``--induction``): every port and flop of the two
-modules must match in every cycle after reset, except the named register while a named flop holds the value
-that shows the register has not been written since reset (``--unread``).
+Every row of ``equivalent.tsv`` gives the arguments of its ``dv/mutants/equiv.py`` call in the ``proof``
+column, and a row of ``waivers.tsv`` gives them when its reason rests on a proof. The proofs of the selected
+rows run in the same worker pool as the simulations, on the RTL of the tree and not on a copy. A proof with
+``--top`` runs for minutes and starts before the builds, and the other proofs follow the first builds. Each
+proof prints its outcome and time, and its output is kept in ``build/mutants/equiv/<row>.log``. A proof
+passes only when ``equiv.py`` exits with 0 and prints for its row exactly the outcome of its mode in the
+table below. Any other outcome, also ``not proved`` for a waived row, fails the target, as do a missing or
+second outcome line, a crash and a run of more than 30 minutes. Arguments that are
+not options of ``equiv.py`` or that name another row fail the target before any run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - options
+     - outcome when proved
+   * - none (eqy)
+     - ``equivalent``
+   * - ``--after-reset N``
+     - ``state equal from cycle N after reset``
+   * - ``--induction D``
+     - ``equal by D-induction``, or with ``--unread R G`` ``equal except R while G, by D-induction``
+   * - ``--induction D --ram-ports``
+     - ``equal with RAM ports compared, by D-induction``, or with ``--unread R G``
+       ``equal with RAM ports compared, except R while G, by D-induction``
+   * - ``--induction D --assume E``
+     - ``equal while E, by D-induction``
+   * - ``--step``
+     - ``next state and outputs equal``, or with ``--unread R G``
+       ``next state and outputs equal, except R while G``
+
+By default ``equiv.py`` gives both netlists, with the RAM wrappers as black boxes, to eqy with the ``sby``
+strategy at depth 4. eqy passes a changed reset value of a flop with an asynchronous reset, so such a row is
+reported not proved in this mode. ``--after-reset N`` holds both modules in reset for the first cycle and
+shows that every flop matches in cycle N after it, for any inputs. Flops without a reset start at 0.
+
+``--induction D`` proves by k-induction that every port and flop of the two modules matches in every cycle
+after reset. With ``--unread REGISTER FLOP=VALUE`` the register may differ while the flop holds the value,
+which shows that the register has not been written since reset. ``--ram-ports`` cuts the RAM wrappers out
+and compares their inputs, and their read data is a free input that both sides share. ``--assume`` compares
+the modules only while a Verilog expression over the miter's own names (``gold_`` flops and ``in_`` inputs)
+holds. That expression must be an assertion of a proof of the design around the module.
+
+``--step`` cuts the RAM wrappers out of both modules, so their inputs are compared and both sides read the
+same data. Every flop becomes an input that gives its state and an output that takes its next state.
+yosys-smtbmc then shows that from the same state and inputs the two modules reach the same next state and
+outputs. Reset values are part of the next state, so the modules behave the same in every cycle after
+reset. With ``--unread REGISTER GUARD`` the register keeps its own state on each side and may differ only
+while every term of the guard holds, and one step must keep it so. Undefined bits are set to 0 on both
+sides in this guarded mode. ``--top`` runs the check on a module that holds the changed one, as m18 does on
+``cln_engine``. The step mode reports m02, m03, m12 and m30 not proved, and the guarded mode reports m15,
+m37 and m39 not proved, all rows that tests kill. eqy's ``sby`` strategy did not finish on m19, m21 and m33,
+because it starts one solver run for each of about 2,700, 2,900 and 5,100 partitions.
+
+``--parameter NAME=VALUE`` sets a parameter of the module on both sides, as a reduced build does. m38 is
+proved at the default ``ROW_W`` of 256 only. At the ``ROW_W`` of 40 of the build without protein the step
+mode reports it not proved.
+
+The two waived rows are m17 and m41. m17 changes a reset value that reaches the dispatcher ports only as
+the queue idle bits in the first cycle after reset, and its proof compares the state of ``cln_disp`` from
+the second cycle on. The proof must run on ``cln_disp`` because ``cln_disp_arb`` alone takes
+``disp_tag_free_q`` as a free input, which lets it choose a fetch in the first cycle after reset.
+``equiv.py`` applies ``--top`` in the step mode only, so the proof of m17 runs on ``cln_disp_arb``, reports
+not proved and fails ``make mutants``. m41 changes the range check of the first row that the backward pass
+refills, and the change shows only for a row at or below the query end. Its proof assumes that every
+restored checkpoint row lies above the query end, which ``cln_band_rows`` proves on the band under two assumptions
+that are asserted in simulation only (``lengths_above_zero`` and ``walk_on_forward_step`` of
+``cln_band_checker``).
