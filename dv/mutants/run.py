@@ -392,14 +392,14 @@ def main():
     # a row that cannot be applied or built fails even when waived
     survivors = [name for name, outcome in outcomes.items()
                  if outcome != KILLED and (outcome != SURVIVED or (name not in waived and name not in equivalent))]
-    for name in sorted(set(outcomes) & set(equivalent)):
+    # the proof of a waived row backs its reason, so it must hold as well
+    unproved = sorted(name for name, outcome in proved.items() if not outcome.startswith(PROVED + ", "))
+    for name in sorted(set(outcomes) & set(equivalent) - set(unproved)):
         print(f"{name}\tproved equivalent: {equivalent[name]}")
-    for name in sorted(set(outcomes) & set(waived)):
+    for name in sorted(set(outcomes) & set(waived) - set(unproved)):
         print(f"{name}\twaived: {waived[name]}")
     for name in sorted(survivors):
         print(f"{name}\tFAILED\t{outcomes[name]}")
-    # the proof of a waived row backs its reason, so it must hold as well
-    unproved = sorted(name for name, outcome in proved.items() if not outcome.startswith(PROVED + ", "))
     for name in unproved:
         print(f"{name}\tFAILED\tproof {proofs[name]}: {proved[name]}")
     print(f"{len(outcomes) - len(survivors)} of {len(outcomes)} killed, proved equivalent or waived, "
