@@ -1057,10 +1057,8 @@ mode reports it not proved.
 The two waived rows are m17 and m41. m17 changes a reset value that reaches the dispatcher ports only as
 the queue idle bits in the first cycle after reset, and its proof compares the state of ``cln_disp`` from
 the second cycle on. The proof must run on ``cln_disp`` because ``cln_disp_arb`` alone takes
-``disp_tag_free_q`` as a free input, which lets it choose a fetch in the first cycle after reset.
-``equiv.py`` applies ``--top`` in the step mode only, so the proof of m17 runs on ``cln_disp_arb``, reports
-not proved and fails ``make mutants``. m41 changes the range check of the first row that the backward pass
+``disp_tag_free_q`` as a free input, which lets it choose a fetch in the first cycle after reset. m41 changes the range check of the first row that the backward pass
 refills, and the change shows only for a row at or below the query end. Its proof assumes that every
-restored checkpoint row lies above the query end, which ``cln_band_rows`` proves on the band under two assumptions
-that are asserted in simulation only (``lengths_above_zero`` and ``walk_on_forward_step`` of
+restored checkpoint row lies above the query end, which ``cln_band_rows`` proves on the band under
+assumptions that are asserted in simulation only (``lengths_above_zero`` and ``walk_on_forward_step`` of
 ``cln_band_checker``).

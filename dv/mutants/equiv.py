@@ -435,7 +435,7 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     module = Path(row["file"]).stem
     overrides = " ".join(f"-G {parameter}" for parameter in parameters)
     if after_reset is not None:
-        return prove_after_reset(row, folder, module, after_reset, overrides)
+        return prove_after_reset(row, folder, top or module, after_reset, overrides)
     if induction is not None and assumption is not None:
         return prove_induction_assumed(row, folder, module, assumption, induction, overrides)
     if induction is not None and ram_ports:
@@ -485,7 +485,7 @@ def main():
                         help="instead prove that from the same state and inputs the two modules reach the same next "
                         "state and outputs, with the RAM wrappers cut out and their read data shared")
     parser.add_argument("--top", metavar="MODULE",
-                        help="with --step, compare this module, which holds the changed one, instead of the "
+                        help="with --step or --after-reset, compare this module, which holds the changed one, instead of the "
                         "changed one")
     args = parser.parse_args()
     rows = {row["id"]: row for row in load_rows(TABLE)}
