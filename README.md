@@ -164,16 +164,15 @@ Yosys with slang, slang, SymbiYosys and Verible on the PATH. CI starts from a cl
 cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor time (user
 and system) must stay below 200 minutes.
 
-The last full run of `.ci/run` before this release was started from a clean clone of the main line, with an
-empty home directory, on a machine of 8 cores that a synthesis of the full top and a netlist simulation
-shared for most of the run. The model's self-tests passed in 20 seconds, `make formal` passed every task
-within about 8 minutes, the three reduced builds passed within 16 minutes, and `make coverage` passed within
-26 minutes (77 top-level and 35 unit tests, `test_job_switch_after_stop` failing as listed, 99.3% of lines
-and branches, 12 of 12 cover points). `make lint` and `make elab` passed. `make mutants` was still running
-its last row on the default top (m39, whose test ends by its cycle watchdog) 41 minutes after the start, when
-this release was committed, and the rows that had ended had the outcomes listed below. The run's processor
-time was not taken, so the limit of 200 minutes is not shown to hold. An earlier run of the same stages
-on a development branch, beside a layout, used 108 minutes of processor time.
+The last full run of `.ci/run` before this release started from a clean clone of the main line, with an
+empty home directory, on a machine of 8 cores that a layout run (`make pnr`, three threads) shared for the
+whole run. It passed in 31 minutes 42 seconds of wall-clock time and used 144.4 minutes of processor time
+(8,133 s user and 530 s system, from `/usr/bin/time -v bash .ci/run`). The model's self-tests passed, every
+task of `make formal` passed within 5.5 minutes of the start, the three reduced builds passed, and `make
+coverage` passed with 78 top-level and 35 unit tests (`test_job_switch_after_stop` failing as listed). `make
+lint` and `make elab` passed. `make mutants` ended last, with m39 on the default top (1,145 s, ended by
+its cycle watchdog) as its longest row. The aim of 30 minutes on 8 cores was missed by under 2 minutes in
+that run. A machine of 2 cores needs at least 72 minutes for the same processor time, which was not run.
 
 ## Measured results
 
@@ -202,8 +201,10 @@ default build (four engines of 64 cells).
 | jobs in flight with every engine parked, 40 jobs on one queue | 19, as the specification states | 19 | `make test` (`test_parked_queue_in_flight`) |
 | park of an engine while a bound job's start band and lead reads are in flight, 200-cycle read latency, 10% backpressure, 30 parks | every job matches the model | 16 parks met reads in flight, 24 handed-back jobs read their sequences again, every job matched the model | `make test` (`test_park_handback_reads_in_flight`) |
 | RTL lines and branches hit, cover points hit | 90%, every point | 99.3% (lines 99.6%, branches 99.2%), 12 of 12 | `make coverage` |
-| rows of the mutant table (39), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 27 killed, 3 proved equivalent (m25 and m38 with eqy, m40 by induction), 2 waived (m17, m18), 6 survived as known issues (m16, m19, m21, m23, m33, m41), and m39 still running in the CI run below (killed by its cycle watchdog in the earlier runs) | `make mutants` |
-| proofs of `make formal`: profile store pins (abc pdr, unbounded), dispatcher tags and pins (k-induction, depth 3), writer tags (k-induction, depth 4), lane sequence fetch (k-induction, depth 3), engine contract at four cells (bounded, 22 steps), each with its cover task | every task passes | every task passes, 8 minutes of wall-clock time in the CI run below | `make formal` |
+| wall-clock time of `.ci/run` from a clean clone with an empty home directory, 8 cores | about 30 minutes | 31 minutes 42 seconds, with a layout run on the same machine | `make ci` (`/usr/bin/time -v bash .ci/run`) |
+| processor time (user and system) of the same run | under 200 minutes | 144.4 minutes | `make ci` (`/usr/bin/time -v bash .ci/run`) |
+| rows of the mutant table (39), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 29 killed, 8 proved equivalent (m16, m18, m19, m21, m25, m33, m38 and m40, each proof run by the target), 2 waived (m17 and m41, each with its proof run by the target) | `make mutants` |
+| proofs of `make formal`: profile store pins (abc pdr, unbounded), dispatcher tags and pins (k-induction, depth 3), writer tags (k-induction, depth 4), lane sequence fetch (k-induction, depth 3), engine contract at four cells (bounded, 22 steps), band checkpoint rows at 64 cells (k-induction, depth 4), each with its cover task | every task passes | every task passes, 5.5 minutes of wall-clock time in the CI run above | `make formal` |
 | synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL | control outputs known from reset release, `test_latency` passes | both pass, control outputs known at every falling edge of the 256 cycles after release, 420 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 | worst setup slack (WC) after placement and after clock tree synthesis, and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the multi-tile traceback unit before the step-control copies and the registered park | 0 ps or more | -311.15 ps after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps setup and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data), +0.54 ps setup and 0 ps total negative slack after global routing (period 2,079.5 ps) | `make pnr`, placement, CTS and global route stages |
