@@ -208,7 +208,7 @@ default build (four engines of 64 cells).
 | synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL | control outputs known from reset release, `test_latency` passes | both pass, control outputs known at every falling edge of the 256 cycles after release, 420 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 | worst setup slack (WC) after placement and after clock tree synthesis, and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the multi-tile traceback unit before the step-control copies and the registered park | 0 ps or more | -311.15 ps after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps setup and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data), +0.54 ps setup and 0 ps total negative slack after global routing (period 2,079.5 ps) | `make pnr`, placement, CTS and global route stages |
-| worst setup slack (WC) after detailed placement and after clock tree synthesis, hold (BC and WC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, release RTL, neighbour latency 455 ps | 0 ps or more | +29.89 ps after detailed placement, +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation after 14,897 hold buffers, global routing not finished at the release | `make pnr`, placement and CTS stages |
+| worst setup slack (WC) after detailed placement and after clock tree synthesis, hold (BC and WC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, release RTL, neighbour latency 455 ps | 0 ps or more | +29.89 ps after detailed placement, +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation after 14,897 hold buffers, +0.87 ps after global routing (minimum period 2,079.13 ps) with one hold violation counted, detailed routing not finished at the release | `make pnr`, placement, CTS and global route stages |
 | worst setup slack (WC) after detailed placement, one engine of 16 cells at 2,080 ps, engine RTL with the step-control copies and the registered park, before the lane's stop of killed jobs and the module splits | 0 ps or more | +34.26 ps (minimum period 2,006.3 ps), then clock tree synthesis gave insertion delays of 455 to 660 ps (BC) and 628 to 917 ps (WC), hold repair inserted 32,672 buffers against a neighbour latency of 80 ps, and the detailed placement inside clock tree synthesis failed (DPL-0036) | `make pnr`, placement and CTS stages |
 | cells of the full top (four engines of 64 cells) after synthesis on ASAP7 | | 2,332,292 instances | `make synth` |
 | area of the full top before placement | | 410,482 µm², with 217 macros | `make synth` |
@@ -258,8 +258,10 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 - `make pnr` has not produced a routed engine at 480 MHz. The release RTL was laid out with the constraints
   that take the measured neighbour latency of 455 ps. Setup was met after detailed placement (+29.89 ps at
   WC), and after clock tree synthesis setup was met at WC (+9.73 ps, minimum period 2,070.27 ps) and hold
-  at both corners, with 14,897 hold buffers and no violation left. Global routing was still running when
-  this release was committed, so the routed figures are missing. The run before it, on older RTL with a
+  at both corners, with 14,897 hold buffers and no violation left. After global routing setup was still met
+  at WC (+0.87 ps, minimum period 2,079.13 ps), and the flow's report counted one hold violation, which was
+  not looked into. Detailed routing was still running when this release was committed, so the routed
+  figures are missing. The run before it, on older RTL with a
   neighbour latency of 80 ps, failed in the detailed placement inside clock tree synthesis (DPL-0036) after
   32,672 hold buffers.
 - `.ci/run` took 31 minutes 42 seconds on 8 cores in the release run, against the aim of 30 minutes, with a
