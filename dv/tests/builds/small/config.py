@@ -6,7 +6,7 @@ SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 1, "NUM_CELLS": 16}
 DEFINES = {}
 TEST_MODULE = ("test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,"
-               "test_park_tiles,test_coverage_gaps,test_window_chunks")
+               "test_park_tiles,test_coverage_gaps,test_window_chunks,test_write_lines")
 # top-level tests that pass unchanged at one engine of 16 cells, for the mutant rows that run on this top
 TESTCASES = [
     "test_random_global",
@@ -17,6 +17,10 @@ TESTCASES = [
     "test_queue_reset",
     "test_queue_state_after_reset",
     "test_registers",
+    "test_ring_lines",
+    "test_ring_lines_high",
+    "test_cigar_lines",
+    "test_cigar_lines_high",
 ]
 TIMEOUT_S = 3600
 SHARDS = 8
