@@ -7,7 +7,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-from run import ROOT, TABLE, apply, load_rows
+from run import ROOT, TABLE, apply, changed_line, load_rows, suite_config
 
 WORK = ROOT / "build/mutants/equiv"
 MEMORY_LIMIT = 6 << 30
@@ -423,6 +423,48 @@ def prove_step_unread(row, folder, module, register, guard, overrides):
     return f"next state and outputs equal, except {register} while {guard}"
 
 
+def slang_errors(folder, config):
+    parameters = [f"-G{name}={value}" for name, value in config.PARAMETERS.items()]
+    defines = [f"-D{name}={value}" for name, value in config.DEFINES.items()]
+    filelists = [option for filelist in config.FILELISTS for option in ("-f", filelist)]
+    result = subprocess.run(["slang", "--top", config.TOPLEVEL, *parameters, *defines, *filelists,
+                             *config.SOURCES], cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
+    output = result.stdout + result.stderr
+    errors = [line for line in output.splitlines() if re.search(r"(^|: )error: ", line)]
+    return result.returncode, errors, output
+
+
+def check_elaboration(row, message):
+    # slang elaborates the suite's design twice, unchanged and with the row applied to a copy of rtl/
+    folder = WORK / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    problem = apply(row, folder)
+    if problem:
+        return problem
+    config = suite_config(row["suite"])
+    if config is None:
+        return f"not proved, no suite {row['suite']}"
+    status, errors, output = slang_errors(ROOT, config)
+    (folder / "unchanged.log").write_text(output)
+    if status != 0 or errors:
+        return "not proved, the unchanged design does not elaborate"
+    status, errors, output = slang_errors(folder, config)
+    (folder / "slang.log").write_text(output)
+    if status == 0 and not errors:
+        return "not proved, the mutant elaborates"
+
+    # every error must stand on the changed line, so no other build problem hides behind the expected one
+    location = f"{row['file']}:{changed_line(ROOT / row['file'], folder / row['file'])}:"
+    elsewhere = [line for line in errors if not line.startswith(location)]
+    if elsewhere:
+        return f"not proved, an error off the changed line: {elsewhere[0]}"
+    if not any(line.split(": error: ", 1)[1] == message for line in errors):
+        return f"not proved, other errors: {'; '.join(line.split(': error: ', 1)[1] for line in errors)}"
+    return f"does not elaborate, {message}"
+
+
 def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False,
           assumption=None, step=False, top=None):
     folder = WORK / row["id"]
@@ -484,6 +526,9 @@ def main():
     parser.add_argument("--step", action="store_true",
                         help="instead prove that from the same state and inputs the two modules reach the same next "
                         "state and outputs, with the RAM wrappers cut out and their read data shared")
+    parser.add_argument("--elaborate", metavar="MESSAGE",
+                        help="instead show that slang stops on the row's suite design with this error and no "
+                        "other, each at the changed line")
     parser.add_argument("--top", metavar="MODULE",
                         help="with --step or --after-reset, compare this module, which holds the changed one, instead of the "
                         "changed one")
@@ -493,9 +538,12 @@ def main():
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
-    outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
-                            args.ram_ports, args.assume, args.step, args.top)
-                for name in args.ids}
+    if args.elaborate is not None:
+        outcomes = {name: check_elaboration(rows[name], args.elaborate) for name in args.ids}
+    else:
+        outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
+                                args.ram_ports, args.assume, args.step, args.top)
+                    for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")
     return 0 if all(not outcome.startswith("not proved") and "line" not in outcome for outcome in outcomes.values()) else 1

@@ -26,6 +26,8 @@ MOVE_LIMIT = 20
 KILLED = "killed"
 PROVED = "proved"
 SURVIVED = "survived"
+NOT_BUILT = "does not build"
+NOT_ELABORATED = "does not elaborate"
 
 # exit codes of dv/run.py
 TEST_FAILED = 1
@@ -110,6 +112,25 @@ def apply(row, copy):
     return None
 
 
+def changed_line(original, copy):
+    pairs = itertools.zip_longest(original.read_text().splitlines(), copy.read_text().splitlines())
+    return next((number for number, (old, new) in enumerate(pairs, 1) if old != new), None)
+
+
+def build_errors(row, copy, suite):
+    # a build that Verilator stops only at the changed line reports that error, any other stays a build error
+    log = copy / "build" / ("cov" if suite in COVERAGE_BUILDS else "sim") / suite / "build.log"
+    if not log.is_file():
+        return "build error"
+    location = f"{row['file']}:{changed_line(ROOT / row['file'], copy / row['file'])}:"
+    errors = [line for line in log.read_text().splitlines() if "error" in line.lower()]
+    found = [line.split(location, 1)[1] for line in errors if location in line and line.startswith("%Error: ")]
+    others = [line for line in errors if location not in line and not line.startswith("%Error: Exiting due to")]
+    if not found or others:
+        return "build error"
+    return f"{NOT_BUILT}, {found[0].split(': ', 1)[-1]}"
+
+
 def run(name, suite, tests, row, python, build_jobs, stage=None):
     copy = WORK / name
     if stage != "--no-build":
@@ -146,7 +167,7 @@ def run(name, suite, tests, row, python, build_jobs, stage=None):
     if result.returncode == 0:
         return SURVIVED, elapsed
     if result.returncode == BUILD_FAILED:
-        return "build error", elapsed
+        return build_errors(row, copy, suite) if row else "build error", elapsed
     if result.returncode == NO_RESULTS:
         return "no result, time-out or crash", elapsed
     return f"run error {result.returncode}", elapsed
@@ -164,6 +185,7 @@ def proof_options(arguments):
     parser.add_argument("--assume")
     parser.add_argument("--step", action="store_true")
     parser.add_argument("--top")
+    parser.add_argument("--elaborate")
     try:
         options, unknown = parser.parse_known_args(shlex.split(arguments))
     except (argparse.ArgumentError, ValueError, SystemExit):
@@ -175,6 +197,8 @@ def proved_outcome(options):
     # equiv.py picks its mode in this order
     register, guard = options.unread
     depth = options.induction
+    if options.elaborate is not None:
+        return f"{NOT_ELABORATED}, {options.elaborate}"
     if options.after_reset is not None:
         return f"state equal from cycle {options.after_reset} after reset"
     if depth is not None and options.assume is not None:
@@ -243,6 +267,10 @@ def check_lists(rows, waivers, equivalent):
         options = proof_options(row["proof"]) if row.get("proof") else None
         if row.get("proof") and (options is None or options.ids != [row["id"]]):
             problems.append(f"the proof of {row['id']} is not a call of equiv.py on that row alone")
+    for row in equivalent:
+        options = proof_options(row["proof"]) if row.get("proof") else None
+        if options is not None and options.elaborate is not None:
+            problems.append(f"{row['id']} of {EQUIVALENT.name} is shown not to elaborate, which proves no equivalence")
     for name in sorted({row["id"] for row in waivers} & {row["id"] for row in equivalent}):
         problems.append(f"{name} is both waived and proved equivalent")
     return problems
@@ -389,20 +417,32 @@ def main():
             if row["suite"] == suite:
                 outcomes[row["id"]] = "not run, the unchanged RTL fails"
 
-    # a row that cannot be applied or built fails even when waived
-    survivors = [name for name, outcome in outcomes.items()
-                 if outcome != KILLED and (outcome != SURVIVED or (name not in waived and name not in equivalent))]
     # the proof of a waived row backs its reason, so it must hold as well
     unproved = sorted(name for name, outcome in proved.items() if not outcome.startswith(PROVED + ", "))
-    for name in sorted(set(outcomes) & set(equivalent) - set(unproved)):
+
+    # a row that cannot be applied or built fails even when waived, unless its waiver's check shows that the
+    # mutant does not elaborate and the simulator stopped only at the changed line
+    def unbuilt_waiver(name, outcome):
+        return (outcome.startswith(NOT_BUILT + ", ") and name in waived and name in proved
+                and name not in unproved and proof_options(proofs[name]).elaborate is not None)
+
+    survivors = [name for name, outcome in outcomes.items()
+                 if outcome != KILLED and (outcome != SURVIVED or (name not in waived and name not in equivalent))
+                 and not unbuilt_waiver(name, outcome)]
+    failed = set(survivors) | (set(unproved) & set(outcomes))
+    killed = [name for name, outcome in outcomes.items() if outcome == KILLED and name not in failed]
+    listed_equivalent = sorted(set(outcomes) & set(equivalent) - failed - set(killed))
+    listed_waived = sorted(set(outcomes) & set(waived) - failed - set(killed))
+    for name in listed_equivalent:
         print(f"{name}\tproved equivalent: {equivalent[name]}")
-    for name in sorted(set(outcomes) & set(waived) - set(unproved)):
+    for name in listed_waived:
         print(f"{name}\twaived: {waived[name]}")
     for name in sorted(survivors):
         print(f"{name}\tFAILED\t{outcomes[name]}")
     for name in unproved:
         print(f"{name}\tFAILED\tproof {proofs[name]}: {proved[name]}")
-    print(f"{len(outcomes) - len(survivors)} of {len(outcomes)} killed, proved equivalent or waived, "
+    print(f"{len(outcomes)} rows: {len(killed)} killed, {len(listed_equivalent)} proved equivalent, "
+          f"{len(listed_waived)} waived, {len(failed)} failed; "
           f"{len(proved) - len(unproved)} of {len(proved)} proofs proved")
     return 1 if survivors or baseline_failed or unproved else 0
 
