@@ -1026,6 +1026,8 @@ not options of ``equiv.py`` or that name another row fail the target before any 
    * - ``--step``
      - ``next state and outputs equal``, or with ``--unread R G``
        ``next state and outputs equal, except R while G``
+   * - ``--elaborate M``
+     - ``does not elaborate, M``
 
 By default ``equiv.py`` gives both netlists, with the RAM wrappers as black boxes, to eqy with the ``sby``
 strategy at depth 4. eqy passes a changed reset value of a flop with an asynchronous reset, so such a row is
@@ -1050,15 +1052,31 @@ sides in this guarded mode. ``--top`` runs the check on a module that holds the 
 m37 and m39 not proved, all rows that tests kill. eqy's ``sby`` strategy did not finish on m19, m21 and m33,
 because it starts one solver run for each of about 2,700, 2,900 and 5,100 partitions.
 
+``--elaborate MESSAGE`` proves no equivalence. It elaborates the design of the row's suite with slang (the
+suite's top, file lists, sources, parameters and defines), once from the tree and once from a copy of
+``rtl/`` with the row applied. The outcome is reported only when the unchanged design elaborates without
+error, every error of the changed one stands on the changed line, and one of them reads exactly
+``MESSAGE``. The check may back a waiver only, and a row of ``equivalent.tsv`` that names it fails the target
+before any run. A waived row whose simulation build fails counts as waived only when this check holds and
+every error in the Verilator build log stands on the changed line. Any other build failure fails the target.
+
 ``--parameter NAME=VALUE`` sets a parameter of the module on both sides, as a reduced build does. m38 is
 proved at the default ``ROW_W`` of 256 only. At the ``ROW_W`` of 40 of the build without protein the step
 mode reports it not proved.
 
-The two waived rows are m17 and m41. m17 changes a reset value that reaches the dispatcher ports only as
+The waived rows are m17, m41 and m31. m17 changes a reset value that reaches the dispatcher ports only as
 the queue idle bits in the first cycle after reset, and its proof compares the state of ``cln_disp`` from
 the second cycle on. The proof must run on ``cln_disp`` because ``cln_disp_arb`` alone takes
 ``disp_tag_free_q`` as a free input, which lets it choose a fetch in the first cycle after reset. m41 changes the range check of the first row that the backward pass
 refills, and the change shows only for a row at or below the query end. Its proof assumes that every
 restored checkpoint row lies above the query end, which ``cln_band_rows`` proves on the band under
 assumptions that are asserted in simulation only (``lengths_above_zero`` and ``walk_on_forward_step`` of
-``cln_band_checker``).
+``cln_band_checker``). m31 reads the minimum tree of the profile store from the level above instead of the
+level below, and at the last level ``g_tree[level+1]`` names a generate block that does not exist. The
+mutant cannot be built, so no test or proof can judge its fault. Its ``--elaborate`` check shows that slang
+stops on it with ``hierarchical index 5 is out of scope's declared range`` at the changed line and with no
+other error.
+
+``make mutants`` ends with one line of counts over the selected rows, in the form ``N rows: K killed, E
+proved equivalent, W waived, F failed; P of Q proofs proved``. A row counts as failed when it fails the
+target or its proof does not hold.

@@ -5,6 +5,7 @@ import heapq
 import importlib.util
 import itertools
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -123,7 +124,9 @@ def build_errors(row, copy, suite):
     if not log.is_file():
         return "build error"
     location = f"{row['file']}:{changed_line(ROOT / row['file'], copy / row['file'])}:"
-    errors = [line for line in log.read_text().splitlines() if "error" in line.lower()]
+    # the source lines that Verilator quotes start with a line number and a bar
+    errors = [line for line in log.read_text().splitlines()
+              if "error" in line.lower() and not re.match(r"\s*\d*\s*\|", line)]
     found = [line.split(location, 1)[1] for line in errors if location in line and line.startswith("%Error: ")]
     others = [line for line in errors if location not in line and not line.startswith("%Error: Exiting due to")]
     if not found or others:
@@ -270,7 +273,7 @@ def check_lists(rows, waivers, equivalent):
     for row in equivalent:
         options = proof_options(row["proof"]) if row.get("proof") else None
         if options is not None and options.elaborate is not None:
-            problems.append(f"{row['id']} of {EQUIVALENT.name} is shown not to elaborate, which proves no equivalence")
+            problems.append(f"{row['id']} of {EQUIVALENT.name} names a check that proves no equivalence")
     for name in sorted({row["id"] for row in waivers} & {row["id"] for row in equivalent}):
         problems.append(f"{name} is both waived and proved equivalent")
     return problems

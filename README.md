@@ -132,18 +132,21 @@ and m41 (`test_tiled_cigar`, 1,500,000 cycles) start as soon as the default top 
 (two rows at most). Each row of either file names its `equiv.py` proof, and `make mutants` runs these proofs
 beside the simulations and fails when one of them does not report its outcome. A row also fails, waived or
 not, when it cannot be applied, does not build, leaves no result, or names a test that its suite does not
-list. A row whose line has moved is applied where its old text now stands, when that
-text is found only once or when one copy lies within 20 lines of the drawn line and at most half as far
-from it as any other copy.
+list. A waived row that does not build is the one exception. It counts as waived when its proof is
+`equiv.py --elaborate`, that check holds and Verilator stops only at the changed line. The target ends with
+one line that counts the selected rows as killed, proved equivalent, waived or failed, and the proofs that
+proved. A row whose line has moved is applied where its old text now stands, when that text is found only once
+or when one copy lies within 20 lines of the drawn line and at most half as far from it as any other copy.
 
 | suite | top or testbench | rows |
 | --- | --- | --- |
 | `tests_small` | `cln_top` at one engine of 16 cells (`dv/tests/builds/small/`), running only the eight tests of its `TESTCASES`, each of which passes unchanged at that size | m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 |
-| `tests` | `cln_top` at four engines of 64 cells, for m19 because `test_profile_commit_errors` commits profiles with a band of 64 cells, and for the rows drawn later because they were run only on this top | m19, m33, m37 and m39 to m42 |
+| `tests` | `cln_top` at four engines of 64 cells, for m19 and m31 because `test_profile_commit_errors` commits profiles with a band of 64 cells, and for the rows drawn later because they were run only on this top | m19, m31, m33, m37 and m39 to m42 |
 | `rdma` | the read DMA testbench | m13, m14, m20, m22 and m26 to m28 |
-| `lane` | the lane testbench | m32 and m35 |
+| `lane` | the lane testbench, for m07 because its build is small and `test_read_order` already runs there unchanged for m32 | m07, m32 and m35 |
 | `array` | the array testbench | m18 and m38 |
 | `tb` | the traceback testbench | m34 and m36 |
+| `wr` | the writer testbench, for m24 because it places completion rings across a 128 KB line | m24 |
 
 Row m07 left the table because its line is gone: the beat reader of `cln_unpack_window.v` was rewritten for
 the start band streams. Rows m33 to m42 were drawn later over the traceback unit, the checkpoint store, the
