@@ -326,6 +326,10 @@ def main():
         tests = suites.setdefault(row["suite"], [])
         if row["test"] and row["test"] not in tests:
             tests.append(row["test"])
+    # a row without a test runs the whole suite, so its unchanged copy runs the whole suite too
+    for row in rows:
+        if not row["test"]:
+            suites[row["suite"]] = []
     budgets = {suite: watchdog_budgets(suite, configs[suite]) for suite in suites}
 
     # the unit testbenches start after the top-level builds to give make coverage time to fill the cache
