@@ -260,6 +260,8 @@ module cln_band_rows_formal #(
   localparam [2:0] BWD_REWIND = 3'd4;
   localparam [2:0] BWD_FILL = 3'd5;
   localparam [2:0] BWD_RUN = 3'd6;
+  localparam [7:0] STATUS_OK = 8'h00;
+  localparam int WIDTH_LSB = 16;
 
   // fields of a saved and a loaded checkpoint
   logic [POS_W-1:0] save_i0;
@@ -284,6 +286,11 @@ module cln_band_rows_formal #(
     end else begin
       return {2'b10, tile[2:0]};
     end
+  endfunction
+
+  // least number of quiet cycles at a step offset from the last save
+  function automatic logic quiet_after(input logic [12:0] offset, input logic [3:0] quiet);
+    return {9'd0, quiet} >= (offset == 13'd0 || offset > 13'd16 ? 13'd15 : offset - 1'b1);
   endfunction
 
   // one reset at the start
@@ -352,6 +359,26 @@ module cln_band_rows_formal #(
     end
   end
 
+  // store requests, the cycles since the last one and the store's settled mark
+  logic request;
+  logic late_due_q;
+  logic [3:0] quiet_q;
+  logic settled_q;
+
+  assign request = ckpt_save || ckpt_load || ckpt_next_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_due_q <= 1'b0;
+      quiet_q <= 4'd15;
+      settled_q <= 1'b1;
+    end else begin
+      late_due_q <= ckpt_save;
+      quiet_q <= request ? 4'd0 : (quiet_q == 4'd15 ? quiet_q : quiet_q + 1'b1);
+      settled_q <= !request && !ckpt_busy;
+    end
+  end
+
   logic [POS_W-1:0] qlen_pos;
   logic [POS_W-1:0] nj_start_i0;
   logic nj_right;
@@ -380,20 +407,40 @@ module cln_band_rows_formal #(
 
   always_comb begin
     if (rst_n) begin
-      // checked by width_in_range of the band checker
-      assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) ||
-              (u_band.nj_width_q >= 7'd1 && 32'(u_band.nj_width_q) <= NUM_CELLS));
+      // checked by cln_lane_jobs
+      if (lane_job_valid && lane_job_status == STATUS_OK) begin
+        assume (lane_job_header[WIDTH_LSB+:8] >= 8'd1 && 32'(lane_job_header[WIDTH_LSB+:8]) <= NUM_CELLS);
+        assume (lane_job_qlen != 16'd0 && lane_job_tlen != 16'd0);
+      end
 
-      // checked by lengths_above_zero of the band checker
-      assume (!(u_band.nj_valid_q && !u_band.nj_refuse_q) || u_band.nj_qlen_q != 16'd0);
-
-      // checked by done_for_load and load_data of the checkpoint store checker
+      // checked by cln_ckpt_loads
       assume (!ckpt_load_done || load_open_q);
       assume (!ckpt_load_done || (load_i0 == saved_i0_q[load_idx_q] && load_next_i0 == saved_next_i0_q[load_idx_q]));
+      assume (!ckpt_busy || (quiet_q < 4'd9 && !settled_q));
 
       // checked by walk_on_forward_step of the band checker
       assume (!(bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_walk) ||
               (fwd_adv_q && {1'b0, tb_bwd_step} <= fwd_step_q));
+
+      // job fields
+      if (u_band.nj_valid_q && !u_band.nj_refuse_q) begin
+        assert (u_band.nj_width_q >= 7'd1 && 32'(u_band.nj_width_q) <= NUM_CELLS);
+        assert (u_band.nj_qlen_q != 16'd0 && u_band.nj_tlen_q != 16'd0);
+      end
+
+      // store requests
+      assert (ckpt_late == late_due_q);
+      if (ckpt_save) assert (!ckpt_busy && !load_open_q && (settled_q || quiet_q >= 4'd9));
+      if (ckpt_load) assert (!ckpt_busy && !ckpt_save && !load_open_q);
+      if (u_band.u_backward.bwd_idle && !(u_band.cj_active_q && u_band.cj_tiled_q && fwd_adv_q)) begin
+        assert (settled_q);
+      end
+      if (u_band.cj_active_q && u_band.cj_tiled_q && fwd_adv_q) begin
+        assert (quiet_after(grouped ? step[12:0] : {3'd0, step[9:0]}, quiet_q));
+      end
+      if (bwd_state == BWD_RUN && refill && step != {load_tile, 10'd0}) begin
+        assert (quiet_after({3'd0, step[9:0]}, quiet_q));
+      end
 
       // next job
       assert (!(u_band.nj_valid_q && u_band.nj_geo_q) || u_band.u_step.nj_move_q == !nj_right);
