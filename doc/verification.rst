@@ -86,17 +86,20 @@ Formal proofs
 -------------
 
 Each proof is a harness module in ``dv/formal`` that instantiates one unit (the host-side units with two
-engines, the engine with four cells), drives its inputs freely except where an interface rule below constrains
-them, and states the properties as immediate assertions. Each harness also has cover statements that must be
-reached from reset (a commit swap and a pin during a commit, a watched tag released with and without a pin and
-then issued again, a handed-back tag bound again and released, a release after an entry write and after a
-squash, an intake after a payload write, the last beat of a query and of a target chunk, a read of a reversed
-query, a read of the job behind the running one, an engine result taken, a result after CIGAR words, a result
-of a killed job and a hand-back after a result), which shows that the assumptions leave the properties
-something to check. ``make formal`` runs the proof and the cover task of every harness, three tasks at a time
-(``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays undecided,
-leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are kept in
-``build/formal``.
+engines, the engine with four cells, the band, the lane and the checkpoint store at 64 cells), drives its
+inputs freely except where an interface rule below constrains them, and states the properties as immediate
+assertions. Each harness also has cover statements that must be reached from reset (a commit swap and a pin
+during a commit, a watched tag released with and without a pin and then issued again, a handed-back tag bound
+again and released, a release after an entry write and after a squash, an intake after a payload write, the
+last beat of a query and of a target chunk, a read of a reversed query, a read of the job behind the running
+one, an engine result taken, a result after CIGAR words, a result of a killed job and a hand-back after a
+result, a checkpoint save and a restore in the band, a checkpoint load read from the RAM, one answered by the
+staging register after a write and one answered in the last cycle of a read ahead, a job of each lane context
+taken by the band, and a first binding and the binding of a handed-back job offered to an engine), which shows
+that the assumptions leave the properties something to check. ``make formal`` runs the proof and the cover task
+of every harness, three tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of
+them fails, errors, stays undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The
+runs and their logs are kept in ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -155,8 +158,28 @@ leaves a cover unreached or passes its time limit (see `Run time`_). The runs an
      - Every checkpoint that the band saves, and every checkpoint that it restores for the backward pass,
        has its top row and the top row of its next step above the last query row. The band harness keeps
        its own copy of every saved entry and asserts the step counter, the tile being walked and the
-       entries that a load may read against it.
+       entries that a load may read against it. The band asks the checkpoint store for a save only while
+       the store is idle and no load is open, sends the late field in the cycle after each save, and asks
+       for a load only while the store is idle, without a save, with no load open and for an entry saved
+       since the running job started. A job that the band takes and does not refuse has a band width of
+       1 to the number of cells and a query and target length above 0.
      - k-induction (``smtbmc bitwuzla``, depth 4) at 64 cells, unbounded. The cover task runs at 8 cells.
+   * - ``cln_ckpt_loads``
+     - ``cln_ckpt``
+     - A load is answered only while one is open, and the answer holds the entry as last saved at its
+       index, with the late field sent after that save. The store is idle after reset, stays idle through
+       every cycle without a save, a load or a named next entry, and is busy only within 9 cycles of the
+       last of them.
+     - k-induction (``smtbmc bitwuzla``, depth 3), unbounded, at the entry width of 64 cells
+   * - ``cln_lane_jobs``
+     - ``cln_unpack_ctx``
+     - Every job that the lane offers to the band has a query and a target length above 0 and a header
+       with a band width of 1 to the number of cells.
+     - k-induction (``smtbmc bitwuzla``, depth 3) at 64 cells, unbounded
+   * - ``cln_disp_lengths``
+     - ``cln_disp``
+     - Every job offered to an engine has a query and a target length above 0.
+     - k-induction (``smtbmc yices``, depth 3), unbounded
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
 The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
@@ -248,6 +271,73 @@ tag, and the cut keeps each unrolled step small enough for the bound to be reach
 The proof also leaves out the solver's check that the assumptions can be met in every step
 (``--nopresat``), which roughly halves its run time. The cover traces show that they can be met up to step 21.
 
+Band rules
+~~~~~~~~~~
+
+The band proof rests on rules of the checkpoint store, the lane and the traceback unit. The store and lane
+proofs assert their rules at the band's ports, and the band and dispatcher proofs assert most of the rules
+that those two proofs assume in turn, as the table below lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 18 30
+
+   * - rule
+     - assumed by
+     - asserted by
+   * - The checkpoint store answers a load only while one is open, with the entry as last saved at its
+       index. It is idle after reset, stays idle through every cycle without a save, a load or a named next
+       entry, and is busy only within 9 cycles of the last of them.
+     - ``cln_band_rows``
+     - ``cln_ckpt_loads``
+   * - A save comes only while the store is idle and no load is open, and the late field follows in the
+       next cycle. A load comes only while the store is idle and no load is open, never with a save, and
+       only for an entry saved before.
+     - ``cln_ckpt_loads``
+     - ``cln_band_rows``
+   * - A job that the lane offers with status ``OK`` has a band width of 1 to the number of cells and a
+       query and target length above 0.
+     - ``cln_band_rows``
+     - ``cln_lane_jobs``
+   * - The dispatcher offers only jobs with a query and a target length above 0.
+     - ``cln_lane_jobs``
+     - ``cln_disp_lengths``
+   * - An engine hands back only a tag that the dispatcher has bound.
+     - ``cln_disp_lengths``
+     - ``cln_engine_ends``, within its bound
+   * - The profile store answers the table row requests of a lane one for one and in order, and the
+       header row of a copy holds a band width of 1 to the number of cells.
+     - ``cln_lane_jobs``
+     - no proof
+   * - The traceback unit starts a walk only on a step that the forward pass of the job has taken.
+     - ``cln_band_rows``
+     - no proof
+
+The band and store proofs assume each other's rules, which is sound because every output of the store is a
+register. The store's answer in a cycle depends only on the requests of earlier cycles, so in the first
+cycle that broke either rule the store's rule would still hold, and then so would the band's. The band
+harness counts the cycles since the last store request and asserts that every save comes at least 9 of them
+after it or while the store is known to be idle. A save comes at most once a tile (1024 steps) in the
+forward pass and in a refill, and the first save of a job follows either reset or a backward pass, which
+ends only with the store idle.
+
+The store harness watches one entry and one bit position of every 640-bit beat, both free constants. The
+store moves whole beats through the staging register and the RAM and never looks at the data, so one bit
+position stands for all of them, and the proof holds for every bit of every entry. The RAM wrapper is cut at
+its read data. The harness keeps the watched bits as last written and assumes that a read of the watched
+entry returns them in the next cycle, which the behavioural array of ``cln_ram_1p`` does by construction.
+At full width and with the RAM array, the induction step did not finish within the 300 s limit.
+
+Two of the rules remain without a proof, so the band proof still depends on two assertions that run in
+simulation only, ``width_in_range`` and ``walk_on_forward_step`` of ``cln_band_checker``. The band width is
+a byte of the header row of the profile copy that the job's binding pinned. The profile store refuses a
+commit whose width is 0 or above the number of cells, but a proof that the lane reads only a checked header
+would have to follow the pin of the job's copy from its binding through the table reads of the lane to its
+release, across the dispatcher, the engine and the writer. The start of the walk is the result cell that
+the termination unit picks from the band tokens of the job. A proof would have to follow each job's tokens
+through the termination pipeline and its job and result queues, and tie the position of the maximum to the
+cell masks of the band.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -293,13 +383,23 @@ Assumptions
        free. The cover task alone also fixes the job addresses and offsets at 0 and the sequences to
        two-bit DNA without reverse complement.
    * - ``cln_band_rows``
-     - A job that the band takes and does not refuse has a band width of 1 to the number of cells and a
-       query length above 0. A checkpoint load is answered only while the band waits for one, with the
-       entry that the band saved at that index. The traceback unit starts a walk only on a step that the
-       forward pass of the job has taken. In simulation ``cln_band_checker`` asserts the width
-       (``width_in_range``), the query length (``lengths_above_zero``) and the start of the walk
-       (``walk_on_forward_step``), and ``cln_ckpt_checker`` the load rules (``done_for_load``,
-       ``load_data``). No proof covers them.
+     - A job that the lane offers with status ``OK`` has a band width of 1 to the number of cells and a
+       query and target length above 0. The checkpoint store answers a load only while one is open, with
+       the entry as last saved at its index, is idle after reset and through every cycle without a
+       request, and is busy only within 9 cycles of its last request. The traceback unit starts a walk
+       only on a step that the forward pass of the job has taken.
+   * - ``cln_ckpt_loads``
+     - Saves, late fields and loads follow the request rules of the band (see `Band rules`_). A read of the
+       watched entry returns in the next cycle the bits last written at that address. The RAM's read data
+       is free otherwise, and so are the saved data, the indexes and the named next entry.
+   * - ``cln_lane_jobs``
+     - The dispatcher offers only jobs with a query and a target length above 0. The profile store
+       answers each accepted table row request with one response, in order, and the response to a request
+       for the header row has a band width of 1 to the number of cells. The inputs from the band, the
+       other lane units, the park input and the kill marks are free.
+   * - ``cln_disp_lengths``
+     - An engine hands back only a tag that the dispatcher has bound since reset. The descriptor reads, the
+       register inputs and the profile store are free.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -455,6 +555,21 @@ name (``g_lane[engine].u_lane``), which Verilator and slang resolve from the bou
    * - The words of a job end before its result is offered.
      - ``cln_engine_ends``
      - ``cln_engine_checker.word_before_result``
+   * - A checkpoint load is answered only while one is open, with the entry as last saved at its index.
+     - ``cln_ckpt_loads``
+     - ``cln_ckpt_checker.done_for_load``, ``load_data``
+   * - A save or a load comes only while the store is idle, a load never with a save and only for a
+       saved entry, and the late field follows every save.
+     - ``cln_band_rows``
+     - ``cln_ckpt_checker.save_when_idle``, ``load_when_idle``, ``load_of_saved``, ``late_after_save``
+   * - A job that the band takes and does not refuse has a band width of 1 to the number of cells and
+       lengths above 0.
+     - ``cln_band_rows``, ``cln_lane_jobs``, ``cln_disp_lengths``
+     - ``cln_band_checker.width_in_range``, ``lengths_above_zero``, which check the job once the band has
+       taken it
+
+The rows of the checkpoints that the band saves and restores, the busy time of the store and the rule that
+no save comes while a load is open have no twin.
 
 The fetch harness also asserts that the start band read ports, which it ties off, stay idle. That
 assertion belongs to the harness and has no twin, because the top uses those ports. Their reads are
@@ -581,6 +696,35 @@ what the proof allows.
    * - The profile store answers each accepted table row request with one response.
      - ``cln_engine_ends``
      - ``cln_engine_checker.table_row_asked`` in simulation
+   * - The checkpoint store answers loads with the saved entries, and its busy time is bounded.
+     - ``cln_band_rows``
+     - ``cln_ckpt_loads``, and ``cln_ckpt_checker.done_for_load`` and ``load_data`` in simulation
+   * - A job that the lane offers with status ``OK`` has a band width of 1 to the number of cells and
+       lengths above 0.
+     - ``cln_band_rows``
+     - ``cln_lane_jobs``, and ``cln_band_checker.width_in_range`` and ``lengths_above_zero`` in simulation
+   * - The traceback unit starts a walk only on a step that the forward pass took.
+     - ``cln_band_rows``
+     - ``cln_band_checker.walk_on_forward_step`` in simulation
+   * - The band's saves, late fields and loads keep the store's request rules.
+     - ``cln_ckpt_loads``
+     - ``cln_band_rows``, and ``cln_ckpt_checker.save_when_idle``, ``late_after_save``,
+       ``load_when_idle`` and ``load_of_saved`` in simulation
+   * - A read of the watched entry returns the bits last written at its address.
+     - ``cln_ckpt_loads``
+     - the behavioural array of ``cln_ram_1p``, by construction. No proof or checker covers the RAM
+       macros of the layout build.
+   * - The dispatcher offers only jobs with lengths above 0.
+     - ``cln_lane_jobs``
+     - ``cln_disp_lengths``
+   * - The profile store answers table rows one for one and in order, and a header row holds a band
+       width of 1 to the number of cells.
+     - ``cln_lane_jobs``
+     - ``cln_engine_checker.table_row_asked`` for the count, and ``cln_band_checker.width_in_range`` in
+       simulation, which checks the width once the band has taken the job
+   * - An engine hands back only a tag that the dispatcher has bound.
+     - ``cln_disp_lengths``
+     - ``cln_engine_ends`` within its bound, and ``cln_tag_checker.handback_bound`` in simulation
 
 Each twin in the table below was shown to fail on a copy of the RTL with a one-line fault. Each copy ran
 one test, either ``test_random_global`` on the small top (``dv/run.py tests_small``) or,
@@ -692,7 +836,10 @@ machine, one task at a time, with the other work on the machine at a load averag
 earlier setup and 10 to 15 for the current one. In the last CI run, at a load average of 30 to 55 and three
 tasks at a time, the target took 824 s, the engine proof 821 s, the engine cover task 354 s and the writer's
 cover task 299 s. With the current setup ``make formal`` took 353 s at a load average of about 30, and the
-engine proof 352 s of it (302 s of processor time).
+engine proof 352 s of it (302 s of processor time). The band rows tasks and the checkpoint store, lane and
+dispatcher length tasks were run alone at a load average of 3 to 5, and their earlier columns hold the
+figures of the band rows proof before it took the job fields and the store's answers at its ports. The
+added tasks take 85 s of processor time together, and ``make formal`` has not been run with them.
 
 .. list-table::
    :header-rows: 1
@@ -722,13 +869,55 @@ engine proof 352 s of it (302 s of processor time).
    * - ``cln_band_rows_prove``
      - ``smtbmc bitwuzla``
      - 600
-     - new
-     - new
      - 97
      - 98
+     - 36
+     - 40
    * - ``cln_band_rows_cover``
      - ``smtbmc yices``
      - 600
+     - 8
+     - 9
+     - 8
+     - 9
+   * - ``cln_ckpt_loads_prove``
+     - ``smtbmc bitwuzla``
+     - 300
+     - new
+     - new
+     - 14
+     - 16
+   * - ``cln_ckpt_loads_cover``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 48
+     - 49
+   * - ``cln_lane_jobs_prove``
+     - ``smtbmc bitwuzla``
+     - 300
+     - new
+     - new
+     - 1
+     - 1
+   * - ``cln_lane_jobs_cover``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 2
+     - 2
+   * - ``cln_disp_lengths_prove``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 7
+     - 8
+   * - ``cln_disp_lengths_cover``
+     - ``smtbmc yices``
+     - 300
      - new
      - new
      - 8
