@@ -1025,7 +1025,8 @@ not options of ``equiv.py`` or that name another row fail the target before any 
      - ``equal while E, by D-induction``
    * - ``--step``
      - ``next state and outputs equal``, or with ``--unread R G``
-       ``next state and outputs equal, except R while G``
+       ``next state and outputs equal, except R while G``. With ``--cut M`` the words ``with M cut out``
+       follow ``equal``.
 
 By default ``equiv.py`` gives both netlists, with the RAM wrappers as black boxes, to eqy with the ``sby``
 strategy at depth 4. eqy passes a changed reset value of a flop with an asynchronous reset, so such a row is
@@ -1049,6 +1050,16 @@ sides in this guarded mode. ``--top`` runs the check on a module that holds the 
 ``cln_engine``. The step mode reports m02, m03, m12 and m30 not proved, and the guarded mode reports m15,
 m37 and m39 not proved, all rows that tests kill. eqy's ``sby`` strategy did not finish on m19, m21 and m33,
 because it starts one solver run for each of about 2,700, 2,900 and 5,100 partitions.
+
+``--cut MODULE`` cuts out every instance of one more module besides the RAM wrappers, so its inputs are
+compared and both sides share its outputs. This is sound because a module that starts from the same state and
+sees the same inputs in every cycle gives the same outputs. m17 is proved this way on ``cln_top`` at its
+default parameters, with the four engines cut out. The guard of m17 holds in reset and in the first cycle
+after it, and the proof reports not proved when any one of its three terms is left out. On a copy of the RTL
+whose register slave takes a read in the first cycle after reset (``regs_rd_s1_q`` reset to 1), the m17 proof
+reports not proved, and a simulation of that copy with and without m17 returns different queue idle bits on
+the read that follows a second reset. ``--solver`` selects the solver of yosys-smtbmc. The m17 proof runs in
+about 90 s with bitwuzla, of which the solver takes 8 s, while yices spends about 5 minutes on the same check.
 
 ``--parameter NAME=VALUE`` sets a parameter of the module on both sides, as a reduced build does. m38 is
 proved at the default ``ROW_W`` of 256 only. At the ``ROW_W`` of 40 of the build without protein the step

@@ -219,12 +219,14 @@ def prove_induction_assumed(row, folder, module, assumption, depth, overrides):
     return f"equal while {assumption}, by {depth}-induction"
 
 
-def cut_ram_sides(row, folder, module, overrides):
+def cut_ram_sides(row, folder, module, overrides, cuts=()):
     # every RAM wrapper becomes ports, so its inputs are compared like flops and both sides read the same data
     others = units(row["file"])
+    boxes = " ".join(["cln_ram*"] + [f"{cut}*" for cut in cuts])
+    everted = " ".join(f"{module}/t:{box}" for box in boxes.split())
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
         yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
-              f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; expose -evert {module}/t:cln_ram*; "
+              f"hierarchy -top {module}; blackbox {boxes}; proc; flatten; expose -evert {everted}; "
               f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
 
 
@@ -289,9 +291,13 @@ def evert_flops(netlist_file, top):
     return None
 
 
-def prove_step(row, folder, module, overrides):
+def step_outcome(cuts):
+    return "next state and outputs equal" + (f" with {' '.join(cuts)} cut out" if cuts else "")
+
+
+def prove_step(row, folder, module, overrides, cuts=(), solver="yices"):
     # both sides take the same state and inputs, so equal next state and outputs give equal behaviour from reset on
-    cut_ram_sides(row, folder, module, overrides)
+    cut_ram_sides(row, folder, module, overrides, cuts)
     for side in ("gold", "gate"):
         yosys(folder, f"{side}_flops.log", f"read_rtlil {folder / side}.il; async2sync; dffunmap; opt_clean; "
               f"write_rtlil {folder / side}_flops.il")
@@ -304,10 +310,10 @@ def prove_step(row, folder, module, overrides):
           "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
           "miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter; opt; "
           f"stat; write_smt2 -wires {folder / 'miter.smt2'}")
-    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", "1", "miter.smt2"], cwd=folder,
+    result = subprocess.run(["yosys-smtbmc", "-s", solver, "-t", "1", "miter.smt2"], cwd=folder,
                             capture_output=True, text=True, preexec_fn=limit_memory)
     (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
-    return "next state and outputs equal" if result.returncode == 0 else "not proved"
+    return step_outcome(cuts) if result.returncode == 0 else "not proved"
 
 
 def module_ports(netlist_file, top):
@@ -394,9 +400,9 @@ def unread_wrapper(ports, register, guard):
     return "\n".join(lines) + "\n"
 
 
-def prove_step_unread(row, folder, module, register, guard, overrides):
+def prove_step_unread(row, folder, module, register, guard, overrides, cuts=(), solver="yices"):
     # the shared state must hold the register equal or the guard, and one step must keep it so
-    cut_ram_sides(row, folder, module, overrides)
+    cut_ram_sides(row, folder, module, overrides, cuts)
     for side in ("gold", "gate"):
         # undefined bits become 0 on both sides, or the solver would choose them for each side on its own
         yosys(folder, f"{side}_flops.log", f"read_rtlil {folder / side}.il; async2sync; dffunmap; "
@@ -415,16 +421,16 @@ def prove_step_unread(row, folder, module, register, guard, overrides):
           "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
           f"read_verilog -formal {folder / 'wrapper.sv'}; hierarchy -top wrapper; proc; flatten; async2sync; opt; "
           f"stat; write_smt2 -wires {folder / 'wrapper.smt2'}")
-    result = subprocess.run(["yosys-smtbmc", "-s", "yices", "-t", "1", "--dump-vcd", "trace.vcd", "wrapper.smt2"],
+    result = subprocess.run(["yosys-smtbmc", "-s", solver, "-t", "1", "--dump-vcd", "trace.vcd", "wrapper.smt2"],
                             cwd=folder, capture_output=True, text=True, preexec_fn=limit_memory)
     (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
     if result.returncode != 0:
         return "not proved"
-    return f"next state and outputs equal, except {register} while {guard}"
+    return f"{step_outcome(cuts)}, except {register} while {guard}"
 
 
 def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False,
-          assumption=None, step=False, top=None):
+          assumption=None, step=False, top=None, cuts=(), solver="yices"):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -441,9 +447,9 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     if induction is not None and ram_ports:
         return prove_induction_ram_ports(row, folder, module, unread[0], unread[1], induction, overrides)
     if step and unread[0]:
-        return prove_step_unread(row, folder, top or module, unread[0], unread[1], overrides)
+        return prove_step_unread(row, folder, top or module, unread[0], unread[1], overrides, cuts, solver)
     if step:
-        return prove_step(row, folder, top or module, overrides)
+        return prove_step(row, folder, top or module, overrides, cuts, solver)
     if induction is not None:
         return prove_induction(row, folder, module, unread[0], unread[1], induction, overrides)
     others = units(row["file"])
@@ -487,14 +493,21 @@ def main():
     parser.add_argument("--top", metavar="MODULE",
                         help="with --step or --after-reset, compare this module, which holds the changed one, instead of the "
                         "changed one")
+    parser.add_argument("--cut", action="append", default=[], metavar="MODULE",
+                        help="with --step, also cut out every instance of this module, so its inputs are compared and "
+                        "both sides share its outputs")
+    parser.add_argument("--solver", default="yices", choices=("yices", "bitwuzla", "boolector", "z3"),
+                        help="with --step, the solver that yosys-smtbmc runs")
     args = parser.parse_args()
+    if (args.cut or args.solver != "yices") and not args.step:
+        parser.error("--cut and --solver need --step")
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
         print(f"unknown rows: {' '.join(unknown)}")
         return 1
     outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
-                            args.ram_ports, args.assume, args.step, args.top)
+                            args.ram_ports, args.assume, args.step, args.top, args.cut, args.solver)
                 for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")

@@ -164,6 +164,8 @@ def proof_options(arguments):
     parser.add_argument("--assume")
     parser.add_argument("--step", action="store_true")
     parser.add_argument("--top")
+    parser.add_argument("--cut", action="append", default=[])
+    parser.add_argument("--solver", choices=("yices", "bitwuzla", "boolector", "z3"))
     try:
         options, unknown = parser.parse_known_args(shlex.split(arguments))
     except (argparse.ArgumentError, ValueError, SystemExit):
@@ -183,10 +185,11 @@ def proved_outcome(options):
         if register is None:
             return f"equal with RAM ports compared, by {depth}-induction"
         return f"equal with RAM ports compared, except {register} while {guard}, by {depth}-induction"
+    step = "next state and outputs equal" + (f" with {' '.join(options.cut)} cut out" if options.cut else "")
     if options.step and register:
-        return f"next state and outputs equal, except {register} while {guard}"
+        return f"{step}, except {register} while {guard}"
     if options.step:
-        return "next state and outputs equal"
+        return step
     if depth is not None:
         return f"equal by {depth}-induction" if register is None else \
             f"equal except {register} while {guard}, by {depth}-induction"

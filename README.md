@@ -112,7 +112,9 @@ reasons are in `dv/mutants/waivers.tsv`, and rows proved equivalent in `dv/mutan
 `dv/mutants/equiv.py` proves a row equivalent to its original module. Its main mode (`--step`) cuts the RAM
 wrappers out of both modules, turns every flop into a state input and a next-state output, and shows with
 yosys-smtbmc that from the same state and inputs both reach the same next state and outputs, reset values
-included. Its other modes are eqy's `sby` strategy, k-induction over both modules with every flop compared
+included. `--cut MODULE` cuts out every instance of one more module in the same way, which lets m17 be
+proved on the whole `cln_top` with its engines cut out, and `--solver` selects the solver that yosys-smtbmc
+runs. Its other modes are eqy's `sby` strategy, k-induction over both modules with every flop compared
 (`--induction`), optionally with the RAM inputs compared instead of their arrays (`--ram-ports`), with a
 reset value that is never read (`--unread`) or under an assumption that another proof asserts (`--assume`),
 and a comparison of every flop in a given cycle after reset (`--after-reset`). The doc/verification.rst
