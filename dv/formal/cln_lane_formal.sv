@@ -306,13 +306,55 @@ module cln_lane_formal #(
     if (rst_n && disp_job_valid) assume (disp_job_qlen != 16'd0 && disp_job_tlen != 16'd0);
   end
 
-  // table rows are answered one for one and in order, and the header row of a copy holds a width that the
-  // profile store accepted
+  // jobs the engine holds, from acceptance to the taken result or the hand-back, and jobs the band has
+  // taken since their acceptance
+  logic [31:0] live_q;
+  logic [31:0] taken_q;
+  logic        job_accept;
+  logic        job_present;
+  logic        result_take;
+
+  assign job_accept  = disp_job_valid && eng_job_ready;
+  assign job_present = lane_job_valid && band_job_ready;
+  assign result_take = eng_res_valid && wr_res_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q  <= '0;
+      taken_q <= '0;
+    end else begin
+      for (int tag = 0; tag < 32; tag++) begin
+        if (job_accept && disp_job_tag == 5'(tag)) begin
+          live_q[tag]  <= 1'b1;
+          taken_q[tag] <= 1'b0;
+        end else begin
+          if ((result_take && eng_res_tag == 5'(tag)) || (eng_handback_valid && eng_handback_tag == 5'(tag))) begin
+            live_q[tag] <= 1'b0;
+          end
+          if (job_present && lane_job_tag == 5'(tag)) taken_q[tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // a tag is bound only while the engine does not hold it, and the units behind the lane end a job only
+  // after the band has taken it
+  always_comb begin
+    if (rst_n) begin
+      if (job_accept) assume (!live_q[disp_job_tag]);
+      if (result_take) assume (taken_q[eng_res_tag]);
+      if (band_back) assume (taken_q[band_back_tag]);
+    end
+  end
+
+  // table rows are answered one for one and in order, and a header row read while the engine holds the
+  // job comes from the copy that the job pins, which holds a width that the profile store accepted
   logic        tbl_take;
   logic [ 6:0] open_q;
   logic [ 6:0] open_left;
   logic [63:0] header_q;
   logic [63:0] header_left;
+  logic        header_live_q;
 
   assign tbl_take = eng_tbl_req_valid && prof_tbl_req_ready;
   assign open_left = open_q - 7'(prof_tbl_rsp_valid);
@@ -320,18 +362,20 @@ module cln_lane_formal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q   <= '0;
-      header_q <= '0;
+      open_q        <= '0;
+      header_q      <= '0;
+      header_live_q <= 1'b0;
     end else begin
       open_q   <= open_left + 7'(tbl_take);
       header_q <= header_left | (64'(tbl_take && eng_tbl_req_row == HEADER_ROW) << open_left);
+      if (tbl_take && eng_tbl_req_row == HEADER_ROW) header_live_q <= live_q[u_ctx.ctx_tag_q[u_ctx.copy_ptr_q]];
     end
   end
 
   always_comb begin
     if (rst_n && prof_tbl_rsp_valid) begin
       assume (open_q != 7'd0);
-      if (header_q[0]) assume (width_ok(prof_tbl_rsp_data[WIDTH_LSB+:8]));
+      if (header_q[0] && header_live_q) assume (width_ok(prof_tbl_rsp_data[WIDTH_LSB+:8]));
     end
   end
 
@@ -360,21 +404,27 @@ module cln_lane_formal #(
       if (u_ctx.tbl_req_index_q != 6'd0 || u_ctx.tbl_rsp_valid_q) begin
         assert (u_ctx.ctx_held_q[copy] && !u_ctx.ctx_tbl_done_q[copy]);
       end
-      if (u_ctx.tbl_rsp_valid_q && u_ctx.tbl_rsp_index_q == 6'd0) begin
+      if (u_ctx.tbl_rsp_valid_q && u_ctx.tbl_rsp_index_q == 6'd0 && !u_ctx.ctx_presented_q[copy]) begin
         assert (width_ok(u_ctx.tbl_rsp_data_q[WIDTH_LSB+:8]));
       end
+      if (header_q[0] && !u_ctx.ctx_presented_q[copy]) assert (header_live_q);
       for (int index = 0; index < 2; index++) begin
         if (u_ctx.ctx_held_q[index]) assert (u_ctx.ctx_qlen_q[index] != 16'd0 && u_ctx.ctx_tlen_q[index] != 16'd0);
-        if (u_ctx.ctx_hdr_done_q[index]) assert (width_ok(u_ctx.ctx_header_q[index][WIDTH_LSB+:8]));
+        if (u_ctx.ctx_held_q[index] && !u_ctx.ctx_presented_q[index]) begin
+          assert (live_q[u_ctx.ctx_tag_q[index]] && !taken_q[u_ctx.ctx_tag_q[index]]);
+          if (u_ctx.ctx_hdr_done_q[index]) assert (width_ok(u_ctx.ctx_header_q[index][WIDTH_LSB+:8]));
+        end
       end
+      if (u_ctx.ctx_held_q == 2'b11 && u_ctx.ctx_presented_q == 2'b00) assert (u_ctx.ctx_tag_q[0] != u_ctx.ctx_tag_q[1]);
     end
   end
 
-  // reachable cases, a job of each context taken by the band
+  // reachable cases, a job of each context taken by the band, and a header row read after a hand-back
   always_comb begin
     if (rst_n) begin
       cover (lane_job_valid && band_job_ready && lane_job_status == 8'h00 && !u_ctx.present_ptr_q);
       cover (lane_job_valid && band_job_ready && lane_job_status == 8'h00 && u_ctx.present_ptr_q);
+      cover (header_q[0] && prof_tbl_rsp_valid && !header_live_q);
     end
   end
 
