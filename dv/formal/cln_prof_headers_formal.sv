@@ -139,10 +139,11 @@ module cln_prof_headers_formal #(
     end
   end
 
-  // header reads of a pinned copy, three cycles from the grant to the response
+  // table reads, three cycles from the grant to the response, and header reads of a pinned copy
   logic       grant;
   logic [3:0] grant_copy;
   logic       grant_header;
+  logic [1:0] granted_q[3];
   logic [2:0] pinned_read_q;
   logic [3:0] read_copy_q[3];
 
@@ -161,15 +162,25 @@ module cln_prof_headers_formal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      granted_q     <= '{default: '0};
       pinned_read_q <= '0;
       read_copy_q   <= '{default: '0};
     end else begin
+      granted_q     <= '{eng_tbl_req_valid & prof_tbl_req_ready, granted_q[0], granted_q[1]};
       pinned_read_q <= {pinned_read_q[1:0], grant && grant_header && held_q[grant_copy] != 7'd0};
-      read_copy_q   <= '{read_copy_q[1], read_copy_q[0], grant_copy};
+      read_copy_q   <= '{grant_copy, read_copy_q[0], read_copy_q[1]};
     end
   end
 
   always_comb begin
+    if (rst_n) begin
+      assert ((eng_tbl_req_valid & prof_tbl_req_ready) != 2'b11);
+      assert (prof_tbl_rsp_valid == granted_q[2]);
+      assert (u_prof.rd_valid_q == (granted_q[0] != 2'd0));
+      if (u_prof.rd_valid_q) assert (u_prof.rd_engine_q == granted_q[0]);
+      assert (u_prof.out_valid_q == (granted_q[1] != 2'd0));
+      if (u_prof.out_valid_q) assert (u_prof.out_engine_q == granted_q[1]);
+    end
     if (rst_n && pinned_read_q[2]) begin
       assert (prof_tbl_rsp_valid != 2'd0);
       assert (width_ok(prof_tbl_rsp_data[WIDTH_LSB+:8]));
