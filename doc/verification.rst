@@ -86,20 +86,22 @@ Formal proofs
 -------------
 
 Each proof is a harness module in ``dv/formal`` that instantiates one unit (the host-side units with two
-engines, the engine with four cells, the band, the lane and the checkpoint store at 64 cells), drives its
-inputs freely except where an interface rule below constrains them, and states the properties as immediate
-assertions. Each harness also has cover statements that must be reached from reset (a commit swap and a pin
-during a commit, a watched tag released with and without a pin and then issued again, a handed-back tag bound
-again and released, a release after an entry write and after a squash, an intake after a payload write, the
-last beat of a query and of a target chunk, a read of a reversed query, a read of the job behind the running
-one, an engine result taken, a result after CIGAR words, a result of a killed job and a hand-back after a
-result, a checkpoint save and a restore in the band, a checkpoint load read from the RAM, one answered by the
-staging register after a write and one answered in the last cycle of a read ahead, a job of each lane context
-taken by the band, and a first binding and the binding of a handed-back job offered to an engine), which shows
-that the assumptions leave the properties something to check. ``make formal`` runs the proof and the cover task
-of every harness, three tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of
-them fails, errors, stays undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The
-runs and their logs are kept in ``build/formal``.
+engines, the engine with four cells, and the band, the lane, the checkpoint store and the profile store's
+header proof at 64 cells), drives its inputs freely except where an interface rule below constrains them, and states
+the properties as immediate assertions. Each harness also has cover statements that must be reached from reset
+(a commit swap and a pin during a commit, a watched tag released with and without a pin and then issued again,
+a handed-back tag bound again and released, a release after an entry write and after a squash, an intake after
+a payload write, the last beat of a query and of a target chunk, a read of a reversed query, a read of the job
+behind the running one, an engine result taken, a result after CIGAR words, a result of a killed job and a
+hand-back after a result, a checkpoint save and a restore in the band, a checkpoint load read from the RAM, one
+answered by the staging register after a write and one answered in the last cycle of a read ahead, a job of
+each lane context taken by the band, a header row read after a hand-back, a first binding and the binding of a
+handed-back job offered to an engine, a pin of either copy of a slot, a commit refused for its band width, and
+a header read of a pinned copy answered while its slot commits again), which shows that the assumptions leave
+the properties something to check. ``make formal`` runs the proof and the cover task of every harness, three
+tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays
+undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are
+kept in ``build/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -180,6 +182,19 @@ runs and their logs are kept in ``build/formal``.
      - ``cln_disp``
      - Every job offered to an engine has a query and a target length above 0.
      - k-induction (``smtbmc yices``, depth 3), unbounded
+   * - ``cln_prof_headers``
+     - ``cln_prof``
+     - Every table row request is answered three cycles after its grant, to the engine that asked. A
+       header row read of a copy that holds a pin in the cycle of its grant is answered with a band width
+       of 1 to the number of cells. Every copy that holds a pin, and the active copy of every slot whose
+       generation is not 0, holds such a width in its header. A generation that is not 0 never returns
+       to 0.
+     - k-induction (``smtbmc bitwuzla``, depth 3) at 64 cells, unbounded
+   * - ``cln_disp_slots``
+     - ``cln_disp``
+     - Every pin names a slot whose generation is not 0. It comes with the first binding of a job, which
+       is offered with the slot and copy that the pin lands on.
+     - k-induction (``smtbmc yices``, depth 3), unbounded
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
 The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
@@ -189,7 +204,10 @@ queues. The dispatcher harness asserts that every job table entry holds its own 
 tag's entry holds the copy and generation it pinned. The writer harness asserts the state of each payload
 lane against the word stream and that the payload count of the watched tag equals its payload writes in
 the response queue. The fetch harness keeps its own chunk count, address and length per stream and asserts
-them against the unit's. These strengthening assertions are proved together with the properties.
+them against the unit's. The header harness of the profile store asserts the pin counts and commit rules
+of ``cln_prof_pins`` again, and that the width check of a running commit agrees with the header that the
+commit has written. The slot harness asserts that every job in the dispatcher's job queue names a slot
+whose generation is not 0. These strengthening assertions are proved together with the properties.
 
 Engine contract
 ~~~~~~~~~~~~~~~
@@ -204,8 +222,7 @@ silent for its tag. Whether every job ends at all is a liveness property, which 
 top-level tests check it, because each of them waits for every completion it expects.
 
 Each rule at the ports between the engines and the host-side units is assumed by one proof and asserted by
-another, except the rules of the engine's table row and read response ports, which only the bound checkers
-assert.
+another, except the rule of the engine's read response port, which only the bound checkers assert.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +259,8 @@ assert.
    * - The profile store answers each accepted table row request of an engine with one response, and the
        read DMA sends a lane a beat only while a read it has accepted lacks its last beat.
      - ``cln_engine_ends``
-     - ``table_row_asked`` and ``read_beat_asked`` in simulation
+     - ``cln_prof_headers`` for the profile store, and ``read_beat_asked`` in simulation for the read
+       DMA
 
 Three rules follow from more than one proof. The dispatcher harness keeps a tag on an engine from its binding
 until the writer releases it or the engine hands it back, and asserts that a binding takes a tag that is not
@@ -275,8 +293,8 @@ Band rules
 ~~~~~~~~~~
 
 The band proof rests on rules of the checkpoint store, the lane and the traceback unit. The store and lane
-proofs assert their rules at the band's ports, and the band and dispatcher proofs assert most of the rules
-that those two proofs assume in turn, as the table below lists.
+proofs assert their rules at the band's ports, and the band, dispatcher and profile store proofs assert most
+of the rules that those proofs assume in turn, as the table below lists.
 
 .. list-table::
    :header-rows: 1
@@ -305,8 +323,24 @@ that those two proofs assume in turn, as the table below lists.
    * - An engine hands back only a tag that the dispatcher has bound.
      - ``cln_disp_lengths``
      - ``cln_engine_ends``, within its bound
-   * - The profile store answers the table row requests of a lane one for one and in order, and the
-       header row of a copy holds a band width of 1 to the number of cells.
+   * - The profile store answers the table row requests of a lane one for one and in order. A header
+       row read that is granted while the engine holds the job is answered with a band width of 1 to the
+       number of cells.
+     - ``cln_lane_jobs``
+     - ``cln_prof_headers``, with ``cln_disp_slots``, ``cln_disp_tags``, ``cln_wr_tags`` and
+       ``cln_engine_ends`` (see below)
+   * - The dispatcher pins only a slot whose generation is not 0, and a first binding offers the slot
+       and copy that it pins.
+     - ``cln_prof_headers``
+     - ``cln_disp_slots``
+   * - A generation that is not 0 never returns to 0.
+     - ``cln_disp_slots``
+     - ``cln_prof_headers``
+   * - A tag is bound to an engine only while the engine does not hold it.
+     - ``cln_lane_jobs``
+     - ``cln_disp_tags``, with ``cln_wr_tags`` and ``cln_engine_ends``
+   * - An engine ends a job, by a taken result or by a hand-back from the band, only after the band has
+       taken the job from the lane since its binding.
      - ``cln_lane_jobs``
      - no proof
    * - The traceback unit starts a walk only on a step that the forward pass of the job has taken.
@@ -328,15 +362,50 @@ its read data. The harness keeps the watched bits as last written and assumes th
 entry returns them in the next cycle, which the behavioural array of ``cln_ram_1p`` does by construction.
 At full width and with the RAM array, the induction step did not finish within the 300 s limit.
 
-Two of the rules remain without a proof, so the band proof still depends on two assertions that run in
-simulation only, ``width_in_range`` and ``walk_on_forward_step`` of ``cln_band_checker``. The band width is
-a byte of the header row of the profile copy that the job's binding pinned. The profile store refuses a
-commit whose width is 0 or above the number of cells, but a proof that the lane reads only a checked header
-would have to follow the pin of the job's copy from its binding through the table reads of the lane to its
-release, across the dispatcher, the engine and the writer. The start of the walk is the result cell that
-the termination unit picks from the band tokens of the job. A proof would have to follow each job's tokens
-through the termination pipeline and its job and result queues, and tie the position of the maximum to the
-cell masks of the band.
+The band width is a byte of the header row of the profile copy that the job's binding pinned. The lane
+harness counts a job as held by its engine from its acceptance until a taken result or a hand-back of its
+tag, as the engine harness does, and assumes a checked width only for a header read granted while the job
+is held. While the engine holds a tag, the writer has not released it, because a release follows the intake
+of a result, or a dispatcher completion, which for a bound tag follows a hand-back. The dispatcher keeps the
+pin of a tag's first binding until the cycle after its release and binds a handed-back tag again with the
+same slot and copy (``cln_disp_tags``), and the first binding offers the copy that it pins
+(``cln_disp_slots``). So the copy that the lane reads holds a pin in the cycle of the grant, and
+``cln_prof_headers`` proves that such a read is answered with a checked width. The store writes a header
+only into the shadow copy of the committing slot, which holds no pin, and swaps a copy in only when its
+header passed the width check. A slot that has never been loaded has generation 0 and the width 0 of the
+reset, which is why the dispatcher must not pin it. The dispatcher and profile store proofs assume each
+other's rules, which is sound for the same reason as for the band and the store, because the generations
+are registers of the store.
+
+A job that the lane hands back before its header row arrives still drains its table reads, and its tag can
+be released and its copy loaded again meanwhile. Such a header is never offered to the band, because the
+hand-back marks the job as presented, and the lane harness covers a header read answered after a hand-back.
+
+Two rules remain without a proof, so the band proof still depends on two assertions that run in simulation
+only, ``width_in_range`` and ``walk_on_forward_step`` of ``cln_band_checker``.
+
+The first is the rule that an engine ends a job only after the band has taken it. It keeps the pin of a job on
+its copy until the lane has read the header, because a taken result lets the writer release the tag and the
+dispatcher release the pin. Without its part on results, a bounded run of the lane harness fails in step 6, on
+a result taken before the lane reads the header of its job. Results leave the engine from the termination
+unit, or from the traceback unit for CIGAR jobs, with the tag of the band's job record (``band_info_tag``). A
+proof would have to show that the band sends a job record, and hands a job back, only for a job that it has
+taken from the lane and not ended, and that the termination and traceback units send at most one result per
+job record, in order through their job and result queues. Each of these is a harness of its own, and none was
+written.
+
+The second is the start of the walk. The traceback unit starts the walk on the result step of the job,
+``term_res_step``, which the termination unit computes as the sum of the result's query and target ends
+minus 2. In global mode the ends are the last row and column of the job, and in semi-global mode the last
+row and the best cell of that row. In local mode, and after a z-drop that stopped a job before its last row,
+they are the cell of the maximum. A proof would have to show that the token that gave the chosen cell
+carries a step that the forward pass took, which ties the cell's position in the termination tree to the
+cell masks and the step of that token. In global mode a job with a walk must have reached its last row and
+column. The result must also belong to the job that the band holds in its backward pass, through the result
+queue of the termination unit and the held result of the traceback unit. The termination unit alone holds
+the tree over the 20-bit cell scores of every cell, the score skew and a 4-entry result queue, so even at 4
+cells the proof needs its own invariants on those stages. It was not attempted, because the first rule is
+not closed.
 
 Assumptions
 ~~~~~~~~~~~
@@ -393,13 +462,22 @@ Assumptions
        watched entry returns in the next cycle the bits last written at that address. The RAM's read data
        is free otherwise, and so are the saved data, the indexes and the named next entry.
    * - ``cln_lane_jobs``
-     - The dispatcher offers only jobs with a query and a target length above 0. The profile store
-       answers each accepted table row request with one response, in order, and the response to a request
-       for the header row has a band width of 1 to the number of cells. The inputs from the band, the
-       other lane units, the park input and the kill marks are free.
+     - The dispatcher offers only jobs with a query and a target length above 0, and only with a tag that
+       the engine does not hold. The profile store answers each accepted table row request with one
+       response, in order, and the response to a request for the header row that was granted while the
+       engine held the job has a band width of 1 to the number of cells. A result is taken, and the band
+       hands a job back, only for a tag whose job the band has taken since the tag's last acceptance. The
+       other inputs from the band, the other lane units, the park input and the kill marks are free.
    * - ``cln_disp_lengths``
      - An engine hands back only a tag that the dispatcher has bound since reset. The descriptor reads, the
        register inputs and the profile store are free.
+   * - ``cln_prof_headers``
+     - An unpin names a copy that holds a pin, and a copy holds at most 32 pins. A pin names a slot whose
+       generation is not 0. The table RAMs and the range check are cut, so the rows read back are free and
+       a commit whose width passed may swap or not. The image beats are free.
+   * - ``cln_disp_slots``
+     - A generation that is not 0 stays above 0. The descriptor reads, the register inputs, the engine
+       inputs, the active copies and the writer's releases are free.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -564,12 +642,16 @@ name (``g_lane[engine].u_lane``), which Verilator and slang resolve from the bou
      - ``cln_ckpt_checker.save_when_idle``, ``load_when_idle``, ``load_of_saved``, ``late_after_save``
    * - A job that the band takes and does not refuse has a band width of 1 to the number of cells and
        lengths above 0.
-     - ``cln_band_rows``, ``cln_lane_jobs``, ``cln_disp_lengths``
+     - ``cln_band_rows``, ``cln_lane_jobs``, ``cln_disp_lengths``, ``cln_prof_headers``,
+       ``cln_disp_slots``
      - ``cln_band_checker.width_in_range``, ``lengths_above_zero``, which check the job once the band has
        taken it
 
 The rows of the checkpoints that the band saves and restores, the busy time of the store and the rule that
-no save comes while a load is open have no twin.
+no save comes while a load is open have no twin. Nor have the header widths of the pinned and active
+copies, the read latency of the profile store, the rule that a generation stays above 0 and the rule that
+a pin names a slot whose generation is not 0. ``cln_engine_checker.table_row_asked`` checks the count of
+the table responses, and ``width_in_range`` the width that reaches the band.
 
 The fetch harness also asserts that the start band read ports, which it ties off, stay idle. That
 assertion belongs to the harness and has no twin, because the top uses those ports. Their reads are
@@ -695,7 +777,7 @@ what the proof allows.
      - ``cln_disp_tags``, and ``cln_engine_checker.bind_free`` in simulation
    * - The profile store answers each accepted table row request with one response.
      - ``cln_engine_ends``
-     - ``cln_engine_checker.table_row_asked`` in simulation
+     - ``cln_prof_headers``, and ``cln_engine_checker.table_row_asked`` in simulation
    * - The checkpoint store answers loads with the saved entries, and its busy time is bounded.
      - ``cln_band_rows``
      - ``cln_ckpt_loads``, and ``cln_ckpt_checker.done_for_load`` and ``load_data`` in simulation
@@ -717,11 +799,27 @@ what the proof allows.
    * - The dispatcher offers only jobs with lengths above 0.
      - ``cln_lane_jobs``
      - ``cln_disp_lengths``
-   * - The profile store answers table rows one for one and in order, and a header row holds a band
-       width of 1 to the number of cells.
+   * - The profile store answers table rows one for one and in order, and a header row read granted while
+       the engine holds the job has a band width of 1 to the number of cells.
      - ``cln_lane_jobs``
-     - ``cln_engine_checker.table_row_asked`` for the count, and ``cln_band_checker.width_in_range`` in
-       simulation, which checks the width once the band has taken the job
+     - ``cln_prof_headers`` with ``cln_disp_slots``, ``cln_disp_tags``, ``cln_wr_tags`` and
+       ``cln_engine_ends`` (see `Band rules`_), and ``cln_engine_checker.table_row_asked`` and
+       ``cln_band_checker.width_in_range`` in simulation
+   * - The dispatcher offers a job only with a tag that the engine does not hold.
+     - ``cln_lane_jobs``
+     - ``cln_disp_tags``, and ``cln_engine_checker.bind_free`` in simulation
+   * - A result is taken, and the band hands a job back, only for a tag whose job the band has taken since
+       the tag's last acceptance.
+     - ``cln_lane_jobs``
+     - no proof. ``cln_unpack_ctx_checker.band_back_own_job`` checks in simulation that a hand-back from
+       the band names the job that the lane offered last, and
+       ``cln_band_checker.width_in_range`` the width that follows from the rule
+   * - A pin names a slot whose generation is not 0, and an unpin names a copy that holds a pin.
+     - ``cln_prof_headers``
+     - ``cln_disp_slots`` for the slot, and ``cln_disp_tags`` for the unpin as in ``cln_prof_pins``
+   * - A generation that is not 0 stays above 0.
+     - ``cln_disp_slots``
+     - ``cln_prof_headers``
    * - An engine hands back only a tag that the dispatcher has bound.
      - ``cln_disp_lengths``
      - ``cln_engine_ends`` within its bound, and ``cln_tag_checker.handback_bound`` in simulation
@@ -839,7 +937,10 @@ cover task 299 s. With the current setup ``make formal`` took 353 s at a load av
 engine proof 352 s of it (302 s of processor time). The band rows tasks and the checkpoint store, lane and
 dispatcher length tasks were run alone at a load average of 3 to 5, and their earlier columns hold the
 figures of the band rows proof before it took the job fields and the store's answers at its ports. The
-added tasks take 85 s of processor time together, and ``make formal`` has not been run with them.
+added tasks take 85 s of processor time together. The profile header and dispatcher slot tasks, and the lane
+tasks after the change of their header rule, were run two at a time at a load average of 3 to 4, and the
+header and slot tasks take 13 s of processor time together. ``make formal`` has not been run with any of
+them.
 
 .. list-table::
    :header-rows: 1
@@ -897,17 +998,17 @@ added tasks take 85 s of processor time together, and ``make formal`` has not be
    * - ``cln_lane_jobs_prove``
      - ``smtbmc bitwuzla``
      - 300
-     - new
-     - new
      - 1
      - 1
+     - 2
+     - 2
    * - ``cln_lane_jobs_cover``
      - ``smtbmc yices``
      - 300
-     - new
-     - new
      - 2
      - 2
+     - 3
+     - 3
    * - ``cln_disp_lengths_prove``
      - ``smtbmc yices``
      - 300
@@ -922,6 +1023,34 @@ added tasks take 85 s of processor time together, and ``make formal`` has not be
      - new
      - 8
      - 9
+   * - ``cln_prof_headers_prove``
+     - ``smtbmc bitwuzla``
+     - 300
+     - new
+     - new
+     - 4
+     - 4
+   * - ``cln_prof_headers_cover``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 3
+     - 3
+   * - ``cln_disp_slots_prove``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 3
+     - 3
+   * - ``cln_disp_slots_cover``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 3
+     - 3
    * - ``cln_disp_tags_prove``
      - ``smtbmc yices``
      - 300
