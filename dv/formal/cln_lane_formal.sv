@@ -328,7 +328,8 @@ module cln_lane_formal #(
           live_q[tag]  <= 1'b1;
           taken_q[tag] <= 1'b0;
         end else begin
-          if ((result_take && eng_res_tag == 5'(tag)) || (eng_handback_valid && eng_handback_tag == 5'(tag))) begin
+          if ((result_take && eng_res_tag == 5'(tag)) ||
+              (eng_handback_valid && eng_handback_tag == 5'(tag))) begin
             live_q[tag] <= 1'b0;
           end
           if (job_present && lane_job_tag == 5'(tag)) taken_q[tag] <= 1'b1;
@@ -415,7 +416,9 @@ module cln_lane_formal #(
           if (u_ctx.ctx_hdr_done_q[index]) assert (width_ok(u_ctx.ctx_header_q[index][WIDTH_LSB+:8]));
         end
       end
-      if (u_ctx.ctx_held_q == 2'b11 && u_ctx.ctx_presented_q == 2'b00) assert (u_ctx.ctx_tag_q[0] != u_ctx.ctx_tag_q[1]);
+      if (u_ctx.ctx_held_q == 2'b11 && u_ctx.ctx_presented_q == 2'b00) begin
+        assert (u_ctx.ctx_tag_q[0] != u_ctx.ctx_tag_q[1]);
+      end
     end
   end
 

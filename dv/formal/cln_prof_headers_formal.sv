@@ -265,7 +265,7 @@ module cln_prof_headers_formal #(
     end
   end
 
-  // a refused header, and a pinned header read while its slot commits again
+  // reachable cases, a commit refused for its width, and a pinned header read while its slot commits again
   always_comb begin
     if (rst_n) begin
       cover (u_prof.commit_end && !u_prof.commit_error_q && !u_prof.hdr_width_ok_q);
