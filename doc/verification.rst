@@ -2,8 +2,9 @@ Verification
 ============
 
 The block is verified by the top-level cocotb tests against the reference model, by unit testbenches for the
-read DMA, the lane and the array, by bound checkers that run in every simulation, and by SymbiYosys proofs of the
-job-tag and pin bookkeeping and of the lane's sequence reads. The proofs cover what random traffic reaches
+read DMA, the lane, the array, the traceback unit and the result writer, by bound checkers that run in every
+simulation, and by SymbiYosys proofs of the job-tag and pin bookkeeping, the lane's sequence reads, the
+engine's contract and the band's checkpoint rows with the rules they rest on. The proofs cover what random traffic reaches
 least often: a tag or a pin lost or counted twice, a profile copy changed while a job holds it, a payload
 write still in flight when its job completes, and a read issued out of turn.
 
@@ -826,10 +827,10 @@ what the proof allows.
 
 Each twin in the table below was shown to fail on a copy of the RTL with a one-line fault. Each copy ran
 one test, either ``test_random_global`` on the small top (``dv/run.py tests_small``) or,
-for the rules of the writer, ``test_random_traffic`` on the writer testbench (``dv/run.py wr``). No test of
-the small top completes a CIGAR job, because the profiles of those tests have bands wider than its 16 cells
-and their commits are refused, and its single engine leaves the writer's source pointers no value to
-exceed. Every copy was deleted after its run.
+for the rules of the writer, ``test_random_traffic`` on the writer testbench (``dv/run.py wr``).
+``test_random_global`` completes no CIGAR job on the small top, because its profiles have bands wider than
+its 16 cells and their commits are refused, and the top's single engine leaves the writer's source pointers
+no value to exceed. Every copy was deleted after its run.
 
 .. list-table::
    :header-rows: 1
@@ -1299,30 +1300,86 @@ the target checks is ``dv/coverage/cover_points.tsv``.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, each with its file and line, its old and new
-text and the suite and test that must catch it. ``dv/mutants/draw.py`` drew the lines with ``shuf`` from a
-fixed list of operators, half of them in control logic. The first 30 rows were drawn over every unit, and
-ten more over the traceback unit, the checkpoint store, the band, the array and the start band fill, which
-were written after the first draw. A row leaves the table only when its line is gone, and a row whose line
-has moved, also into another module, follows it with its text unchanged.
+``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, each with its file and line, its kind, its old
+and new text and the suite and test that must catch it. ``dv/mutants/draw.py`` drew the lines with ``shuf``
+from a fixed list of operators, half of them in control logic. The first 30 rows were drawn over every unit,
+m31 and m32 were drawn one at a time later, and m33 to m42 were drawn over the traceback unit, the checkpoint
+store, the band, the array and the start band fill, which were written after the first draw. The table holds
+42 rows. A row whose line has moved, also into another module, follows it. A row whose line was rewritten
+carries the same fault on the line that now does that line's job, and no row leaves the table.
+
+Table history
+~~~~~~~~~~~~~
+
+The table below lists every change to a row other than a move of its line, as read from the history of
+``mutants.tsv``. Three rows left the table and came back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - row
+     - change
+   * - m07
+     - Drawn on the beat reader of ``cln_unpack_window.v`` as ``rd_beat_q <= job_reverse ?
+       job_last_beat[BEAT_SEL_W-1:0] : {BEAT_SEL_W{1'b0}};`` with the slice widened to
+       ``[BEAT_SEL_W+1:0]``, suite ``tests`` with ``test_random_global``. It left the table when the beat
+       reader was rewritten for the start band streams, while an earlier proof with eqy's ``sat`` strategy
+       listed it as equivalent. That strategy passes register partitions unchecked, so that proof does not
+       count. It is back on the line that now loads the reader's first beat at job start,
+       ``rd_beat_q <= job_first_beat[BEAT_SEL_W-1:0];``, with the same slice widened by two bits. Its old and
+       new text are therefore new. Its kind stays ``control`` as first drawn, although ``draw.py`` would
+       classify the new line as ``data``. It runs on the lane testbench and is proved equivalent by
+       ``--step``.
+   * - m24
+     - Drawn on the writer as ``wr_awaddr_q <= {wr_hi_s3 + {46'd0, wr_lo_s3[12]}, ...};`` with the carry
+       subtracted. When the writer's address stage became combinational, the row's old and new text were
+       rewritten to ``wr_issue_addr = {...};`` with the same fault. It then left the table with the reason
+       that its line had been rewritten, although that line still stood unchanged in ``cln_wr.v``. It is
+       back on the same line and runs on the writer testbench, where it is killed.
+   * - m31
+     - Drawn on the minimum tree of the profile store in place of m24. It left the table because it does
+       not build, and is back unchanged and waived (see below).
+   * - m01, m02, m08, m12, m15, m23
+     - The test column changed from ``test_random_global`` (``test_registers`` for m02) to the directed
+       tests ``test_idle_queue_reset``, ``test_lite_split_write``, ``test_queue_reset``,
+       ``test_fetch_ahead``, ``test_queue_state_after_reset`` and ``test_fetch_ahead``, and later for m23 to
+       ``test_chunked_sequences``.
+   * - 19 rows
+     - m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 moved from the suite ``tests`` to
+       ``tests_small`` with their tests.
+   * - m32
+     - Moved from ``tests_small`` with ``test_random_global`` to the lane testbench with
+       ``test_read_order``.
+
+No other row had its old or new text changed.
+
+Runs
+~~~~
 
 ``make mutants`` builds an unchanged copy of the RTL for each suite that holds rows and runs the rows' tests
-on it. Beside these runs, every row is applied to a copy of its own and runs its test, and its outcome counts
-only when the unchanged copy has passed. A row is killed when the test fails or its cycle
-watchdog ends it. A build error or a wall-clock time-out is no kill. A row that survives must be proved
-equivalent (``dv/mutants/equivalent.tsv``) or waived with a reason (``dv/mutants/waivers.tsv``), or the
-target fails. The waiver list may hold two rows at most, and ``make mutants`` fails before any run when it
-holds more.
+on it, or the whole suite when one of its rows names no test. Beside these runs, every row is applied to a
+copy of its own and runs its test, or its whole suite, and its outcome counts only when the unchanged copy
+has passed. A row is killed when the test fails or its cycle watchdog ends it. A build error or a
+wall-clock time-out is no kill. A row that survives must be proved equivalent
+(``dv/mutants/equivalent.tsv``) or waived with a reason (``dv/mutants/waivers.tsv``), or the target fails.
+The waiver list may hold two rows at most, and ``make mutants`` fails before any run when it holds more.
 
-Every row of ``equivalent.tsv`` gives the arguments of its ``dv/mutants/equiv.py`` call in the ``proof``
-column, and a row of ``waivers.tsv`` gives them when its reason rests on a proof. The proofs of the selected
-rows run in the same worker pool as the simulations, on the RTL of the tree and not on a copy. A proof with
-``--top`` runs for minutes and starts before the builds, and the other proofs follow the first builds. Each
-proof prints its outcome and time, and its output is kept in ``build/mutants/equiv/<row>.log``. A proof
-passes only when ``equiv.py`` exits with 0 and prints for its row exactly the outcome of its mode in the
-table below. Any other outcome, also ``not proved`` for a waived row, fails the target, as do a missing or
-second outcome line, a crash and a run of more than 30 minutes. Arguments that are
-not options of ``equiv.py`` or that name another row fail the target before any run.
+Every row of either list gives the arguments of its ``dv/mutants/equiv.py`` call in the ``proof`` column.
+The proofs of the selected rows run in the same worker pool as the simulations, on the RTL of the tree and
+not on a copy. A proof with ``--top`` runs for minutes and starts before the builds, and the other proofs
+follow the first builds. Each proof prints its outcome and time, and its output is kept in
+``build/mutants/equiv/<row>.log``. A proof passes only when ``equiv.py`` exits with 0 and prints for its row
+exactly the outcome of its mode in the table below. Any other outcome, also ``not proved`` for a waived row,
+fails the target, as do a missing or second outcome line, a crash and a run of more than 30 minutes.
+Arguments that are not options of ``equiv.py`` or that name another row fail the target before any run.
+
+``make mutants`` ends with one line of counts over the selected rows, in the form ``N rows: K killed, E
+proved equivalent, W waived, F failed; P of Q proofs proved``. A row counts as failed when it fails the
+target or its proof does not hold.
+
+Proof modes
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1348,18 +1405,6 @@ not options of ``equiv.py`` or that name another row fail the target before any 
    * - ``--elaborate M``
      - ``does not elaborate, M``
 
-By default ``equiv.py`` gives both netlists, with the RAM wrappers as black boxes, to eqy with the ``sby``
-strategy at depth 4. eqy passes a changed reset value of a flop with an asynchronous reset, so such a row is
-reported not proved in this mode. ``--after-reset N`` holds both modules in reset for the first cycle and
-shows that every flop matches in cycle N after it, for any inputs. Flops without a reset start at 0.
-
-``--induction D`` proves by k-induction that every port and flop of the two modules matches in every cycle
-after reset. With ``--unread REGISTER FLOP=VALUE`` the register may differ while the flop holds the value,
-which shows that the register has not been written since reset. ``--ram-ports`` cuts the RAM wrappers out
-and compares their inputs, and their read data is a free input that both sides share. ``--assume`` compares
-the modules only while a Verilog expression over the miter's own names (``gold_`` flops and ``in_`` inputs)
-holds. That expression must be an assertion of a proof of the design around the module.
-
 ``--step`` cuts the RAM wrappers out of both modules, so their inputs are compared and both sides read the
 same data. Every flop becomes an input that gives its state and an output that takes its next state.
 yosys-smtbmc then shows that from the same state and inputs the two modules reach the same next state and
@@ -1367,19 +1412,32 @@ outputs. Reset values are part of the next state, so the modules behave the same
 reset. With ``--unread REGISTER GUARD`` the register keeps its own state on each side and may differ only
 while every term of the guard holds, and one step must keep it so. Undefined bits are set to 0 on both
 sides in this guarded mode. ``--top`` runs the check on a module that holds the changed one, as m18 does on
-``cln_engine``. The step mode reports m02, m03, m12 and m30 not proved, and the guarded mode reports m15,
-m37 and m39 not proved, all rows that tests kill. eqy's ``sby`` strategy did not finish on m19, m21 and m33,
-because it starts one solver run for each of about 2,700, 2,900 and 5,100 partitions.
+``cln_engine``. The step mode reports m02, m03, m12 and m30 not proved, all rows that tests kill.
 
 ``--cut MODULE`` cuts out every instance of one more module besides the RAM wrappers, so its inputs are
-compared and both sides share its outputs. This is sound because a module that starts from the same state and
-sees the same inputs in every cycle gives the same outputs. m17 is proved this way on ``cln_top`` at its
+compared and both sides share its outputs. This is sound because a module that starts from the same state
+and sees the same inputs in every cycle gives the same outputs. m17 is proved this way on ``cln_top`` at its
 default parameters, with the four engines cut out. The guard of m17 holds in reset and in the first cycle
 after it, and the proof reports not proved when any one of its three terms is left out. On a copy of the RTL
-whose register slave takes a read in the first cycle after reset (``regs_rd_s1_q`` reset to 1), the m17 proof
-reports not proved, and a simulation of that copy with and without m17 returns different queue idle bits on
-the read that follows a second reset. ``--solver`` selects the solver of yosys-smtbmc. The m17 proof runs in
-about 90 s with bitwuzla, of which the solver takes 8 s, while yices spends about 5 minutes on the same check.
+whose register slave takes a read in the first cycle after reset (``regs_rd_s1_q`` reset to 1), the m17
+proof reports not proved, and a simulation of that copy with and without m17 returns different queue idle
+bits on the read that follows a second reset. ``--solver`` selects the solver of yosys-smtbmc. The m17 proof
+runs in about 90 s with bitwuzla, of which the solver takes 8 s, while yices spends about 5 minutes on the
+same check.
+
+By default ``equiv.py`` gives both netlists, with the RAM wrappers as black boxes, to eqy with the ``sby``
+strategy at depth 4. eqy passes a changed reset value of a flop with an asynchronous reset, so such a row is
+reported not proved in this mode. eqy did not finish on m19 and m21 within 25 minutes, because it starts one
+solver run for each partition, and these rows are proved by ``--step``. ``--after-reset N`` holds both
+modules in reset for the first cycle and shows that every flop matches in cycle N after it, for any inputs.
+Flops without a reset start at 0. No row uses it today.
+
+``--induction D`` proves by k-induction that every port and flop of the two modules matches in every cycle
+after reset. With ``--unread REGISTER FLOP=VALUE`` the register may differ while the flop holds the value,
+which shows that the register has not been written since reset. ``--ram-ports`` cuts the RAM wrappers out
+and compares their inputs, and their read data is a free input that both sides share. ``--assume`` compares
+the modules only while a Verilog expression over the miter's own names (``gold_`` flops and ``in_`` inputs)
+holds. That expression must be an assertion of a proof of the design around the module.
 
 ``--elaborate MESSAGE`` proves no equivalence. It elaborates the design of the row's suite with slang (the
 suite's top, file lists, sources, parameters and defines), once from the tree and once from a copy of
@@ -1391,21 +1449,23 @@ every error in the Verilator build log stands on the changed line. Any other bui
 
 ``--parameter NAME=VALUE`` sets a parameter of the module on both sides, as a reduced build does. m38 is
 proved at the default ``ROW_W`` of 256 only. At the ``ROW_W`` of 40 of the build without protein the step
-mode reports it not proved.
+mode reports it not proved, because symbol codes 5 to 31 keep the default there. The build without protein
+takes DNA jobs only, whose codes are 0 to 4, but no proof or test shows that no other code reaches a cell.
 
-The waived rows are m17, m41 and m31. m17 changes a reset value that reaches the dispatcher ports only as
-the queue idle bits in the first cycle after reset, and its proof compares the state of ``cln_disp`` from
-the second cycle on. The proof must run on ``cln_disp`` because ``cln_disp_arb`` alone takes
-``disp_tag_free_q`` as a free input, which lets it choose a fetch in the first cycle after reset. m41 changes the range check of the first row that the backward pass
-refills, and the change shows only for a row at or below the query end. Its proof assumes that every
-restored checkpoint row lies above the query end, which ``cln_band_rows`` proves on the band under
-assumptions that are asserted in simulation only (``lengths_above_zero`` and ``walk_on_forward_step`` of
-``cln_band_checker``). m31 reads the minimum tree of the profile store from the level above instead of the
-level below, and at the last level ``g_tree[level+1]`` names a generate block that does not exist. The
-mutant cannot be built, so no test or proof can judge its fault. Its ``--elaborate`` check shows that slang
-stops on it with ``hierarchical index 5 is out of scope's declared range`` at the changed line and with no
-other error.
+Waived rows
+~~~~~~~~~~~
 
-``make mutants`` ends with one line of counts over the selected rows, in the form ``N rows: K killed, E
-proved equivalent, W waived, F failed; P of Q proofs proved``. A row counts as failed when it fails the
-target or its proof does not hold.
+The waived rows are m41 and m31.
+
+m41 changes the range check of the first row that the backward pass refills, and the change shows only for
+a row at or below the query end. Its proof assumes that every restored checkpoint row lies above the query
+end, which ``cln_band_rows`` proves on the band. The rules that the band proof assumes are proved by other
+proofs (see `Band rules`_) except two, which rest on simulation only: the rule that an engine ends a job
+only after the band has taken it, on which the band width rule depends, and the rule that the traceback
+unit starts its walk on a step that the forward pass took. ``cln_band_checker`` asserts the band width
+(``width_in_range``) and the start of the walk (``walk_on_forward_step``) in simulation.
+
+m31 reads the minimum tree of the profile store from the level above instead of the level below, and at the
+last level ``g_tree[level+1]`` names a generate block that does not exist. The mutant cannot be built, so no
+test or proof can judge its fault. Its ``--elaborate`` check shows that slang stops on it with
+``hierarchical index 5 is out of scope's declared range`` at the changed line and with no other error.

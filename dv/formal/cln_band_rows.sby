@@ -8,6 +8,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 24
 timeout 600
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla

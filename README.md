@@ -57,8 +57,8 @@ measured results, and what is left is listed under known issues.
   (`rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`). A job that needs a left-out
   feature completes with the unsupported status.
 - Bound checkers with concurrent assertions on every AXI port, the internal handshakes and FIFOs, and
-  SymbiYosys proofs of pin-count conservation, tag life, the lane's sequence reads and the ends of an
-  engine's jobs.
+  SymbiYosys proofs of pin-count conservation, tag life, the lane's sequence reads, the ends of an engine's
+  jobs and the band's checkpoint rows with most of the rules they rest on.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the arithmetic in
 [doc/algorithm.rst](doc/algorithm.rst), the units in [doc/design.rst](doc/design.rst), the review of
@@ -78,8 +78,8 @@ that fails does not stop the others, and `make ci` fails when any of them fails.
 | --- | --- |
 | `make test-model` | the reference model's self-tests |
 | `make coverage` | the top-level suite and the read DMA, lane, array, traceback and result writer testbenches, each built once with Verilator line and user coverage, failing on a test that is not listed in `KNOWN_FAIL`, below 90% of the RTL's lines and branches, or on a cover point of `dv/coverage/cover_points.tsv` that is never hit |
-| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines, a bounded proof of the engine's contract at four cells (one end per job, nothing for a tag the engine does not hold, CIGAR word order), and a proof on the band at 64 cells that every saved and restored checkpoint lies above the query end, three tasks at a time |
-| `make mutants` | every row of the mutant table, each applied to a copy of the RTL and run against its test on the top or testbench that its suite column names |
+| `make formal` | SymbiYosys proofs of pin-count conservation in the profile store, of tag and pin life in the dispatcher and the writer, with hand-backs and CIGAR payload writes, of the read order and chunk addresses of the lane's sequence fetch, the host-side units at two engines, a bounded proof of the engine's contract at four cells (one end per job, nothing for a tag the engine does not hold, CIGAR word order), a proof on the band at 64 cells that every saved and restored checkpoint lies above the query end, and proofs of the checkpoint store's loads, the job lengths and band widths that the lane offers, the dispatcher's job lengths and profile slots and the profile store's header rows, which back the rules that the band proof assumes, three tasks at a time |
+| `make mutants` | every row of the mutant table, each applied to a copy of the RTL and run against its test, or its whole suite when it names none, on the top or testbench that its suite column names, and the `equiv.py` proof or check of every proved and waived row, ending with the counts of the table |
 | `make test-reduced` | `test_worked_example` on each of the three reduced builds at four engines of 64 cells, built side by side |
 | `make lint` | Verilator `-Wall` and slang on the default build and the three reduced builds |
 | `make elab` | Yosys `read_slang` of each build, failing on a latch, a combinational loop, an undriven or a multiply driven net |
@@ -106,8 +106,10 @@ copies are merged before it (`syn/synth/merge_modules.py`), so ABC maps one arra
 instead of the flattened top. A run takes about 30 minutes on one core. `SYNTH_ENGINES` and `SYNTH_CELLS`
 select a reduced top. `make gls` writes its netlist to `build/gls/` and keeps the arrays of the RAM
 wrappers behavioural, as the macros would be (see [doc/verification.rst](doc/verification.rst)). None of
-these targets is part of CI. `dv/mutants/draw.py` drew the mutant table
-`dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). Waived rows and their
+these targets is part of CI. `dv/mutants/draw.py` drew the rows of the mutant table
+`dv/mutants/mutants.tsv` (old text, new text and the test that must catch each fault). The rows whose text
+or test changed later, and the three rows that left the table and came back, are listed in the Table
+history of the doc/verification.rst Mutants section. Waived rows and their
 reasons are in `dv/mutants/waivers.tsv`, and rows proved equivalent in `dv/mutants/equivalent.tsv`.
 `dv/mutants/equiv.py` proves a row equivalent to its original module. Its main mode (`--step`) cuts the RAM
 wrappers out of both modules, turns every flop into a state input and a next-state output, and shows with
@@ -117,8 +119,9 @@ proved on the whole `cln_top` with its engines cut out, and `--solver` selects t
 runs. Its other modes are eqy's `sby` strategy, k-induction over both modules with every flop compared
 (`--induction`), optionally with the RAM inputs compared instead of their arrays (`--ram-ports`), with a
 reset value that is never read (`--unread`) or under an assumption that another proof asserts (`--assume`),
-and a comparison of every flop in a given cycle after reset (`--after-reset`). The doc/verification.rst
-Mutants section describes each mode and the killed rows that each one reports as not proved.
+and a comparison of every flop in a given cycle after reset (`--after-reset`). `--elaborate` proves no
+equivalence: it shows that a row does not elaborate, with one given error on the changed line, and may back
+a waiver only. The doc/verification.rst Mutants section describes each mode.
 
 The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl/cln_no_adaptive.f`.
 
@@ -142,7 +145,7 @@ or when one copy lies within 20 lines of the drawn line and at most half as far 
 
 | suite | top or testbench | rows |
 | --- | --- | --- |
-| `tests_small` | `cln_top` at one engine of 16 cells (`dv/tests/builds/small/`), running only the eight tests of its `TESTCASES`, each of which passes unchanged at that size | m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 |
+| `tests_small` | `cln_top` at one engine of 16 cells (`dv/tests/builds/small/`), running only the tests of its `TESTCASES`, each of which passes unchanged at that size | m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 |
 | `tests` | `cln_top` at four engines of 64 cells, for m19 and m31 because `test_profile_commit_errors` commits profiles with a band of 64 cells, and for the rows drawn later because they were run only on this top | m19, m31, m33, m37 and m39 to m42 |
 | `rdma` | the read DMA testbench | m13, m14, m20, m22 and m26 to m28 |
 | `lane` | the lane testbench, for m07 because its build is small and `test_read_order` already runs there unchanged for m32 | m07, m32 and m35 |
@@ -150,11 +153,13 @@ or when one copy lies within 20 lines of the drawn line and at most half as far 
 | `tb` | the traceback testbench | m34 and m36 |
 | `wr` | the writer testbench, for m24 because it places completion rings across a 128 KB line | m24 |
 
-Row m07 left the table because its line is gone: the beat reader of `cln_unpack_window.v` was rewritten for
-the start band streams. Rows m33 to m42 were drawn later over the traceback unit, the checkpoint store, the
-band, the array and the start band fill, which were written after the first draw
-(`dv/mutants/draw.py --files`). Rows follow their lines into the modules that the large units were split
-into, with their old and new text unchanged.
+Rows m33 to m42 were drawn later over the traceback unit, the checkpoint store, the band, the array and the
+start band fill, which were written after the first draw (`dv/mutants/draw.py --files`). Rows follow their
+lines into the modules that the large units were split into. Rows m07, m24 and m31 had left the table and
+are back with their first faults: m07 on the line that now loads the beat reader's first beat, with its old
+and new text therefore new, m24 on its own line, which had never left `cln_wr.v`, and m31 unchanged. m24's
+text had earlier been rewritten once to follow its line. The Table history in doc/verification.rst gives
+every such change.
 
 The rows of the unit testbenches are built with coverage, so that their objects come from the cache that
 `make coverage` fills, and their unchanged copies are built once the top-level builds are done, to give that
@@ -296,21 +301,31 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   never reach a later job on that engine.
 - The read DMA's 32 reorder slots are shared by every client, so under load from the other engines a lane's
   read issued before a kill can still reach `m_axi` more than 64 cycles after the request. No test covers it.
-- Mutants m17 and m41 are waived in `dv/mutants/waivers.tsv`, the two waivers that the table allows. m17 is
-  proved to leave the dispatcher's state unchanged from the second cycle after reset, not in every cycle.
-  m41 is proved to leave the backward pass unchanged only while every restored checkpoint lies above the
-  query end. `dv/formal/cln_band_rows.sby` proves that rule on the band, but that proof assumes a query
-  length above 0, a walk that starts on a step the forward pass took and a checkpoint store that returns
-  what was saved, which are asserted in simulation only (`lengths_above_zero`, `walk_on_forward_step`,
-  `done_for_load`, `load_data`).
+- Mutants m41 and m31 are waived in `dv/mutants/waivers.tsv`, the two waivers that the table allows. m41 is
+  proved to leave the backward pass unchanged only while every restored checkpoint lies above the query
+  end. `dv/formal/cln_band_rows.sby` proves that rule on the band, and the rules it assumes are proved by
+  other proofs except two, which are asserted in simulation only: an engine ends a job only after the band
+  has taken it, on which the band width rule rests (`width_in_range`), and the traceback unit starts its
+  walk on a step that the forward pass took (`walk_on_forward_step`). The profile store's part of the width
+  rule is proved at two engines, and the step from the dispatcher's pins to the engine's hold of a job is a
+  written argument over three proofs, one of them bounded at 22 steps. m31 does not build, because at the
+  last level of the profile store's minimum tree it names a generate block that does not exist, so no test
+  or proof can judge its fault. Its waiver is backed by a check that slang stops on it at the changed line
+  alone.
+- m38 is proved equivalent at the default `ROW_W` of 256 only. In the build without protein (`ROW_W` 40) it
+  changes the substitution score of symbol codes 5 to 31, which DNA jobs do not use, but no proof or test
+  shows that no such code reaches a cell there, and the mutant rows run on the default build only.
 - The equivalence proof of m18 (`equiv.py --step --top cln_engine`) lets the cell's `pe_diag_v_q` differ
   only while no job steps and every copy of the band's next-job valid bit equals the original, and it takes
   about 8 minutes, the longest proof of `make mutants`. The step proofs give the flops without reset the same
-  start value on both sides.
-- The top of one engine of 16 cells (`tests_small`), on which 21 mutant rows run, refuses the profiles of
-  band 64 that most tests commit, so only `test_random_global` and `test_chunked_sequences` reach the engine
-  there, and no CIGAR job or hand-back runs on it. A fault in those paths on a row of that suite would not be
-  seen. Every row of that suite is killed, proved or waived today.
+  start value on both sides. The proof of m17 on `cln_top` cuts the four engines out and relies on each of
+  them giving the same outputs from the same state and inputs, and its guarded form sets undefined bits to
+  0 on both sides, as m18's does.
+- The top of one engine of 16 cells (`tests_small`), on which 19 mutant rows run, refuses the profiles of
+  band 64 that most tests commit, so only `test_random_global`, `test_chunked_sequences` and the four tests of
+  `test_write_lines.py` reach the engine there, and of these only `test_cigar_lines` and
+  `test_cigar_lines_high` run CIGAR jobs, while no hand-back runs on it. A fault in those paths on a row of
+  that suite could go unseen.
 - The generation wrap from 65,535 to 1 is checked by `test_generation_wrap` on a top of one engine of 16 cells
   (`dv/run.py tests_one_engine`). The suite sets `MANUAL` in its configuration and is not part of CI, because
   its 3.9 million cycles took 22 minutes on the shared build machine. Whether the profile store's table row
