@@ -512,7 +512,7 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
 
 
 def main():
-    parser = argparse.ArgumentParser(description="prove a mutant row equivalent to its module with eqy")
+    parser = argparse.ArgumentParser(description="prove a mutant row equivalent to the module that holds it, or show that it does not elaborate")
     parser.add_argument("ids", nargs="+")
     parser.add_argument("--after-reset", type=int, metavar="CYCLE",
                         help="instead prove the module state equal in this cycle after a reset, for any inputs")

@@ -132,7 +132,8 @@ through one compiler cache (`build/ccache`), so a row recompiles little more tha
 of the suite's rows then run on the unchanged build, and these must pass. The rows run beside them, `JOBS`
 runs at a time, and a row's outcome counts only once its suite's unchanged run has passed. Builds start
 first, and the runs follow in order of their test's watchdog budget, the longest first, so that m33, m39
-and m41 (`test_tiled_cigar`, 1,500,000 cycles) start as soon as the default top is built. A row fails
+and m41 (`test_tiled_cigar`, 1,500,000 cycles) start next to the default top's unchanged run as soon as that
+top is built and the proofs still waiting have started. A row fails
 `make mutants` when it survives without a row in `dv/mutants/equivalent.tsv` or `dv/mutants/waivers.tsv`
 (two rows at most). Each row of either file names its `equiv.py` proof, and `make mutants` runs these proofs
 beside the simulations and fails when one of them does not report its outcome. A row also fails, waived or
@@ -141,7 +142,7 @@ list. A waived row that does not build is the one exception. It counts as waived
 `equiv.py --elaborate`, that check holds and Verilator stops only at the changed line. The target ends with
 one line that counts the selected rows as killed, proved equivalent, waived or failed, and the proofs that
 proved. A row whose line has moved is applied where its old text now stands, when that text is found only once
-or when one copy lies within 20 lines of the drawn line and at most half as far from it as any other copy.
+or when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy.
 
 | suite | top or testbench | rows |
 | --- | --- | --- |
