@@ -932,16 +932,15 @@ Every task has a limit in wall-clock time, which only guards against a hang. The
 grows with the load of the machine, while the processor time that sby reports changes much less, so the
 table gives both. Each figure comes from one run of ``make formal-<proof>_<task>`` on the shared 8-core build
 machine, one task at a time, with the other work on the machine at a load average of 16 to 36 for the
-earlier setup and 10 to 15 for the current one. In the last CI run, at a load average of 30 to 55 and three
-tasks at a time, the target took 824 s, the engine proof 821 s, the engine cover task 354 s and the writer's
-cover task 299 s. With the current setup ``make formal`` took 353 s at a load average of about 30, and the
-engine proof 352 s of it (302 s of processor time). The band rows tasks and the checkpoint store, lane and
+earlier setup and 10 to 15 for the current one. The band rows tasks and the checkpoint store, lane and
 dispatcher length tasks were run alone at a load average of 3 to 5, and their earlier columns hold the
 figures of the band rows proof before it took the job fields and the store's answers at its ports. The
 added tasks take 85 s of processor time together. The profile header and dispatcher slot tasks, and the lane
 tasks after the change of their header rule, were run two at a time at a load average of 3 to 4, and the
-header and slot tasks take 13 s of processor time together. ``make formal`` has not been run with any of
-them.
+header and slot tasks take 13 s of processor time together. In the last CI run, with all 22 tasks, three
+at a time, beside the other stages of ``make ci`` and a layout run at a load average of about 30, ``make
+formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and the band rows proof 79 s
+(51 s of processor time).
 
 .. list-table::
    :header-rows: 1

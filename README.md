@@ -175,15 +175,16 @@ Yosys with slang, slang, SymbiYosys and Verible on the PATH. CI starts from a cl
 cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor time (user
 and system) must stay below 200 minutes.
 
-The last full run of `.ci/run` before this release started from a clean clone of the main line, with an
-empty home directory, on a machine of 8 cores that a layout run (`make pnr`, three threads) shared for the
-whole run. It passed in 31 minutes 42 seconds of wall-clock time and used 144.4 minutes of processor time
-(8,133 s user and 530 s system, from `/usr/bin/time -v bash .ci/run`). The model's self-tests passed, every
-task of `make formal` passed within 5.5 minutes of the start, the three reduced builds passed, and `make
-coverage` passed with 78 top-level and 35 unit tests (`test_job_switch_after_stop` failing as listed). `make
-lint` and `make elab` passed. `make mutants` ended last, with m39 on the default top (1,145 s, ended by
-its cycle watchdog) as its longest row. The aim of 30 minutes on 8 cores was missed by under 2 minutes in
-that run. A machine of 2 cores needs at least 72 minutes for the same processor time, which was not run.
+The last full run of `.ci/run` started from a clean clone of the main line, with an empty home directory,
+on a machine of 8 cores that a layout run (`make pnr`, four threads) shared for the whole run. It passed in
+33 minutes 6 seconds of wall-clock time and used 150.1 minutes of processor time (8,431 s user and 577 s
+system, from `/usr/bin/time -v bash .ci/run`). The model's self-tests passed, the 22 tasks of `make formal`
+passed in 5 minutes 39 seconds, the three reduced builds passed, and `make coverage` passed with 82
+top-level and 35 unit tests (`test_job_switch_after_stop` failing as listed). `make lint` and `make elab`
+passed. `make mutants` passed with every row of the table (42 rows: 30 killed, 10 proved equivalent, 2
+waived, 0 failed, 12 of 12 proofs proved) and ended last, with m39 on the default top (1,200 s, ended by its
+cycle watchdog) as its longest row. The aim of 30 minutes on 8 cores was missed by about 3 minutes in that
+run. A machine of 2 cores needs at least 75 minutes for the same processor time, which was not run.
 
 ## Measured results
 
@@ -211,11 +212,11 @@ default build (four engines of 64 cells).
 | profile commits and park and unpark cycles under full traffic, 1,543 jobs | 200 commits and 50 park cycles, no job lost, duplicated or scored with the wrong generation, each park within the longest running job's remaining cycles plus 32 | 200 commits (137 done, 32 busy, 31 rejected), 50 parks, every completion checked against the model with its generation, longest park 1,851 cycles against its bound of 2,420, closest to its bound 296 of 314 cycles | `make test` (`test_reconfiguration`) |
 | jobs in flight with every engine parked, 40 jobs on one queue | 19, as the specification states | 19 | `make test` (`test_parked_queue_in_flight`) |
 | park of an engine while a bound job's start band and lead reads are in flight, 200-cycle read latency, 10% backpressure, 30 parks | every job matches the model | 16 parks met reads in flight, 24 handed-back jobs read their sequences again, every job matched the model | `make test` (`test_park_handback_reads_in_flight`) |
-| RTL lines and branches hit, cover points hit | 90%, every point | 99.3% (lines 99.6%, branches 99.2%), 12 of 12 | `make coverage` |
-| wall-clock time of `.ci/run` from a clean clone with an empty home directory, 8 cores | about 30 minutes | 31 minutes 42 seconds, with a layout run on the same machine | `make ci` (`/usr/bin/time -v bash .ci/run`) |
-| processor time (user and system) of the same run | under 200 minutes | 144.4 minutes | `make ci` (`/usr/bin/time -v bash .ci/run`) |
-| rows of the mutant table (39), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 29 killed, 8 proved equivalent (m16, m18, m19, m21, m25, m33, m38 and m40, each proof run by the target), 2 waived (m17 and m41, each with its proof run by the target) | `make mutants` |
-| proofs of `make formal`: profile store pins (abc pdr, unbounded), dispatcher tags and pins (k-induction, depth 3), writer tags (k-induction, depth 4), lane sequence fetch (k-induction, depth 3), engine contract at four cells (bounded, 22 steps), band checkpoint rows at 64 cells (k-induction, depth 4), each with its cover task | every task passes | every task passes, 5.5 minutes of wall-clock time in the CI run above | `make formal` |
+| RTL lines and branches hit, cover points hit | 90%, every point | 99.3% (lines 99.6%, branches 99.2%), 12 of 12, in the CI run above | `make coverage` |
+| wall-clock time of `.ci/run` from a clean clone with an empty home directory, 8 cores | about 30 minutes | 33 minutes 6 seconds, with a layout run on the same machine | `make ci` (`/usr/bin/time -v bash .ci/run`) |
+| processor time (user and system) of the same run | under 200 minutes | 150.1 minutes | `make ci` (`/usr/bin/time -v bash .ci/run`) |
+| rows of the mutant table (42), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 30 killed, 10 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38 and m40, each proof run by the target), 2 waived (m31 and m41, each with its check or proof run by the target) | `make mutants` |
+| proofs of `make formal`: profile store pins (abc pdr, unbounded), dispatcher tags and pins (k-induction, depth 3), writer tags (k-induction, depth 4), lane sequence fetch (k-induction, depth 3), engine contract at four cells (bounded, 22 steps), band checkpoint rows at 64 cells (k-induction, depth 4), and the checkpoint store loads, lane job lengths and widths, dispatcher lengths and slots and profile store headers behind it, each with its cover task | every task passes | all 22 tasks pass, 5 minutes 39 seconds of wall-clock time in the CI run above, the engine proof 338 s of it (258 s of processor time) | `make formal` |
 | synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL | control outputs known from reset release, `test_latency` passes | both pass, control outputs known at every falling edge of the 256 cycles after release, 420 cycles from doorbell to completion | `make gls` |
 | worst setup slack (WC) and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps | 0 ps or more | setup +14.5 ps, hold +0.02 ps, on the engine RTL without the traceback unit | `make pnr`, CTS stage |
 | worst setup slack (WC) after placement and after clock tree synthesis, and hold slack (BC) after clock tree synthesis, one engine of 16 cells at 2,080 ps, engine RTL with the multi-tile traceback unit before the step-control copies and the registered park | 0 ps or more | -311.15 ps after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps setup and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data), +0.54 ps setup and 0 ps total negative slack after global routing (period 2,079.5 ps) | `make pnr`, placement, CTS and global route stages |
@@ -275,7 +276,7 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   figures are missing. The run before it, on older RTL with a
   neighbour latency of 80 ps, failed in the detailed placement inside clock tree synthesis (DPL-0036) after
   32,672 hold buffers.
-- `.ci/run` took 31 minutes 42 seconds on 8 cores in the release run, against the aim of 30 minutes, with a
+- `.ci/run` took 33 minutes 6 seconds on 8 cores in the last run, against the aim of 30 minutes, with a
   layout run on the same machine. Its longest path is m39 of the mutant table on the default top, whose
   test runs 1,500,000 cycles until its watchdog ends it, after the default top's own build.
 - The synthesized full top is timed only before placement, with an ideal clock and no wire parasitics, and
