@@ -129,7 +129,8 @@ The reduced builds are `rtl/cln_no_traceback.f`, `rtl/cln_no_protein.f` and `rtl
 
 Each suite that holds mutant rows is first built from an unchanged copy of the RTL. Every copy compiles
 through one compiler cache (`build/ccache`), so a row recompiles little more than its own module. The tests
-of the suite's rows then run on the unchanged build, and these must pass. The rows run beside them, `JOBS`
+of the suite's rows, or the whole suite when one of its rows names no test, then run on the unchanged build,
+and these must pass. The rows run beside them, `JOBS`
 runs at a time, and a row's outcome counts only once its suite's unchanged run has passed. Builds start
 first, and the runs follow in order of their test's watchdog budget, the longest first, so that m33, m39
 and m41 (`test_tiled_cigar`, 1,500,000 cycles) start next to the default top's unchanged run as soon as that
