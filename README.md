@@ -274,7 +274,10 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   at both corners, with 14,897 hold buffers and no violation left. After global routing setup was still met
   at WC (+0.87 ps, minimum period 2,079.13 ps), and the flow's report counted one hold violation, which was
   not looked into. Detailed routing was still running when this release was committed, so the routed
-  figures are missing. The run before it, on older RTL with a
+  figures are missing. A second run of the same RTL with four threads gave the same figures through global
+  routing (+9.73 ps after clock tree synthesis, 14,897 hold buffers, +0.87 ps after global routing), and its
+  detailed routing was still in pin access, 20 minutes after it started, when the figures above were
+  written. The run before it, on older RTL with a
   neighbour latency of 80 ps, failed in the detailed placement inside clock tree synthesis (DPL-0036) after
   32,672 hold buffers.
 - `.ci/run` took 33 minutes 6 seconds on 8 cores in the last run, against the aim of 30 minutes, with a
