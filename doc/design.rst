@@ -1408,8 +1408,8 @@ A CIGAR job whose last step is above 1,023 is tiled. Its forward pass runs like 
 sends no pointer rows. At the advance into the first step of every tile (steps 0, 1,024, 2,048 and so on)
 the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
 array. The last field follows one cycle later, and the register is then written to the checkpoint store in
-8 beats of 640 bits. The store is one ``cln_ram_1p`` of 256 words per engine, 8 words for each of 32
-checkpoints. A job of up to 32 tiles keeps tile k in entry k.
+8 beats, each an eighth of the checkpoint rounded up (638 bits at 64 cells and 170 at 16). The store is one
+``cln_ram_1p`` of 256 words per engine, 8 words for each of 32 checkpoints. A job of up to 32 tiles keeps tile k in entry k.
 
 .. list-table:: Checkpoint, 5,099 bits at 64 cells
    :header-rows: 1

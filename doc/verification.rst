@@ -356,7 +356,7 @@ after it or while the store is known to be idle. A save comes at most once a til
 forward pass and in a refill, and the first save of a job follows either reset or a backward pass, which
 ends only with the store idle.
 
-The store harness watches one entry and one bit position of every 640-bit beat, both free constants. The
+The store harness watches one entry and one bit position of every beat, both free constants. The
 store moves whole beats through the staging register and the RAM and never looks at the data, so one bit
 position stands for all of them, and the proof holds for every bit of every entry. The RAM wrapper is cut at
 its read data. The harness keeps the watched bits as last written and assumes that a read of the watched

@@ -19,7 +19,7 @@ module cln_ckpt_formal #(
 
   localparam int ENTRIES = 32;
   localparam int BEATS = 8;
-  localparam int BEAT_W = 640;
+  localparam int BEAT_W = (DATA_W + BEATS - 1) / BEATS;
   localparam int STAGE_W = BEATS * BEAT_W;
   localparam [1:0] SEQ_IDLE = 2'd0;
   localparam [1:0] SEQ_LATE = 2'd1;

@@ -23,7 +23,7 @@ module cln_ckpt #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BEATS = CLN_CKPT_BEATS;
-  localparam BEAT_W = CLN_CKPT_BEAT_W;
+  localparam BEAT_W = (DATA_W + BEATS - 1) / BEATS;
   localparam STAGE_W = BEATS * BEAT_W;
   localparam BEAT_IDX_W = $clog2(BEATS);
   localparam DEPTH = CLN_CKPT_ENTRIES * BEATS;

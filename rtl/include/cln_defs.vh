@@ -74,7 +74,6 @@ localparam CLN_CKPT_ENTRIES = 32;
 localparam CLN_CKPT_GROUP = 8;
 localparam CLN_PE_CKPT_W = 76;
 localparam CLN_CKPT_BEATS = 8;
-localparam CLN_CKPT_BEAT_W = 640;
 
 // dna symbol codes
 localparam [4:0] CLN_SYM_A = 5'd0;
