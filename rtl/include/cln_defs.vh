@@ -75,6 +75,11 @@ localparam CLN_CKPT_GROUP = 8;
 localparam CLN_PE_CKPT_W = 76;
 localparam CLN_CKPT_BEATS = 8;
 
+// two-piece gaps
+localparam CLN_PTR2_W = 8;
+localparam CLN_TILE_STEPS_TWO = 512;
+localparam CLN_GROUP_STEPS = 8192;
+
 // dna symbol codes
 localparam [4:0] CLN_SYM_A = 5'd0;
 localparam [4:0] CLN_SYM_C = 5'd1;
@@ -99,6 +104,19 @@ localparam [1:0] CLN_SRC_ZERO = 2'd3;
 localparam CLN_PTR_SRC_LSB = 0;
 localparam CLN_PTR_DEL_OPEN = 2;
 localparam CLN_PTR_INS_OPEN = 3;
+
+// two-piece pointer fields, bit 7 reads 0
+localparam [2:0] CLN_SRC2_DIAG = 3'd0;
+localparam [2:0] CLN_SRC2_INS1 = 3'd1;
+localparam [2:0] CLN_SRC2_INS2 = 3'd2;
+localparam [2:0] CLN_SRC2_DEL1 = 3'd3;
+localparam [2:0] CLN_SRC2_DEL2 = 3'd4;
+localparam [2:0] CLN_SRC2_ZERO = 3'd5;
+localparam CLN_PTR2_SRC_LSB = 0;
+localparam CLN_PTR2_INS1_OPEN = 3;
+localparam CLN_PTR2_INS2_OPEN = 4;
+localparam CLN_PTR2_DEL1_OPEN = 5;
+localparam CLN_PTR2_DEL2_OPEN = 6;
 
 // cigar ops
 localparam [3:0] CLN_CIGAR_M = 4'd0;
@@ -180,7 +198,13 @@ localparam CLN_PROF_ZDROP_LSB = 32;
 localparam CLN_PROF_MIN_LSB = 64;
 localparam CLN_PROF_SMAX_DNA_LSB = 96;
 localparam CLN_PROF_SMAX_ALL_LSB = 104;
+localparam CLN_PROF_GO2_LSB = 112;
+localparam CLN_PROF_GE2_LSB = 120;
+localparam CLN_PROF_HDR_W = 128;
+localparam CLN_PROF_IMG_GO2_BYTE = 12;
+localparam CLN_PROF_IMG_GE2_BYTE = 13;
 localparam CLN_PROF_FLAG_ADAPTIVE = 0;
+localparam CLN_PROF_FLAG_TWO_PIECE = 1;
 localparam CLN_PROF_RANGE_LIMIT = 255;
 
 // global registers
