@@ -236,6 +236,116 @@ A job's cell updates are the matrix cells of its steps 0 to the step that ends i
 or forward pass only. Recomputed steps do not count. The block sums them in
 ``CELLS_LO`` and ``CELLS_HI``. The peak is 64 cell updates per engine per cycle.
 
+Two-piece gaps
+--------------
+
+A profile with the two-piece flag scores a gap of length g as min(o1 + g·e1, o2 + g·e2), the lower of two
+affine costs. The first piece is the profile's gap open and extend, and the second is read from the same
+profile. Every rule of the sections above holds for a two-piece job, with the changes given here. A job of a
+profile without the flag is a single-piece job and follows the sections above alone.
+
+Recurrence
+~~~~~~~~~~
+
+With O1 = o1 + e1, X1 = e1, O2 = o2 + e2 and X2 = e2, every cell keeps two insertion and two deletion
+states.
+
+::
+
+   I1(i,j) = max( H(i-1,j) - O1 , I1(i-1,j) - X1 )
+   I2(i,j) = max( H(i-1,j) - O2 , I2(i-1,j) - X2 )
+   D1(i,j) = max( H(i,j-1) - O1 , D1(i,j-1) - X1 )
+   D2(i,j) = max( H(i,j-1) - O2 , D2(i,j-1) - X2 )
+   H(i,j)  = max( H(i-1,j-1) + s(q[i], t[j]) , I1 , I2 , D1 , D2 )
+
+The origin has H = 0 and every gap state at −∞. The edges come out of the recurrence, so row −1 carries
+D_p(−1, j) = max(H(−1, j − 1) − O_p, D_p(−1, j − 1) − X_p) and H(−1, j) = max(D1, D2), which is
+−min(o1 + (j + 1)·e1, o2 + (j + 1)·e2). Column −1 carries the insertion states in the same way. Every gap
+state therefore stays within O_p of the H it was opened from, and neither piece follows its own cost alone
+along an edge. In local mode H is floored at 0 on every cell as before.
+
+Step −1 holds (−1, 0) with D_p = −O_p and H = −min(O1, O2), and (0, −1) with I_p = −O_p and the same H
+(H = 0 in local mode). The other gap states of both cells are −∞.
+
+Ties and pointers
+~~~~~~~~~~~~~~~~~
+
+H takes the first of diagonal, I1, I2, D1 and D2 that is at least every later one, so insertion still wins
+over deletion and the first piece over the second. Within each gap state opening wins ties. The zero floor
+applies as before over the five terms.
+
+A two-piece cell records 8 bits per step.
+
+.. list-table:: Two-piece pointer
+   :header-rows: 1
+   :widths: 15 85
+
+   * - bits
+     - contents
+   * - [2:0]
+     - H source: 0 diagonal, 1 I1, 2 I2, 3 D1, 4 D2, 5 zero floor
+   * - [3]
+     - I1 open
+   * - [4]
+     - I2 open
+   * - [5]
+     - D1 open
+   * - [6]
+     - D2 open
+   * - [7]
+     - 0
+
+An open flag is set only when its gap value is finite and came from the H term. A cell that is not live,
+and the origin, record 0. The fixed pointer of (−1, 0) has source D1 when O1 ≤ O2 and D2 otherwise, with both
+deletion open flags set, and (0, −1) has source I1 or I2 by the same rule with both insertion open flags set.
+In local mode both have the zero floor as source.
+
+Walk
+~~~~
+
+The walk has the states H, I1, I2, D1 and D2. In state H the source selects the next state as before (I1
+or I2 for an insertion, D1 or D2 for a deletion). In state I_p the walk emits I and moves to (i − 1, j),
+in state H when the I_p open flag of (i, j) is set and otherwise in state I_p. State D_p emits D and moves
+to (i, j − 1) in the same way. Runs of one operation are merged as before.
+
+Rescored under the two-piece cost, where a run of g insertions or deletions costs min(o1 + g·e1,
+o2 + g·e2), every CIGAR equals the reported score. A path that closes a gap and opens another in the same
+direction at the same cell never scores more than the single merged gap, so the merged runs rescore
+exactly.
+
+Z-drop and early rejection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Z-drop uses e = min(e1, e2) in its inequality. Early rejection is unchanged, because its bound depends on
+the table alone.
+
+Range check
+~~~~~~~~~~~
+
+A two-piece profile is accepted when
+
+::
+
+   max(smax_all, 0) - min(smin_all, 0) + 4 * max(o1 + e1, o2 + e2)  <=  255
+
+so every pair of values that the two-piece recurrence compares, and every pair of neighbouring H values,
+differs by at most 255. For a single-piece profile the inequality of the section on the difference encoding
+stands, and the second piece's bytes are ignored. The reference model checks every compared difference of
+both models against ±255.
+
+Tiles
+~~~~~
+
+A two-piece pointer row is 512 bits, twice a single-piece row, so the pointer store holds 512 rows of a
+two-piece job and its tiles are 512 steps. Tile k holds steps 512k to 512k + 511, and a two-piece job has at
+most T = ⌈(N + M − 1) / 512⌉ tiles, up to 256. A CIGAR job whose last step is at most 511 runs once.
+
+When T is at most 32 the forward pass saves a checkpoint for every tile, as for single-piece jobs. Beyond
+32 tiles a group spans 8,192 steps in both models, that is eight single-piece tiles or sixteen two-piece
+tiles. The forward pass saves a checkpoint for the first tile of every group, at most 16, and the backward
+pass refills the up to 15 other checkpoints of a group before it recomputes and walks its tiles, so at most
+31 of the 32 entries are in use and no entry is overwritten while a later restore still needs it.
+
 Worked example
 --------------
 
