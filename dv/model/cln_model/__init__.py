@@ -1,3 +1,4 @@
 from . import align, checks, defs, host, profile, seq
 from .align import RangeError, Result
-from .profile import Profile, check_profile, dna_profile, header_row, race_logic_profile
+from .profile import (Profile, check_profile, dna_profile, header_row, race_logic_profile,
+                      two_piece_dna_profile)

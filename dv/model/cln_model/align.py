@@ -13,12 +13,15 @@ DOWN = defs.MOVE_DOWN
 
 NEG_INF = -(1 << 40)
 DIFF_LIMIT = 255
-TILE_STEPS = 1024
+TILE_STEPS = defs.TILE_STEPS
+TILE_STEPS_TWO = defs.TILE_STEPS_TWO
 CHUNK = 256
 
 STATE_H, STATE_I, STATE_D = 0, 1, 2
+STATE_I1, STATE_I2, STATE_D1, STATE_D2 = 1, 2, 3, 4
 OP_M, OP_I, OP_D = defs.CIGAR_M, defs.CIGAR_I, defs.CIGAR_D
 SRC_MASK = 3
+SRC2_MASK = 7
 # int32 cells with a finite stand-in for minus infinity, far below any reachable score
 NEG = -(1 << 30)
 UNREACHED = -(1 << 29)
@@ -43,6 +46,7 @@ class Result:
     cells: int = 0
     last_step: int = 0
     tiles: int = 1
+    groups: int = 0
     query_used: int = 0
     target_used: int = 0
     trace: list = None
@@ -50,6 +54,13 @@ class Result:
     @property
     def status_name(self):
         return defs.STATUS_NAMES.get(self.status, hex(self.status))
+
+
+def tile_plan(last_step, two_piece=False):
+    # tiles up to the last step, and the checkpoint groups of 8,192 steps beyond 32 tiles (0 when none)
+    tiles = last_step // (TILE_STEPS_TWO if two_piece else TILE_STEPS) + 1
+    groups = last_step // defs.GROUP_STEPS + 1 if tiles > defs.CKPT_ENTRIES else 0
+    return tiles, groups
 
 
 def cigar_words(cigar):
@@ -71,6 +82,8 @@ def cigar_string(cigar):
 
 
 class _Band:
+    STATES = ("H", "I", "D")
+
     def __init__(self, query, target, profile, mode, num_cells, smax, pointers=False, check_range=True):
         self.query = query
         self.target = target
@@ -84,18 +97,20 @@ class _Band:
         self.gap_open = profile.gap_open
         self.open_cost = profile.gap_open + profile.gap_extend
         self.extend_cost = profile.gap_extend
+        self.zdrop_extend = min(extend for _, extend in profile.pieces)
         self.adaptive = profile.adaptive
         self.zdrop = profile.zdrop if mode != GLOBAL else 0
         self.min_score = profile.min_score
         self.smax = smax
         self.pointers = pointers
         self.check_range = check_range
+        self.tile_steps = TILE_STEPS_TWO if profile.two_piece else TILE_STEPS
         self.final = self.n + self.m - 2
         self.last = self.final
 
         rows = self.last + 4
         w = self.w
-        self.hist = np.full((rows, 3, w + 2), NEG, dtype=CELL)
+        self.hist = np.full((rows, len(self.STATES), w + 2), NEG, dtype=CELL)
         self.H = self.hist[:, 0]
         self.I = self.hist[:, 1]
         self.D = self.hist[:, 2]
@@ -358,6 +373,11 @@ class _Band:
                        | np.where((i_open >= i_extend) & (ins > UNREACHED), defs.PTR_INS_OPEN, 0))
             self.ptr[first_row:last_row + 1] = np.where(live, pointer, 0)
 
+        self._step_stats(rows, steps, i0, j0, h)
+
+    def _step_stats(self, rows, steps, i0, j0, h):
+        w, n, m = self.w, self.n, self.m
+        cells = np.arange(w)
         matrix_low = np.maximum(np.maximum(0, -i0), j0 - m + 1)
         matrix_high = np.minimum(np.minimum(w - 1, n - 1 - i0), j0)
         has = (matrix_low <= matrix_high) & (steps >= 0)
@@ -408,7 +428,7 @@ class _Band:
         zdrop = np.zeros(len(steps), dtype=bool)
         if self.zdrop > 0:
             zdrop = has & (best_index >= 0) & (
-                running - hmax > self.zdrop + self.extend_cost * np.abs((im - ib) - (jm - jb)))
+                running - hmax > self.zdrop + self.zdrop_extend * np.abs((im - ib) - (jm - jb)))
         bound = np.where(has, hmax + self.smax * ((self.final - steps) // 2), NEG)
         bound_prev = np.concatenate(([NEG], bound[:-1]))
         reject = has & (steps >= 1) & (steps < self.final) & (bound < self.min_score) & (bound_prev < self.min_score)
@@ -469,7 +489,7 @@ class _Band:
         k = i - self.i0[r]
         if not 0 <= k < self.w:
             return None
-        value = (self.H, self.I, self.D)[state][r, k + 1]
+        value = self.hist[r, state, k + 1]
         return None if value < UNREACHED else int(value)
 
     def pointer(self, i, j):
@@ -535,12 +555,12 @@ class _Band:
             i = i0 + cells
             j = j0 - cells
             live = (cells < w) & (i >= -1) & (i < self.n) & (j >= -1) & (j < self.m)
-            entry = {"tile": max(t, 0) // TILE_STEPS, "step": t, "i0": i0,
+            entry = {"tile": max(t, 0) // self.tile_steps, "step": t, "i0": i0,
                      "move": None if t == -2 else self.move[r],
                      "live": live, "matrix": live & (i >= 0) & (j >= 0) & (t >= 0)}
-            for name, array in (("H", self.H), ("I", self.I), ("D", self.D)):
+            for state, name in enumerate(self.STATES):
                 values = np.full(num, NEG_INF, dtype=np.int64)
-                row = array[r, 1:w + 1]
+                row = self.hist[r, state, 1:w + 1]
                 finite = row > UNREACHED
                 values[:w][finite] = row[finite].astype(np.int64)
                 values[~live] = NEG_INF
@@ -551,6 +571,194 @@ class _Band:
             entry["pointer"] = pointer
             out.append(entry)
         return out
+
+
+class _TwoPieceBand(_Band):
+    # five states per cell in absolute values, without the rolling rows of the single-piece loop
+    STATES = ("H", "I1", "I2", "D1", "D2")
+    SOURCES = np.array([defs.SRC2_DIAG, defs.SRC2_INS1, defs.SRC2_INS2, defs.SRC2_DEL1, defs.SRC2_DEL2])
+    GAP_STATES = {defs.SRC2_INS1: STATE_I1, defs.SRC2_INS2: STATE_I2,
+                  defs.SRC2_DEL1: STATE_D1, defs.SRC2_DEL2: STATE_D2}
+    OPEN_FLAGS = {STATE_I1: defs.PTR2_INS1_OPEN, STATE_I2: defs.PTR2_INS2_OPEN,
+                  STATE_D1: defs.PTR2_DEL1_OPEN, STATE_D2: defs.PTR2_DEL2_OPEN}
+    TERMS = ("diagonal", "insertion 1", "insertion 2", "deletion 1", "deletion 2")
+
+    def __init__(self, query, target, profile, **options):
+        (open1, extend1), (open2, extend2) = profile.pieces
+        self.open_costs = np.array([[open1 + extend1], [open2 + extend2]], dtype=CELL)
+        self.extend_costs = np.array([[extend1], [extend2]], dtype=CELL)
+        super().__init__(query, target, profile, **options)
+
+    def _slots(self):
+        pass
+
+    def _static_moves(self):
+        super()._static_moves()
+        self.score -= 2 * self.extend_cost
+
+    def _compute(self, last_row):
+        w, n, m = self.w, self.n, self.m
+        hist = self.hist
+        local, adaptive = self.local, self.adaptive
+        opens, extends = self.open_costs, self.extend_costs
+        i0_list, move_list, kmax_list = self.i0, self.move, self.kmax
+        static = self.score
+        maximum, subtract = np.maximum, np.subtract
+        up_terms = np.empty((2, 2, w), dtype=CELL)
+        left_terms = np.empty((2, 2, w), dtype=CELL)
+
+        for r in range(self.done + 1, last_row + 1):
+            t = r - 3
+            if adaptive:
+                if t == -1:
+                    move = DOWN
+                elif t == 0:
+                    move = RIGHT
+                else:
+                    move = self._steer(t, r)
+                i0 = i0_list[r - 1] + move
+                move_list.append(move)
+                i0_list.append(i0)
+            else:
+                move = move_list[r]
+                i0 = i0_list[r]
+            j0 = t - i0
+
+            # gap states of both pieces, then H over the five terms
+            prev = hist[r - 1]
+            row = hist[r, :, 1:w + 1]
+            up = prev[:, move:move + w]
+            left = prev[:, move + 1:move + 1 + w]
+            subtract(up[0], opens, out=up_terms[0])
+            subtract(up[1:3], extends, out=up_terms[1])
+            maximum(up_terms[0], up_terms[1], out=row[1:3])
+            subtract(left[0], opens, out=left_terms[0])
+            subtract(left[3:5], extends, out=left_terms[1])
+            maximum(left_terms[0], left_terms[1], out=row[3:5])
+            if static is None:
+                score = self.table[self.qpad[i0 + self.qoff:i0 + self.qoff + w],
+                                   self.trev[self.tbase - j0:self.tbase - j0 + w]]
+            else:
+                score = static[r]
+            shift = move + move_list[r - 1]
+            np.add(hist[r - 2, 0, shift:shift + w], score, out=row[0])
+            maximum(row[0], row[1:].max(axis=0), out=row[0])
+            if local:
+                maximum(row[0], 0, out=row[0])
+            maximum(row, NEG, out=row)
+
+            low = max(-1 - i0, j0 - m + 1)
+            high = min(n - 1 - i0, j0 + 1)
+            if low > 0:
+                row[:, :low] = NEG
+            if high < w - 1:
+                row[:, max(high + 1, 0):] = NEG
+
+            if adaptive:
+                low = max(0, -i0, j0 - m + 1)
+                high = min(w - 1, n - 1 - i0, j0)
+                kmax_list.append(low + int(np.argmax(row[0, low:high + 1])) if t >= 0 and low <= high else -1)
+        self.done = last_row
+
+    def _evaluate(self, first_row, last_row):
+        w, n, m = self.w, self.n, self.m
+        rows = np.arange(first_row, last_row + 1)
+        steps = rows - 3
+        cells = np.arange(w)
+        i0 = np.array(self.i0[first_row:last_row + 1], dtype=np.int64)
+        move = np.array(self.move[first_row:last_row + 1], dtype=np.int64)
+        prev = np.array(self.move[first_row - 1:last_row], dtype=np.int64)
+        j0 = steps - i0
+
+        # neighbours of every state, widened so that no difference wraps
+        down = (move == DOWN)[:, None, None]
+        shift = (move + prev)[:, None]
+        before = self.hist[first_row - 1:last_row].astype(np.int64)
+        up = np.where(down, before[:, :, 1:w + 1], before[:, :, :w])
+        left = np.where(down, before[:, :, 2:], before[:, :, 1:w + 1])
+        back = self.hist[first_row - 2:last_row - 1, 0].astype(np.int64)
+        h_diag = np.where(shift == 1, back[:, 1:w + 1], np.where(shift == 0, back[:, :w], back[:, 2:]))
+        if self.score is not None:
+            score = self.score[first_row:last_row + 1]
+        else:
+            score = self._scores(rows, i0)
+        state = self.hist[first_row:last_row + 1, :, 1:w + 1].astype(np.int64)
+        h = state[:, 0]
+        terms = np.stack([h_diag + score, state[:, 1], state[:, 2], state[:, 3], state[:, 4]])
+
+        opens = self.open_costs.astype(np.int64)[:, :, None]
+        extends = self.extend_costs.astype(np.int64)[:, :, None]
+        gap_open = np.concatenate([up[None, :, 0] - opens, left[None, :, 0] - opens])
+        gap_extend = np.concatenate([up[:, 1:3].transpose(1, 0, 2) - extends,
+                                     left[:, 3:5].transpose(1, 0, 2) - extends])
+
+        low = np.maximum(np.maximum(0, -1 - i0), j0 - m + 1)
+        high = np.minimum(np.minimum(w - 1, n - 1 - i0), j0 + 1)
+        live = (cells >= low[:, None]) & (cells <= high[:, None])
+
+        if self.check_range and self.range_fault is None:
+            pairs = [(f"{self.TERMS[first + 1]} open/extend", gap_open[first], gap_extend[first])
+                     for first in range(4)]
+            pairs += [(f"{self.TERMS[first]}/{self.TERMS[second]}", terms[first], terms[second])
+                      for first in range(5) for second in range(first + 1, 5)]
+            pairs += [("H/up H", h, up[:, 0]), ("H/left H", h, left[:, 0]), ("H/diagonal H", h, h_diag)]
+            faults = []
+            for pair, (name, first, second) in enumerate(pairs):
+                bad = live & (first > UNREACHED) & (second > UNREACHED) & (np.abs(first - second) > DIFF_LIMIT)
+                hits = np.argwhere(bad)
+                if len(hits):
+                    index, cell = hits[0]
+                    faults.append((int(index), pair, int(cell), name, int(abs(first[index, cell] - second[index, cell]))))
+            if faults:
+                index, _, cell, name, gap = min(faults)
+                self.range_fault = (int(steps[index]), cell, name, gap)
+
+        if self.pointers:
+            source = self.SOURCES[np.argmax(terms, axis=0)]
+            if self.local:
+                source = np.where(terms.max(axis=0) <= 0, defs.SRC2_ZERO, source)
+            opened = (gap_open >= gap_extend) & (state[:, 1:].transpose(1, 0, 2) > UNREACHED)
+            pointer = source
+            for flag, bit in zip(opened, (defs.PTR2_INS1_OPEN, defs.PTR2_INS2_OPEN,
+                                          defs.PTR2_DEL1_OPEN, defs.PTR2_DEL2_OPEN)):
+                pointer = pointer | np.where(flag, bit, 0)
+            self.ptr[first_row:last_row + 1] = np.where(live, pointer, 0)
+
+        self._step_stats(rows, steps, i0, j0, h)
+
+    def walk(self, i, j, state):
+        ops = []
+        ptr, i0, w = self.ptr, self.i0, self.w
+        while True:
+            if i < 0 and j < 0:
+                return ops, (i, j, state), "origin"
+            r = i + j + 3
+            k = i - i0[r]
+            if not 0 <= k < w:
+                raise AssertionError(f"traceback left the band at ({i}, {j})")
+            pointer = int(ptr[r, k])
+            if state == STATE_H:
+                source = pointer & SRC2_MASK
+                if source == defs.SRC2_DIAG:
+                    ops.append(OP_M)
+                    i -= 1
+                    j -= 1
+                elif source in self.GAP_STATES:
+                    state = self.GAP_STATES[source]
+                elif source == defs.SRC2_ZERO:
+                    return ops, (i, j, state), "zero"
+                else:
+                    raise AssertionError(f"pointer {pointer:#x} at ({i}, {j})")
+            elif state in (STATE_I1, STATE_I2):
+                ops.append(OP_I)
+                i -= 1
+                if pointer & self.OPEN_FLAGS[state]:
+                    state = STATE_H
+            else:
+                ops.append(OP_D)
+                j -= 1
+                if pointer & self.OPEN_FLAGS[state]:
+                    state = STATE_H
 
 
 def _mode_result(band, step):
@@ -615,7 +823,8 @@ def align(query, target, profile, mode, cigar=False, num_cells=64, protein=False
     trace_steps = [] if trace else None
 
     # a CIGAR job runs the band of the score-only job and walks its pointers
-    band = _Band(query, target, pointers=cigar or trace, **common).run()
+    band_class = _TwoPieceBand if profile.two_piece else _Band
+    band = band_class(query, target, pointers=cigar or trace, **common).run()
     step = band.end_step
     band.raise_range(step)
     result.cells = band.cells_through(step)
@@ -623,7 +832,7 @@ def align(query, target, profile, mode, cigar=False, num_cells=64, protein=False
     result.query_used = min(n, i0 + num_cells)
     result.target_used = min(m, step - i0 + 1)
     result.last_step = step
-    result.tiles = step // TILE_STEPS + 1
+    result.tiles, result.groups = tile_plan(step, profile.two_piece)
     if trace:
         result.trace = band.trace()
 
@@ -671,6 +880,6 @@ def _read_errors(result, query_errors, target_errors):
         used = (result.query_used, result.target_used)
         trace = result.trace
         result.__init__(status=defs.ST_SEQ_READ_ERR, cells=cells, last_step=last_step,
-                        tiles=result.tiles, trace=trace)
+                        tiles=result.tiles, groups=result.groups, trace=trace)
         result.query_used, result.target_used = used
     return result

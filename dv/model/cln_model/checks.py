@@ -77,6 +77,10 @@ def lcs(a, b):
     return len(a) - bin(v).count("1")
 
 
+def gap_cost(profile, length):
+    return min(gap_open + length * gap_extend for gap_open, gap_extend in profile.pieces)
+
+
 def rescore_cigar(query, target, profile, cigar, qstart, tstart, mode):
     mode = _mode(mode)
     query = np.asarray(query)
@@ -102,12 +106,12 @@ def rescore_cigar(query, target, profile, cigar, qstart, tstart, mode):
         elif op == 1:
             if i + length > len(query):
                 raise ValueError("insertion beyond the query")
-            score -= profile.gap_open + length * profile.gap_extend
+            score -= gap_cost(profile, length)
             i += length
         elif op == 2:
             if j + length > len(target):
                 raise ValueError("deletion beyond the target")
-            score -= profile.gap_open + length * profile.gap_extend
+            score -= gap_cost(profile, length)
             j += length
         else:
             raise ValueError(f"operation {op}")
