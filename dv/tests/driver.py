@@ -56,6 +56,17 @@ def race_logic_profile(**options):
     return model_profile.race_logic_profile(**options)
 
 
+def profile_image(profile):
+    # the flag and the second piece's bytes as the profile image table places them
+    image = profile.to_image()
+    two_piece = bool(getattr(profile, "two_piece", False))
+    seen = (image[3] >> DEFS.PROF_FLAG_TWO_PIECE & 1, image[DEFS.PROF_IMG_GO2_BYTE], image[DEFS.PROF_IMG_GE2_BYTE])
+    if two_piece and seen != (1, profile.gap_open2, profile.gap_extend2) or not two_piece and seen[0]:
+        raise TestFailure(f"profile image holds flag {seen[0]} and second piece {seen[1]}, {seen[2]} for a "
+                          f"{'two' if two_piece else 'single'}-piece profile")
+    return image
+
+
 class Region:
     def __init__(self, lo, hi):
         self.lo = lo
@@ -314,7 +325,7 @@ class Host:
         self.profiles[(slot, gen)] = profile
 
     async def start_commit(self, slot, profile, skew=0):
-        image = profile.to_image()
+        image = profile_image(profile)
         addr = self.memory.alloc(len(image), align=64, skew=skew)
         self.memory.write(addr, image)
         await self.write(DEFS.REG_PROF_ADDR_LO, addr)
