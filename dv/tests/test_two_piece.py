@@ -9,6 +9,7 @@ import numpy as np
 from driver import (GLOBAL, GO, LOCAL, SEMI, Host, dna_profile, model_align, model_profile, model_seq, mutate, qreg,
                     random_dna)
 from env import DEFS, testcase
+from test_coverage_gaps import run_queues
 from test_features import EngineWatch, extension_pair, fit, protein_table, run_jobs, run_twins, setup
 from test_park_tiles import EngineLog, TileWatch, check_phase, lite_write, short_job, start_on, until
 from test_review import MODES, ReviewHost, failing_image, traffic_image
@@ -292,7 +293,7 @@ async def test_two_piece_mix(env):
     deciding = sum(second_piece_decides(job, profiles[job.slot]) for job in jobs if profiles[job.slot].two_piece)
     env.check(deciding >= 15, f"the second piece decides the score of only {deciding} jobs")
 
-    await host.run(jobs, batch=4)
+    await run_queues(host, jobs, 4)
     await finish(env, host, jobs)
     engines = {job.entry["engine"] for job in jobs}
     env.check(engines == set(range(env.num_engines)), f"jobs ran on engines {sorted(engines)}")
@@ -644,8 +645,8 @@ async def test_two_piece_edge_slides(env):
         query, target = (core, other) if index % 8 < 4 else (other, core)
         mode = MODES[index % 3]
         jobs.append(host.job(index % 2, query, target, slot=slot, mode=mode, protein=protein, cigar=index % 5 != 0))
-    await run_jobs(host, jobs, batch=4)
-    await host.check_cells()
+    await run_queues(host, jobs, 4)
+    await finish(env, host, jobs)
     check_jobs(env, host, jobs[1::2], limit=7000)
     check_jobs(env, host, jobs[::2])
 
