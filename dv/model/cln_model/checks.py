@@ -10,6 +10,8 @@ def _mode(mode):
 
 def gotoh(query, target, profile, mode):
     mode = _mode(mode)
+    if profile.two_piece:
+        return _gotoh_two_piece(query, target, profile, mode)
     query = np.asarray(query, dtype=np.intp)
     target = np.asarray(target, dtype=np.intp)
     n, m = len(query), len(target)
@@ -62,6 +64,56 @@ def gotoh(query, target, profile, mode):
         j = int(np.argmax(h[1:]))
         return int(h[j + 1]), n - 1, j
     return best
+
+
+def _gotoh_two_piece(query, target, profile, mode):
+    query = np.asarray(query, dtype=np.intp)
+    target = np.asarray(target, dtype=np.intp)
+    n, m = len(query), len(target)
+    table = np.asarray(profile.table, dtype=np.int64)
+    pieces = [(gap_open + gap_extend, gap_extend) for gap_open, gap_extend in profile.pieces]
+    local = mode == "local"
+    slots = np.arange(m + 1)
+
+    def edge(length):
+        return 0 if local else -min(gap_open + length * gap_extend for gap_open, gap_extend in profile.pieces)
+
+    # slot j + 1 holds target column j and slot 0 the column edge, both edges in closed form
+    h = np.array([edge(slot) for slot in slots], dtype=np.int64)
+    h[0] = 0
+    verticals = [np.full(m + 1, MINUS, dtype=np.int64) for _ in pieces]
+    best_score, best_i, best_j = 0, -1, -1
+
+    for i in range(n):
+        verticals = [np.maximum(h - first, vertical - extend)
+                     for (first, extend), vertical in zip(pieces, verticals)]
+        partial = np.full(m + 1, MINUS, dtype=np.int64)
+        partial[1:] = h[:-1] + table[query[i], target]
+        for vertical in verticals:
+            partial = np.maximum(partial, vertical)
+        if local:
+            partial = np.maximum(partial, 0)
+        partial[0] = edge(i + 1)
+
+        # horizontal gaps open from the values above and diagonal only. A gap of one piece opened
+        # straight after a gap of the other never beats the merged gap, because both opens are >= 0.
+        row = partial.copy()
+        for first, extend in pieces:
+            reach = np.maximum.accumulate(partial + slots * extend)
+            row[1:] = np.maximum(row[1:], reach[:-1] - first - (slots[1:] - 1) * extend)
+        h = row
+
+        if local:
+            top = int(h[1:].max())
+            j = int(np.flatnonzero(h[1:] == top)[0])
+            if (top, -(i + j), -i) > (best_score, -(best_i + best_j), -best_i) and top > 0:
+                best_score, best_i, best_j = top, i, j
+    if mode == "global":
+        return int(h[m]), n - 1, m - 1
+    if mode == "semi":
+        j = int(np.flatnonzero(h[1:] == h[1:].max())[0])
+        return int(h[j + 1]), n - 1, j
+    return best_score, best_i, best_j
 
 
 def lcs(a, b):
@@ -130,8 +182,8 @@ def band_reference(query, target, profile, mode, protein=False):
     table = np.asarray(profile.table).tolist()
     w = profile.band_width
     c = w // 2
-    first = profile.gap_open + profile.gap_extend
-    extend = profile.gap_extend
+    pieces = [(gap_open + gap_extend, gap_extend) for gap_open, gap_extend in profile.pieces]
+    extend = min(gap_extend for _, gap_extend in pieces)
     local = mode == "local"
     alphabet = 32 if protein else 5
     smax = max(max(max(row[:alphabet]) for row in table[:alphabet]), 0)
@@ -139,7 +191,15 @@ def band_reference(query, target, profile, mode, protein=False):
 
     top = {-2: -c - 1, -1: -c}
     moves = {-1: 1, 0: 0}
-    h, ins, dele, pointers = {(-1, -1): 0}, {}, {}, {(-1, -1): 0}
+    h, pointers = {(-1, -1): 0}, {(-1, -1): 0}
+    ins = [{} for _ in pieces]
+    dele = [{} for _ in pieces]
+
+    # pointer open bits per piece and the zero floor code, single-piece then two-piece layout
+    if len(pieces) == 1:
+        ins_bits, del_bits, zero = (8,), (4,), 3
+    else:
+        ins_bits, del_bits, zero = (8, 16), (32, 64), 5
     peaks = {}
 
     def live(step, k):
@@ -181,30 +241,36 @@ def band_reference(query, target, profile, mode, protein=False):
                 continue
             i = top[step] + k
             j = step - i
-            open_i, extend_i = get(h, i - 1, j) - first, get(ins, i - 1, j) - extend
-            open_d, extend_d = get(h, i, j - 1) - first, get(dele, i, j - 1) - extend
-            gap_i = max(open_i, extend_i)
-            gap_d = max(open_d, extend_d)
             diagonal = get(h, i - 1, j - 1)
             if i >= 0 and j >= 0:
                 diagonal += table[query[i]][target[j]]
             else:
                 diagonal = inf
-            if diagonal >= gap_i and diagonal >= gap_d:
-                value, source = diagonal, 0
-            elif gap_i >= gap_d:
-                value, source = gap_i, 1
-            else:
-                value, source = gap_d, 2
+            pointer = 0
+            gaps = {}
+            for states, bits, (di, dj) in ((ins, ins_bits, (1, 0)), (dele, del_bits, (0, 1))):
+                for piece, (first, gap_extend) in enumerate(pieces):
+                    opening = get(h, i - di, j - dj) - first
+                    extending = get(states[piece], i - di, j - dj) - gap_extend
+                    gap = max(opening, extending)
+                    gaps[(di, piece)] = gap
+                    if gap > inf:
+                        states[piece][(i, j)] = gap
+                        if opening >= extending:
+                            pointer |= bits[piece]
+
+            # terms in tie order, the earliest of the largest wins
+            terms = [diagonal] + [gaps[(1, piece)] for piece in range(len(pieces))] + \
+                [gaps[(0, piece)] for piece in range(len(pieces))]
+            source = 0
+            for index in range(1, len(terms)):
+                if terms[index] > terms[source]:
+                    source = index
+            value = terms[source]
             if local and value <= 0:
-                value, source = 0, 3
+                value, source = 0, zero
             h[(i, j)] = value
-            if gap_i > inf:
-                ins[(i, j)] = gap_i
-            if gap_d > inf:
-                dele[(i, j)] = gap_d
-            pointers[(i, j)] = (source | (4 if gap_d > inf and open_d >= extend_d else 0)
-                                | (8 if gap_i > inf and open_i >= extend_i else 0))
+            pointers[(i, j)] = source | pointer
 
         if step < 0:
             continue
@@ -242,8 +308,10 @@ def band_reference(query, target, profile, mode, protein=False):
             stop_kind = "reject" if rejected else "zdrop"
             break
 
-    out = {"stop": stop_kind, "last_step": step, "cells": cells, "h": h, "ins": ins, "dele": dele,
-           "pointers": pointers, "top": top, "moves": moves, "clipped": False}
+    out = {"stop": stop_kind, "last_step": step, "cells": cells, "h": h, "ins": ins[0], "dele": dele[0],
+           "pointers": pointers, "top": top, "moves": moves, "clipped": False, "pieces": pieces}
+    if len(pieces) == 2:
+        out.update(ins2=ins[1], dele2=dele[1])
     if stop_kind == "reject":
         out.update(score=0, end=None)
     elif mode == "global":
@@ -261,30 +329,41 @@ def band_walk(reference, end, mode):
     # the traceback of the algorithm over the pointers of band_reference, steps -1 and -2 fixed
     local = _mode(mode) == "local"
     pointers = reference["pointers"]
-    fixed = {(-1, -1): 0, (-1, 0): 3 if local else 2 | 4, (0, -1): 3 if local else 1 | 8}
+    pieces = reference.get("pieces", [None])
+    if len(pieces) == 1:
+        sources, mask = {0: "M", 1: "I", 2: "D", 3: "zero"}, 3
+        opens = {"I": 8, "D": 4}
+        fixed = {(-1, 0): 3 if local else 2 | 4, (0, -1): 3 if local else 1 | 8}
+    else:
+        sources, mask = {0: "M", 1: "I1", 2: "I2", 3: "D1", 4: "D2", 5: "zero"}, 7
+        opens = {"I1": 8, "I2": 16, "D1": 32, "D2": 64}
+        second = pieces[1][0] < pieces[0][0]
+        fixed = {(-1, 0): 5 if local else (4 if second else 3) | 32 | 64,
+                 (0, -1): 5 if local else (2 if second else 1) | 8 | 16}
+    fixed[(-1, -1)] = 0
     i, j = end
     state = "H"
     ops = []
     while (i, j) != (-1, -1):
         pointer = fixed[(i, j)] if (i, j) in fixed else pointers[(i, j)]
         if state == "H":
-            source = pointer & 3
-            if source == 3:
+            source = sources[pointer & mask]
+            if source == "zero":
                 break
-            if source == 0:
+            if source == "M":
                 ops.append(0)
                 i, j = i - 1, j - 1
             else:
-                state = "I" if source == 1 else "D"
-        elif state == "I":
+                state = source
+        elif state.startswith("I"):
             ops.append(1)
             i -= 1
-            if pointer & 8:
+            if pointer & opens[state]:
                 state = "H"
         else:
             ops.append(2)
             j -= 1
-            if pointer & 4:
+            if pointer & opens[state]:
                 state = "H"
     cigar = []
     for op in reversed(ops):
