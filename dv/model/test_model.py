@@ -8,6 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from cln_model import checks, defs, host, profile, seq  # noqa: E402
 from cln_model.align import NEG_INF, RangeError, align  # noqa: E402
+from cln_model.align import tile_plan as align_tiles  # noqa: E402
 
 GLOBAL, SEMI, LOCAL = defs.MODE_GLOBAL, defs.MODE_SEMI, defs.MODE_LOCAL
 PROFILES = (
@@ -596,6 +597,365 @@ def test_expected_completion():
     assert entry["status"] == defs.ST_UNSUPPORTED and entry["gen"] == 5
     entry = host.expected_completion(desc, prof, 0, 12, 3, stored, target)
     assert entry["status"] == defs.ST_BAD_PROFILE and entry["gen"] == 0
+
+
+# two-piece gaps
+
+TWO_PIECE = (
+    profile.two_piece_dna_profile(2, -4, 4, 2, 24, 1),
+    profile.two_piece_dna_profile(1, -3, 5, 2, 12, 0),
+    profile.two_piece_dna_profile(3, -2, 0, 3, 8, 1),
+    profile.two_piece_dna_profile(2, -4, 20, 1, 2, 3),
+)
+
+
+def pointer_at(result, i, j):
+    entry = result.trace[i + j + 2]
+    return int(entry["pointer"][i - entry["i0"]])
+
+
+def assert_two_piece_job(query, target, prof, mode, protein=False, num_cells=64):
+    # every matrix cell in the band means the band holds the optimum, otherwise it can only fall short
+    result = align(query, target, prof, mode, cigar=True, protein=protein, num_cells=num_cells)
+    score, end_i, end_j = checks.gotoh(query, target, prof, mode)
+    covered = result.cells == len(query) * len(target)
+    if covered:
+        assert result.score == score, (mode, prof.pieces, query, target)
+        if mode != LOCAL or score > 0:
+            assert (result.qend, result.tend) == (end_i + 1, end_j + 1)
+    else:
+        assert result.score <= score
+    assert_cigar(query, target, prof, result, mode)
+    return covered
+
+
+def test_two_piece_profile_image():
+    rng = np.random.default_rng(123)
+    table = rng.integers(-20, 20, size=(32, 32))
+    prof = profile.Profile(7, 3, 48, True, 123456, -77, table, two_piece=True, gap_open2=200, gap_extend2=9)
+    image = prof.to_image()
+    assert (image[3], image[12], image[13]) == (3, 200, 9)
+    back = profile.Profile.from_image(image)
+    assert (back.two_piece, back.gap_open2, back.gap_extend2, back.adaptive) == (True, 200, 9, True)
+    assert np.array_equal(back.table, table)
+    header = profile.header_row(prof)
+    assert header >> 24 & 0xFF == 3 and header >> 112 & 0xFF == 200 and header >> 120 == 9
+
+    # with the flag clear, bytes 12 and 13 are written 0 and ignored on reading
+    single = profile.Profile(7, 3, 48, False, 0, 0, table, gap_open2=200, gap_extend2=9)
+    image = bytearray(single.to_image())
+    assert (image[3], image[12], image[13]) == (0, 0, 0)
+    assert profile.header_row(single) >> 112 == 0
+    image[12], image[13] = 55, 66
+    back = profile.Profile.from_image(image)
+    assert (back.two_piece, back.gap_open2, back.gap_extend2) == (False, 0, 0)
+    assert profile.Profile(1, 1, 64, False, 0, 0, table).two_piece is False
+
+
+def test_two_piece_range_limit():
+    table = np.full((32, 32), -3)
+    table[31, 31] = 192
+    for first, second in (((10, 5), (2, 1)), ((2, 1), (10, 5)), ((15, 0), (0, 15)), ((0, 15), (15, 0))):
+        edge = profile.Profile(*first, 64, False, 0, 0, table, True, *second)
+        assert profile.range_margin(edge) == 255
+        assert profile.check_profile(edge) == "DONE"
+    over = profile.Profile(2, 1, 64, False, 0, 0, table, True, 10, 6)
+    assert profile.range_margin(over) == 259 and profile.check_profile(over) == "REJECTED"
+    over = profile.Profile(11, 5, 64, False, 0, 0, table, True, 2, 1)
+    assert profile.range_margin(over) == 259 and profile.check_profile(over) == "REJECTED"
+    table[31, 31] = 193
+    over = profile.Profile(2, 1, 64, False, 0, 0, table, True, 10, 5)
+    assert profile.range_margin(over) == 256 and profile.check_profile(over) == "REJECTED"
+
+    # a single-piece profile ignores the second piece
+    table[31, 31] = 192
+    single = profile.Profile(10, 5, 64, False, 0, 0, table, False, 255, 255)
+    assert profile.range_margin(single) == 255 and profile.check_profile(single) == "DONE"
+
+    # a second piece past the limit faults the model
+    prof = profile.two_piece_dna_profile(2, -4, 4, 2, 200, 100)
+    assert profile.check_profile(prof) == "REJECTED"
+    raised = False
+    try:
+        align(seq.from_string("ACGTAC"), seq.from_string("AC"), prof, GLOBAL)
+    except RangeError:
+        raised = True
+    assert raised
+
+
+def test_two_piece_equals_unbanded():
+    rng = np.random.default_rng(124)
+    covered = 0
+    for mode in (GLOBAL, SEMI, LOCAL):
+        for prof in TWO_PIECE:
+            for _ in range(30):
+                if rng.random() < 0.5:
+                    query, target = related_pair(rng, 1, 60, 0.15)
+                else:
+                    query = seq.random_dna(rng, int(rng.integers(1, 60)))
+                    target = seq.random_dna(rng, int(rng.integers(1, 60)))
+                covered += assert_two_piece_job(query, target, prof, mode)
+    assert covered > 150
+
+
+def test_two_piece_protein():
+    rng = np.random.default_rng(125)
+    table = rng.integers(-6, 9, size=(32, 32))
+    table = (table + table.T) // 2
+    covered = 0
+    for mode in (GLOBAL, SEMI, LOCAL):
+        for _ in range(30):
+            prof = profile.protein_profile(table, int(rng.integers(0, 12)), int(rng.integers(0, 4)),
+                                           band_width=int(rng.choice([16, 32])), two_piece=True,
+                                           gap_open2=int(rng.integers(0, 30)), gap_extend2=int(rng.integers(0, 3)))
+            query = seq.random_protein(rng, int(rng.integers(1, 40)))
+            target = seq.random_protein(rng, int(rng.integers(1, 40)))
+            covered += assert_two_piece_job(query, target, prof, mode, protein=True, num_cells=32)
+    assert covered > 30
+
+
+def test_two_piece_long_gaps():
+    # long indels that only the second piece makes worth taking, in jobs of one to three tiles
+    rng = np.random.default_rng(126)
+    prof = profile.two_piece_dna_profile(2, -4, 4, 2, 24, 1, band_width=64, adaptive=True)
+    for trial in range(9):
+        mode = trial % 3
+        target = seq.random_dna(rng, int(rng.integers(200, 700)))
+        cut = int(rng.integers(40, len(target) - 60))
+        gap = int(rng.integers(15, 28))
+        query = mutate(rng, np.concatenate([target[:cut], target[cut + gap:]]), 0.03)
+        if trial % 2:
+            query, target = target, query
+        result = align(query, target, prof, mode, cigar=True)
+        assert_score_only_twin(query, target, prof, mode, result)
+        assert_cigar(query, target, prof, result, mode)
+        assert result.score == checks.gotoh(query, target, prof, mode)[0]
+        if mode == GLOBAL:
+            assert max(length for op, length in result.cigar if op != defs.CIGAR_M) >= 15
+
+
+def test_two_piece_matches_cell_by_cell_reference():
+    rng = np.random.default_rng(127)
+    for _ in range(80):
+        query = seq.random_dna(rng, int(rng.integers(1, 50)))
+        target = seq.random_dna(rng, int(rng.integers(1, 50)))
+        if rng.random() < 0.6:
+            common = min(len(query), len(target))
+            target[:common] = query[:common]
+            target[rng.integers(0, len(target), size=len(target) // 10 + 1)] = rng.integers(0, 4)
+        mode = int(rng.integers(0, 3))
+        prof = profile.two_piece_dna_profile(
+            int(rng.integers(1, 4)), -int(rng.integers(1, 6)), int(rng.integers(0, 8)), int(rng.integers(1, 4)),
+            int(rng.integers(0, 30)), int(rng.integers(0, 3)), band_width=int(rng.integers(1, 30)),
+            adaptive=bool(rng.random() < 0.5), zdrop=int(rng.choice([0, 5, 10, 30])),
+            min_score=int(rng.choice([-(1 << 31), -50, 0, 20, 60])))
+        ref = checks.band_reference(query, target, prof, mode)
+        result = align(query, target, prof, mode, trace=True, cigar=True)
+        assert_score_only_twin(query, target, prof, mode, result)
+        assert (result.cells, result.last_step) == (ref["cells"], ref["last_step"])
+        if result.status == defs.ST_OK and ref["end"] is not None:
+            assert (result.cigar, (result.qstart, result.tstart)) == checks.band_walk(ref, ref["end"], mode)
+        if ref["stop"] == "reject":
+            assert (result.status, result.flags, result.score) == (defs.ST_BELOW_MIN, defs.FLAG_REJECTED, 0)
+        else:
+            assert result.score == ref["score"]
+        for entry in result.trace:
+            assert entry["i0"] == ref["top"][entry["step"]]
+            for k in np.flatnonzero(entry["live"]):
+                cell = (int(entry["i0"] + k), int(entry["step"] - entry["i0"] - k))
+                values = [None if entry[name][k] == NEG_INF else int(entry[name][k])
+                          for name in ("H", "I1", "I2", "D1", "D2")]
+                expected = [ref[name].get(cell) for name in ("h", "ins", "ins2", "dele", "dele2")]
+                if expected[0] == float("-inf"):
+                    expected[0] = None
+                assert values == expected, cell
+                assert entry["pointer"][k] == ref["pointers"][cell], cell
+
+
+def test_two_piece_without_second_piece_win():
+    # o2 above o1 with e2 = e1 leaves every second-piece state at or below the first
+    rng = np.random.default_rng(128)
+    pairs = ((profile.dna_profile(2, -4, 4, 2, zdrop=40, min_score=-30),
+              profile.two_piece_dna_profile(2, -4, 4, 2, 50, 2, zdrop=40, min_score=-30)),
+             (profile.dna_profile(1, -3, 5, 2, band_width=24, adaptive=True),
+              profile.two_piece_dna_profile(1, -3, 5, 2, 40, 2, band_width=24, adaptive=True)))
+    fields = ("score", "qstart", "qend", "tstart", "tend", "status", "flags", "cells", "last_step", "cigar")
+    for mode in (GLOBAL, SEMI, LOCAL):
+        for single, double in pairs:
+            for _ in range(12):
+                query, target = related_pair(rng, 1, 300, float(rng.choice([0.05, 0.3])))
+                one = align(query, target, single, mode, cigar=True)
+                two = align(query, target, double, mode, cigar=True)
+                assert [getattr(one, name) for name in fields] == [getattr(two, name) for name in fields]
+
+
+def test_two_piece_hand_worked():
+    prof = profile.two_piece_dna_profile(2, -4, 4, 2, 24, 1)
+    single = profile.dna_profile(2, -4, 4, 2)
+    head, tail = seq.from_string("ACGTTGCAAC"), seq.from_string("GGATCCTAGT")
+    joined = np.concatenate([head, tail])
+
+    # thirty deletions cost min(4 + 30 * 2, 24 + 30 * 1) = 54 against 64 for the first piece alone
+    target = np.concatenate([head, np.full(30, seq.T, dtype=np.uint8), tail])
+    result = align(joined, target, prof, GLOBAL, cigar=True)
+    assert result.score == 2 * 20 - 54 == -14
+    assert result.cigar == [(defs.CIGAR_M, 10), (defs.CIGAR_D, 30), (defs.CIGAR_M, 10)]
+    assert align(joined, target, single, GLOBAL).score == 2 * 20 - 64
+    for mode in (GLOBAL, SEMI):
+        assert align(target, joined, prof, mode, cigar=True).cigar == \
+            [(defs.CIGAR_M, 10), (defs.CIGAR_I, 30), (defs.CIGAR_M, 10)]
+        assert align(target, joined, prof, mode).score == -14
+
+    # two deletions cost min(4 + 4, 24 + 2) = 8, so the first piece wins
+    target = np.concatenate([head, np.full(2, seq.T, dtype=np.uint8), tail])
+    result = align(joined, target, prof, GLOBAL, cigar=True, trace=True)
+    assert result.score == 2 * 20 - 8 == 32
+    assert pointer_at(result, 9, 11) & 7 == defs.SRC2_DEL1
+
+    # 39 insertions along column -1 cost min(4 + 78, 24 + 39) = 63, ahead of the A/A match
+    query = seq.from_string("C" * 39 + "A")
+    result = align(query, seq.from_string("A"), prof, GLOBAL, cigar=True, trace=True)
+    assert result.score == 2 - 63 == -61
+    assert result.cigar == [(defs.CIGAR_I, 39), (defs.CIGAR_M, 1)]
+    assert pointer_at(result, 38, -1) & 7 == defs.SRC2_INS2
+    assert pointer_at(result, 0, -1) == defs.SRC2_INS1 | defs.PTR2_INS1_OPEN | defs.PTR2_INS2_OPEN
+    result = align(seq.from_string("A"), query, prof, GLOBAL, cigar=True, trace=True)
+    assert result.score == -61 and result.cigar == [(defs.CIGAR_D, 39), (defs.CIGAR_M, 1)]
+    assert pointer_at(result, -1, 38) & 7 == defs.SRC2_DEL2
+
+
+def test_two_piece_ties():
+    # gaps of six cost 4 + 6 * 2 = 10 + 6 * 1 = 16 under both pieces, so the first piece takes the tie
+    prof = profile.two_piece_dna_profile(2, -4, 4, 2, 10, 1)
+    head, tail = seq.from_string("ACGTTGCAAC"), seq.from_string("GGATCCTAGT")
+    joined = np.concatenate([head, tail])
+    for gap, cost, piece in ((5, 14, 1), (6, 16, 1), (7, 17, 2)):
+        longer = np.concatenate([head, np.full(gap, seq.T, dtype=np.uint8), tail])
+        deletion = align(joined, longer, prof, GLOBAL, cigar=True, trace=True)
+        insertion = align(longer, joined, prof, GLOBAL, cigar=True, trace=True)
+        assert deletion.score == insertion.score == 40 - cost
+        assert deletion.cigar == [(defs.CIGAR_M, 10), (defs.CIGAR_D, gap), (defs.CIGAR_M, 10)]
+        assert insertion.cigar == [(defs.CIGAR_M, 10), (defs.CIGAR_I, gap), (defs.CIGAR_M, 10)]
+        assert pointer_at(deletion, 9, 9 + gap) & 7 == (defs.SRC2_DEL1 if piece == 1 else defs.SRC2_DEL2)
+        assert pointer_at(insertion, 9 + gap, 9) & 7 == (defs.SRC2_INS1 if piece == 1 else defs.SRC2_INS2)
+        assert pointer_at(deletion, 9, 9 + gap) & (defs.PTR2_DEL1_OPEN | defs.PTR2_DEL2_OPEN) == 0
+
+    # with o2 = 0 opening ties extending, and opening wins
+    prof = profile.two_piece_dna_profile(2, -4, 30, 2, 0, 3)
+    result = align(joined, np.concatenate([head, np.full(4, seq.T, dtype=np.uint8), tail]), prof, GLOBAL,
+                   cigar=True, trace=True)
+    assert result.score == 40 - 12
+    assert result.cigar == [(defs.CIGAR_M, 10), (defs.CIGAR_D, 4), (defs.CIGAR_M, 10)]
+    for column in range(11, 14):
+        assert pointer_at(result, 9, column) & defs.PTR2_DEL2_OPEN
+
+    # step -1 holds the first piece when O1 <= O2, and the second otherwise
+    for pieces, source in (((4, 2, 5, 2), defs.SRC2_DEL1), ((4, 2, 5, 1), defs.SRC2_DEL1),
+                           ((4, 2, 0, 3), defs.SRC2_DEL2)):
+        prof = profile.two_piece_dna_profile(2, -4, *pieces)
+        result = align(seq.from_string("ACG"), seq.from_string("ACG"), prof, GLOBAL, trace=True)
+        step = result.trace[1]
+        cell = -step["i0"] - 1
+        assert step["H"][cell] == step["H"][cell + 1] == -min(pieces[0] + pieces[1], pieces[2] + pieces[3])
+        opens = defs.PTR2_DEL1_OPEN | defs.PTR2_DEL2_OPEN
+        assert step["pointer"][cell] == source | opens
+        assert step["pointer"][cell + 1] == (source - 2) | opens >> 2
+
+
+def test_two_piece_edge_slides_at_range_limit():
+    # 20 x 400 jobs keep every matrix cell in the band, so they match gotoh exactly
+    rng = np.random.default_rng(129)
+    limits = (profile.two_piece_dna_profile(3, -4, 4, 3, 60, 2),
+              profile.two_piece_dna_profile(3, -4, 50, 12, 10, 1),
+              profile.two_piece_dna_profile(3, -4, 2, 2, 62, 0),
+              profile.two_piece_dna_profile(63, -60, 3, 30, 33, 0),
+              profile.two_piece_dna_profile(1, -2, 0, 63, 3, 60),
+              profile.two_piece_dna_profile(120, -115, 4, 1, 0, 5))
+    for prof in limits:
+        assert profile.range_margin(prof) == 255 and profile.check_profile(prof) == "DONE"
+        for mode in (GLOBAL, SEMI, LOCAL):
+            target = seq.random_dna(rng, 400)
+            query = target[120:140].copy() if rng.random() < 0.5 else seq.random_dna(rng, 20)
+            for query, target in ((query, target), (target, query)):
+                assert assert_two_piece_job(query, target, prof, mode)
+
+
+def test_two_piece_local_zero_score():
+    for prof in TWO_PIECE:
+        result = align(seq.from_string("AAAA"), seq.from_string("CCCCCC"), prof, LOCAL, cigar=True)
+        assert result.status == defs.ST_OK
+        assert (result.score, result.qstart, result.qend, result.tstart, result.tend) == (0, 0, 0, 0, 0)
+        assert result.cigar == [] and result.cigar_words == []
+
+
+def test_two_piece_zdrop_extend():
+    # the inequality uses min(e1, e2) = 1, under which this job stops and under e1 = 4 it would not yet
+    rng = np.random.default_rng(0)
+    target = seq.random_dna(rng, 120)
+    query = np.concatenate([target[:60], seq.random_dna(rng, 60)])
+    prof = profile.two_piece_dna_profile(2, -4, 2, 4, 30, 1, zdrop=15)
+    result = align(query, target, prof, SEMI, trace=True)
+    assert result.flags & defs.FLAG_ZDROP
+
+    def first_drop(extend):
+        best = None
+        for entry in result.trace:
+            cells = np.flatnonzero(entry["matrix"])
+            if entry["step"] < 0 or not len(cells):
+                continue
+            k = cells[np.argmax(entry["H"][cells])]
+            value, row = int(entry["H"][k]), int(entry["i0"] + k)
+            column = entry["step"] - row
+            if best is None or value > best[0]:
+                best = (value, row, column)
+            if best[0] - value > 15 + extend * abs((row - best[1]) - (column - best[2])):
+                return entry["step"]
+        return None
+
+    assert first_drop(1) == result.last_step
+    assert first_drop(4) != result.last_step
+
+
+def test_two_piece_tiles():
+    # 511, 512 and 513 steps: two-piece tiles are 512 steps, single-piece tiles 1,024
+    rng = np.random.default_rng(130)
+    prof = profile.two_piece_dna_profile(2, -4, 4, 2, 24, 1)
+    for steps, tiles in ((511, 1), (512, 1), (513, 2)):
+        for mode in (GLOBAL, SEMI, LOCAL):
+            target = seq.random_dna(rng, 256)
+            query = mutate(rng, target, 0.05)[:steps + 1 - 256]
+            query = np.concatenate([query, seq.random_dna(rng, steps + 1 - 256 - len(query))])
+            assert len(query) + len(target) - 1 == steps
+            result = align(query, target, prof, mode, cigar=True)
+            assert result.last_step == steps - 1
+            assert (result.tiles, result.groups) == (tiles, 0)
+            assert_score_only_twin(query, target, prof, mode, result)
+            assert_cigar(query, target, prof, result, mode)
+            assert align(query, target, profile.dna_profile(2, -4, 4, 2), mode).tiles == 1
+
+    # groups of 8,192 steps beyond 32 tiles, in both models
+    last = 65535 + 65535 - 2
+    assert align_tiles(last, True) == (256, 16)
+    assert align_tiles(last, False) == (128, 16)
+    assert align_tiles(32 * 512 - 1, True) == (32, 0)
+    assert align_tiles(32 * 512, True) == (33, 3)
+    assert align_tiles(32 * 1024 - 1, False) == (32, 0)
+    assert align_tiles(32 * 1024, False) == (33, 5)
+
+
+def test_two_piece_three_tile_walk_equals_reference():
+    rng = np.random.default_rng(131)
+    prof = profile.two_piece_dna_profile(2, -4, 4, 2, 24, 1, band_width=16, adaptive=True, zdrop=300)
+    target = seq.random_dna(rng, 620)
+    query = mutate(rng, np.concatenate([target[:300], target[320:]]), 0.06)
+    for mode in (GLOBAL, LOCAL):
+        ref = checks.band_reference(query, target, prof, mode)
+        result = align(query, target, prof, mode, cigar=True)
+        assert result.tiles == 3
+        assert (result.score, result.cells, result.last_step) == (ref["score"], ref["cells"], ref["last_step"])
+        assert (result.qend - 1, result.tend - 1) == ref["end"]
+        assert (result.cigar, (result.qstart, result.tstart)) == checks.band_walk(ref, ref["end"], mode)
+        assert_cigar(query, target, prof, result, mode)
 
 
 # speed
