@@ -6,8 +6,8 @@ from dataclasses import replace
 
 import numpy as np
 
-from driver import (GLOBAL, GO, LOCAL, SEMI, Host, dna_profile, model_align, model_profile, model_seq, mutate, qreg,
-                    random_dna)
+from driver import (GLOBAL, GO, LOCAL, SEMI, Host, dna_profile, model_align, model_checks, model_profile, model_seq,
+                    mutate, qreg, random_dna)
 from env import DEFS, testcase
 from test_coverage_gaps import run_queues
 from test_features import EngineWatch, extension_pair, fit, protein_table, run_jobs, run_twins, setup
@@ -193,6 +193,8 @@ def check_band(env, job, profile, stats, limit=BAND_CHECK_STEPS):
     value = banded(job.query, job.target, profile, job.mode, tops)
     env.check(value == entry["score"], f"{label} scored {entry['score']}, the band recurrence gives {value}")
     best = unbanded(job.query, job.target, profile, job.mode)
+    modelled = model_checks.gotoh(job.query, job.target, profile, job.mode)[0]
+    env.check(best == modelled, f"{label} unbanded optimum {best}, the model's gotoh gives {modelled}")
     env.check(value <= best, f"{label} band score {value} above the unbanded optimum {best}")
     key = "held" if value == best else "missed"
     stats[key] = stats.get(key, 0) + 1
