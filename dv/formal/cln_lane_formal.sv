@@ -72,7 +72,7 @@ module cln_lane_formal #(
   logic             lane_job_protein;
   logic      [15:0] lane_job_qlen;
   logic      [15:0] lane_job_tlen;
-  logic     [111:0] lane_job_header;
+  logic     [127:0] lane_job_header;
   logic       [7:0] lane_job_status;
   logic             lane_busy;
   logic             eng_handback_valid;

@@ -27,6 +27,9 @@ module cln_prof_headers_formal #(
   localparam int COPIES = 16;
   localparam int TAGS = 32;
   localparam int WIDTH_LSB = 16;
+  localparam int TWO_PIECE_BIT = 25;
+  localparam int SECOND_LSB = 112;
+  localparam int HEADER_W = 128;
 
   logic         prof_busy;
   logic         prof_result_valid;
@@ -95,6 +98,14 @@ module cln_prof_headers_formal #(
     return prof_slot_gen[16*slot+:16];
   endfunction
 
+  function automatic logic second_ok(input logic [HEADER_W-1:0] header);
+    return header[TWO_PIECE_BIT] || header[SECOND_LSB+:16] == 16'd0;
+  endfunction
+
+  function automatic logic [8:0] gap_sum(input logic [7:0] open, input logic [7:0] extend);
+    return {1'b0, open} + {1'b0, extend};
+  endfunction
+
   // one reset at the start
   logic init_q = 1'b1;
 
@@ -145,6 +156,7 @@ module cln_prof_headers_formal #(
   logic       grant_header;
   logic [1:0] granted_q[3];
   logic [2:0] pinned_read_q;
+  logic [2:0] header_read_q;
   logic [3:0] read_copy_q[3];
 
   always_comb begin
@@ -164,10 +176,12 @@ module cln_prof_headers_formal #(
     if (!rst_n) begin
       granted_q     <= '{default: '0};
       pinned_read_q <= '0;
+      header_read_q <= '0;
       read_copy_q   <= '{default: '0};
     end else begin
       granted_q     <= '{eng_tbl_req_valid & prof_tbl_req_ready, granted_q[0], granted_q[1]};
       pinned_read_q <= {pinned_read_q[1:0], grant && grant_header && held_q[grant_copy] != 7'd0};
+      header_read_q <= {header_read_q[1:0], grant && grant_header};
       read_copy_q   <= '{grant_copy, read_copy_q[0], read_copy_q[1]};
     end
   end
@@ -265,11 +279,74 @@ module cln_prof_headers_formal #(
     end
   end
 
-  // reachable cases, a commit refused for its width, and a pinned header read while its slot commits again
+  // last-beat marks from the beat register to the end of the row tree
+  logic [5:0] last_marks;
+
+  assign last_marks = {
+    u_prof.g_tree[4].last_q,
+    u_prof.g_tree[3].last_q,
+    u_prof.g_tree[2].last_q,
+    u_prof.g_tree[1].last_q,
+    u_prof.g_tree[0].last_q,
+    u_prof.beat_last_q
+  };
+
+  // gap term of the range check
+  logic [8:0] gap_first;
+  logic [8:0] gap_second;
+  logic [8:0] gap_larger;
+
+  assign gap_first = gap_sum(u_prof.hdr_open_q, u_prof.hdr_extend_q);
+  assign gap_second = u_prof.hdr_two_piece_q ?
+      gap_sum(u_prof.hdr_open2_q, u_prof.hdr_extend2_q) : 9'd0;
+  assign gap_larger = (gap_second > gap_first) ? gap_second : gap_first;
+
+  // second gap piece in the copies and the header rows, and the gap term
+  always_comb begin
+    if (rst_n) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        assert (second_ok({u_prof.copy_second_q[copy], u_prof.copy_smax_q[copy],
+                           u_prof.copy_hdr_q[copy]}));
+      end
+      if (prof_busy && header_seen_q) begin
+        assert (u_prof.copy_hdr_q[u_prof.commit_copy_q][TWO_PIECE_BIT] == u_prof.hdr_two_piece_q);
+        assert (u_prof.copy_second_q[u_prof.commit_copy_q] ==
+                (u_prof.hdr_two_piece_q ? {u_prof.hdr_extend2_q, u_prof.hdr_open2_q} : 16'd0));
+      end
+      if (state == 3'd3) begin
+        assert (last_marks != 6'd0 && (last_marks & (last_marks - 6'd1)) == 6'd0);
+        if (u_prof.beat_valid_q) assert (u_prof.beat_last_q);
+      end else begin
+        assert (last_marks == 6'd0);
+      end
+      if (state == 3'd4 || state == 3'd5) begin
+        assert (u_prof.gap_first_q == gap_first);
+        assert (u_prof.gap_second_q == gap_second);
+      end
+      if (state == 3'd5) begin
+        assert (u_prof.range_gap_q == {gap_larger, 2'b00});
+        if (!u_prof.hdr_two_piece_q) assert (u_prof.range_gap_q == {gap_first, 2'b00});
+      end
+      if (header_read_q[0]) assert (u_prof.rd_valid_q && u_prof.rd_row_q[5]);
+      if (header_read_q[1]) begin
+        assert (u_prof.out_valid_q && u_prof.out_header_q);
+        assert (second_ok(u_prof.out_hdr_q));
+      end
+      if (header_read_q[2]) begin
+        assert (second_ok(prof_tbl_rsp_data[HEADER_W-1:0]));
+        assert (prof_tbl_rsp_data[255:HEADER_W] == '0);
+      end
+    end
+  end
+
+  // reachable cases, a commit refused for its width, a pinned header read while its slot commits again, a
+  // commit whose second piece sets the gap term, and a header row that carries a second piece
   always_comb begin
     if (rst_n) begin
       cover (u_prof.commit_end && !u_prof.commit_error_q && !u_prof.hdr_width_ok_q);
       cover (pinned_read_q[2] && prof_busy && u_prof.commit_slot_q == read_copy_q[2][3:1]);
+      cover (u_prof.commit_end && u_prof.hdr_two_piece_q && u_prof.gap_second_q > u_prof.gap_first_q);
+      cover (header_read_q[2] && prof_tbl_rsp_data[SECOND_LSB+:16] != 16'd0);
     end
   end
 

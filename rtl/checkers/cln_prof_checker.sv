@@ -21,6 +21,7 @@ module cln_prof_checker #(
     input logic [  NUM_ENGINES-1:0] prof_tbl_req_ready,
     input logic [6*NUM_ENGINES-1:0] eng_tbl_req_row,
     input logic [  NUM_ENGINES-1:0] prof_tbl_rsp_valid,
+    input logic [            255:0] prof_tbl_rsp_data,
     input logic                     prof_rdma_req_valid,
     input logic                     rdma_req_ready,
     input logic [             63:0] prof_rdma_req_addr,
@@ -32,17 +33,23 @@ module cln_prof_checker #(
     input logic [              2:0] commit_slot_q,
     input logic                     result_held_q,
     input logic                     beat_row,
+    input logic                     beat_header,
+    input logic [            255:0] beat_data_q,
     input logic [              3:0] commit_copy_q,
     input logic                     rd_valid_q,
     input logic [              3:0] rd_copy_q,
     input logic [              5:0] rd_row_q
 );
 
+  `include "cln_defs.vh"
+
   localparam int COPIES = 16;
   localparam int PIN_MAX = 63;
   localparam int TAGS = 32;
   localparam logic [3:0] RESULT_DONE = 4'd1;
   localparam logic [3:0] RESULT_BUSY = 4'd3;
+  localparam int FLAG_TWO_PIECE = CLN_PROF_FLAGS_LSB + CLN_PROF_FLAG_TWO_PIECE;
+  localparam int IMAGE_SECOND_LSB = 8 * CLN_PROF_IMG_GO2_BYTE;
 
   logic [3:0] pin_copy;
   logic [3:0] unpin_copy;
@@ -205,6 +212,36 @@ module cln_prof_checker #(
   read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid_q && !rd_row_q[5] && beat_row |-> rd_copy_q != commit_copy_q);
+
+  // second gap piece of each copy, 0 unless the image sets the two-piece flag
+  logic [15:0] model_second   [COPIES];
+  logic [ 1:0] header_read_q;
+  logic [15:0] header_second_q[     2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int copy = 0; copy < COPIES; copy++) model_second[copy] <= '0;
+      header_read_q <= '0;
+    end else begin
+      if (beat_header) begin
+        model_second[commit_copy_q] <= beat_data_q[FLAG_TWO_PIECE] ?
+            beat_data_q[IMAGE_SECOND_LSB+:16] : 16'd0;
+      end
+      header_read_q <= {header_read_q[0], rd_valid_q && rd_row_q[5]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    header_second_q <= '{model_second[rd_copy_q], header_second_q[0]};
+  end
+
+  header_second_piece :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_read_q[1] |-> prof_tbl_rsp_data[CLN_PROF_GO2_LSB+:16] == header_second_q[1]);
+
+  header_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_read_q[1] |-> prof_tbl_rsp_data[255:CLN_PROF_HDR_W] == '0);
 
   // image request
   request_held :

@@ -11,7 +11,7 @@ module cln_unpack_ctx_checker (
     input logic         lane_job_valid,
     input logic         band_job_ready,
     input logic [  4:0] lane_job_tag,
-    input logic [111:0] lane_job_header,
+    input logic [127:0] lane_job_header,
     input logic [  7:0] lane_job_status,
     input logic         band_flush,
     input logic         flush_open,

@@ -50,7 +50,7 @@ module cln_unpack #(
     output wire             lane_job_protein,
     output wire [     15:0] lane_job_qlen,
     output wire [     15:0] lane_job_tlen,
-    output wire [    111:0] lane_job_header,
+    output wire [    127:0] lane_job_header,
     output wire [      7:0] lane_job_status,
     output wire             lane_qrow_valid,
     input  wire             band_qrow_ready,

@@ -40,7 +40,7 @@ module cln_unpack_ctx #(
     output wire             lane_job_protein,
     output wire [     15:0] lane_job_qlen,
     output wire [     15:0] lane_job_tlen,
-    output wire [    111:0] lane_job_header,
+    output wire [    127:0] lane_job_header,
     output wire [      7:0] lane_job_status,
     input  wire             band_flush,
     output wire             lane_busy,
@@ -146,7 +146,7 @@ module cln_unpack_ctx #(
   `include "cln_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam HDR_W = CLN_PROF_SMAX_ALL_LSB + CLN_SUB_W;
+  localparam HDR_W = CLN_PROF_HDR_W;
   localparam RSP_W = (ROW_W > HDR_W) ? ROW_W : HDR_W;
   localparam IDX_W = 6;
   localparam FIELD_W = 17;

@@ -57,7 +57,8 @@ module cln_prof #(
   localparam ENTRIES = CLN_PROF_ROWS;
   localparam TREE_LEVELS = 5;
   localparam HDR_RAW_W = CLN_PROF_SMAX_DNA_LSB;
-  localparam HDR_W = CLN_PROF_SMAX_ALL_LSB + ENTRY_W;
+  localparam HDR_W = CLN_PROF_HDR_W;
+  localparam SECOND_W = HDR_W - CLN_PROF_GO2_LSB;
   localparam BEAT_W = 6;
   localparam [BEAT_W-1:0] LAST_ROW_BEAT = CLN_PROF_ROWS;
   localparam [BEAT_W-1:0] DNA_ROW_BEATS = CLN_DNA_SYMS;
@@ -79,11 +80,12 @@ module cln_prof #(
   integer                     index;
 
   // slot state
-  reg     [    CLN_GEN_W-1:0] slot_gen_q  [0:CLN_NUM_SLOTS-1];
+  reg     [    CLN_GEN_W-1:0] slot_gen_q   [0:CLN_NUM_SLOTS-1];
   reg     [CLN_NUM_SLOTS-1:0] slot_copy_q;
-  reg     [    CLN_PIN_W-1:0] pin_count_q [   0:NUM_COPIES-1];
-  reg     [    HDR_RAW_W-1:0] copy_hdr_q  [   0:NUM_COPIES-1];
-  reg     [    2*ENTRY_W-1:0] copy_smax_q [   0:NUM_COPIES-1];
+  reg     [    CLN_PIN_W-1:0] pin_count_q  [   0:NUM_COPIES-1];
+  reg     [    HDR_RAW_W-1:0] copy_hdr_q   [   0:NUM_COPIES-1];
+  reg     [    2*ENTRY_W-1:0] copy_smax_q  [   0:NUM_COPIES-1];
+  reg     [     SECOND_W-1:0] copy_second_q[   0:NUM_COPIES-1];
 
   genvar slot_index;
   genvar copy_index;
@@ -180,16 +182,41 @@ module cln_prof #(
   // header fields under check
   reg [ENTRY_W-1:0] hdr_open_q;
   reg [ENTRY_W-1:0] hdr_extend_q;
+  reg [ENTRY_W-1:0] hdr_open2_q;
+  reg [ENTRY_W-1:0] hdr_extend2_q;
+  reg hdr_two_piece_q;
   reg hdr_width_ok_q;
 
   wire [ENTRY_W-1:0] beat_width = beat_data_q[CLN_PROF_WIDTH_LSB+:ENTRY_W];
+  wire [ENTRY_W-1:0] beat_open2 = beat_data_q[ENTRY_W*CLN_PROF_IMG_GO2_BYTE+:ENTRY_W];
+  wire [ENTRY_W-1:0] beat_extend2 = beat_data_q[ENTRY_W*CLN_PROF_IMG_GE2_BYTE+:ENTRY_W];
+  wire beat_two_piece = beat_data_q[CLN_PROF_FLAGS_LSB+CLN_PROF_FLAG_TWO_PIECE];
+
+  // the second piece reads 0 unless the flag asks for it
+  wire [SECOND_W-1:0] beat_second = beat_two_piece ? {beat_extend2, beat_open2} : {SECOND_W{1'b0}};
 
   always @(posedge clk) begin
     if (beat_header) begin
-      hdr_open_q     <= beat_data_q[CLN_PROF_GO_LSB+:ENTRY_W];
-      hdr_extend_q   <= beat_data_q[CLN_PROF_GE_LSB+:ENTRY_W];
-      hdr_width_ok_q <= beat_width != {ENTRY_W{1'b0}} && beat_width <= NUM_CELLS_BYTE;
+      hdr_open_q      <= beat_data_q[CLN_PROF_GO_LSB+:ENTRY_W];
+      hdr_extend_q    <= beat_data_q[CLN_PROF_GE_LSB+:ENTRY_W];
+      hdr_open2_q     <= beat_open2;
+      hdr_extend2_q   <= beat_extend2;
+      hdr_two_piece_q <= beat_two_piece;
+      hdr_width_ok_q  <= beat_width != {ENTRY_W{1'b0}} && beat_width <= NUM_CELLS_BYTE;
     end
+  end
+
+  // first gap symbol of each piece. These registers run without an enable, because the header beat comes
+  // first and the table reduction behind it takes longer than the two stages here
+  reg  [ENTRY_W:0] gap_first_q;
+  reg  [ENTRY_W:0] gap_second_q;
+
+  wire [ENTRY_W:0] gap_first_sum = {1'b0, hdr_open_q} + {1'b0, hdr_extend_q};
+  wire [ENTRY_W:0] gap_second_sum = {1'b0, hdr_open2_q} + {1'b0, hdr_extend2_q};
+
+  always @(posedge clk) begin
+    gap_first_q  <= gap_first_sum;
+    gap_second_q <= hdr_two_piece_q ? gap_second_sum : {(ENTRY_W + 1) {1'b0}};
   end
 
   // minimum and maximum of every row
@@ -324,7 +351,7 @@ module cln_prof #(
   wire [ENTRY_W:0] range_pos = acc_max_q[ENTRY_W-1] ? {(ENTRY_W + 1) {1'b0}} : {1'b0, acc_max_q};
   wire [ENTRY_W:0] range_neg = acc_min_q[ENTRY_W-1] ? -{acc_min_q[ENTRY_W-1], acc_min_q} :
                                                       {(ENTRY_W + 1) {1'b0}};
-  wire [ENTRY_W:0] range_gap_sum = {1'b0, hdr_open_q} + {1'b0, hdr_extend_q};
+  wire [ENTRY_W:0] range_gap_max = (gap_second_q > gap_first_q) ? gap_second_q : gap_first_q;
   wire [ENTRY_W+3:0] range_total = {3'b000, range_table_q} + {1'b0, range_gap_q};
   wire range_ok = range_total <= RANGE_LIMIT;
   wire commit_pass = !commit_error_q && hdr_width_ok_q && range_ok;
@@ -332,7 +359,7 @@ module cln_prof #(
   always @(posedge clk) begin
     if (commit_state_q == ST_SUM) begin
       range_table_q <= range_pos + range_neg;
-      range_gap_q   <= {range_gap_sum, 2'b00};
+      range_gap_q   <= {range_gap_max, 2'b00};
     end
   end
 
@@ -401,12 +428,14 @@ module cln_prof #(
         slot_gen_q[index] <= {CLN_GEN_W{1'b0}};
       end
       for (index = 0; index < NUM_COPIES; index = index + 1) begin
-        copy_hdr_q[index]  <= {HDR_RAW_W{1'b0}};
-        copy_smax_q[index] <= {(2 * ENTRY_W) {1'b0}};
+        copy_hdr_q[index]    <= {HDR_RAW_W{1'b0}};
+        copy_smax_q[index]   <= {(2 * ENTRY_W) {1'b0}};
+        copy_second_q[index] <= {SECOND_W{1'b0}};
       end
     end else begin
       if (beat_header) begin
-        copy_hdr_q[commit_copy_q] <= beat_data_q[HDR_RAW_W-1:0];
+        copy_hdr_q[commit_copy_q]    <= beat_data_q[HDR_RAW_W-1:0];
+        copy_second_q[commit_copy_q] <= beat_second;
       end
       if (commit_swap) begin
         slot_copy_q[commit_slot_q] <= !slot_copy_q[commit_slot_q];
@@ -524,7 +553,7 @@ module cln_prof #(
 
   always @(posedge clk) begin
     if (rd_valid_q) begin
-      out_hdr_q <= {copy_smax_q[rd_copy_q], copy_hdr_q[rd_copy_q]};
+      out_hdr_q <= {copy_second_q[rd_copy_q], copy_smax_q[rd_copy_q], copy_hdr_q[rd_copy_q]};
     end
   end
 
