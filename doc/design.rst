@@ -418,8 +418,17 @@ Profile store
 The dispatcher takes ``prof_slot_copy`` and ``prof_slot_gen`` of the slot in the cycle it pins. Table row
 r holds entries (r, 0) to (r, 31), entry b in bits [8b + 7 : 8b]. Header row 32 holds gap open [7:0], gap
 extend [15:8], band width [23:16], flags [31:24], Z-drop [63:32], minimum score [95:64], the largest entry
-of rows and columns 0 to 4 [103:96] and the largest entry of the whole table [111:104], both signed. A row
+of rows and columns 0 to 4 [103:96], the largest entry of the whole table [111:104], the second gap open
+[119:112] and the second gap extend [127:120]. The two largest entries are signed. The second piece is
+stored as 0 when the image leaves the two-piece flag (flags [1]) clear, and bits [255:128] read 0. A row
 arrives three cycles after its request is accepted.
+
+A commit writes the table rows into the shadow copy as they arrive, reduces each row to its largest and
+smallest entry in a tree of five register stages and keeps the running extremes of the rows. The open plus
+extend of each gap piece is registered from the header fields, with the second at 0 for a single-piece image,
+and the larger of the two forms the gap term of the range check. In the cycle after the last row leaves the
+tree, the table's span and the gap term are registered. The next cycle compares their sum with the limit and
+swaps or rejects.
 
 Results and completions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -524,7 +533,7 @@ step 0.
    * - ``lane_job_qlen``, ``lane_job_tlen``
      - out
      - N and M
-   * - ``lane_job_header[111:0]``
+   * - ``lane_job_header[127:0]``
      - out
      - header row 32 of the pinned copy
    * - ``lane_job_status[7:0]``

@@ -508,7 +508,7 @@ A commit copies a 1,056-byte image from ``PROF_ADDR`` into the slot's shadow cop
      - cells 1 to the cells per engine
    * - 3
      - flags (8)
-     - [0] adaptive steering
+     - [0] adaptive steering, [1] two-piece gaps
    * - 4
      - Z-drop (32)
      - unsigned, 0 disables Z-drop
@@ -516,14 +516,23 @@ A commit copies a 1,056-byte image from ``PROF_ADDR`` into the slot's shadow cop
      - minimum score (32)
      - signed
    * - 12
-     - reserved (160)
+     - second gap open (8)
+     - unsigned, open of the second gap piece, ignored unless flags [1] is set
+   * - 13
+     - second gap extend (8)
+     - unsigned, extend of the second gap piece, ignored unless flags [1] is set. With both pieces a gap of
+       length g costs min(open + g · extend, second open + g · second extend)
+   * - 14
+     - reserved (144)
      - ignored
    * - 32
      - table (8192)
      - signed 8-bit entry for query symbol a and target symbol b at byte 32 + 32a + b
 
 The commit rejects an image whose band width is 0 or above the cells per engine, or whose table and gaps
-fail the range check of :doc:`algorithm`. DNA jobs use rows and columns 0 to 4.
+could overflow the 9-bit difference form with either gap piece in use. The bound is the range check of
+:doc:`algorithm`, given under Difference encoding and the range check for one piece and under Two-piece
+gaps for two. DNA jobs use rows and columns 0 to 4.
 
 Profile commit
 --------------

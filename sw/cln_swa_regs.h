@@ -154,6 +154,9 @@ struct cln_cpl {
 /* profile image */
 #define CLN_PROF_IMAGE_BYTES   1056u
 #define CLN_PROF_FLAG_ADAPTIVE (1u << 0)
+#define CLN_PROF_FLAG_TWO_PIECE (1u << 1)
+#define CLN_PROF_IMG_GO2_BYTE  12u
+#define CLN_PROF_IMG_GE2_BYTE  13u
 
 struct cln_profile_image {
     uint8_t gap_open;
@@ -162,7 +165,9 @@ struct cln_profile_image {
     uint8_t flags;
     uint32_t zdrop;
     int32_t min_score;
-    uint8_t reserved[20];
+    uint8_t gap_open2;
+    uint8_t gap_extend2;
+    uint8_t reserved[18];
     int8_t table[32][32];
 };
 
