@@ -97,8 +97,9 @@ behind the running one, an engine result taken, a result after CIGAR words, a re
 hand-back after a result, a checkpoint save and a restore in the band, a checkpoint load read from the RAM, one
 answered by the staging register after a write and one answered in the last cycle of a read ahead, a job of
 each lane context taken by the band, a header row read after a hand-back, a first binding and the binding of a
-handed-back job offered to an engine, a pin of either copy of a slot, a commit refused for its band width, and
-a header read of a pinned copy answered while its slot commits again), which shows that the assumptions leave
+handed-back job offered to an engine, a pin of either copy of a slot, a commit refused for its band width,
+a header read of a pinned copy answered while its slot commits again, a commit whose second gap piece sets
+the gap term and a header row that carries a second piece), which shows that the assumptions leave
 the properties something to check. ``make formal`` runs the proof and the cover task of every harness, three
 tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays
 undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are
@@ -189,7 +190,9 @@ kept in ``build/formal``.
        header row read of a copy that holds a pin in the cycle of its grant is answered with a band width
        of 1 to the number of cells. Every copy that holds a pin, and the active copy of every slot whose
        generation is not 0, holds such a width in its header. A generation that is not 0 never returns
-       to 0.
+       to 0. Every header row reads its second gap piece as 0 unless its two-piece flag is set, and bits
+       [255:128] as 0. At the end of a commit the gap term of the range check is four times the larger
+       open plus extend of the pieces in use, which is the first piece alone when the flag is clear.
      - k-induction (``smtbmc bitwuzla``, depth 3) at 64 cells, unbounded
    * - ``cln_disp_slots``
      - ``cln_disp``
@@ -207,8 +210,9 @@ lane against the word stream and that the payload count of the watched tag equal
 the response queue. The fetch harness keeps its own chunk count, address and length per stream and asserts
 them against the unit's. The header harness of the profile store asserts the pin counts and commit rules
 of ``cln_prof_pins`` again, and that the width check of a running commit agrees with the header that the
-commit has written. The slot harness asserts that every job in the dispatcher's job queue names a slot
-whose generation is not 0. These strengthening assertions are proved together with the properties.
+commit has written. It follows the last-beat mark through the row tree, and asserts that the flag and second
+piece of the copy under commit and the gap sums agree with the header registers. The slot harness asserts
+that every job in the dispatcher's job queue names a slot whose generation is not 0. These strengthening assertions are proved together with the properties.
 
 Engine contract
 ~~~~~~~~~~~~~~~
@@ -474,8 +478,8 @@ Assumptions
        register inputs and the profile store are free.
    * - ``cln_prof_headers``
      - An unpin names a copy that holds a pin, and a copy holds at most 32 pins. A pin names a slot whose
-       generation is not 0. The table RAMs and the range check are cut, so the rows read back are free and
-       a commit whose width passed may swap or not. The image beats are free.
+       generation is not 0. The table RAMs and the range check's decision (``range_ok``) are cut, so the
+       rows read back are free and a commit whose width passed may swap or not. The image beats are free.
    * - ``cln_disp_slots``
      - A generation that is not 0 stays above 0. The descriptor reads, the register inputs, the engine
        inputs, the active copies and the writer's releases are free.
@@ -528,6 +532,15 @@ name (``g_lane[engine].u_lane``), which Verilator and slang resolve from the bou
    * - No pin lands on the copy under commit.
      - ``cln_prof_pins``
      - ``cln_prof_checker.pin_not_shadow``
+   * - A header row reads its second gap piece as 0 unless its two-piece flag is set, and bits [255:128]
+       as 0.
+     - ``cln_prof_headers``
+     - ``cln_prof_checker.header_second_piece``, which compares the piece with the image that the copy
+       last took, and ``header_upper_zero``
+   * - At the end of a commit the gap term of the range check is four times the larger open plus extend of
+       the pieces in use.
+     - ``cln_prof_headers``
+     - ``cln_prof_checker.gap_term``, from the header beat of the image
    * - A job is offered only to an engine that is ready and not parked.
      - ``cln_disp_tags``
      - ``cln_engine_checker.bind_free``, ``cln_disp_checker.bind_lowest_ready``

@@ -30,6 +30,7 @@ module cln_prof_checker #(
     input logic                     cmd_pinned,
     input logic                     commit_end,
     input logic                     commit_swap,
+    input logic [             10:0] range_gap_q,
     input logic [              2:0] commit_slot_q,
     input logic                     result_held_q,
     input logic                     beat_row,
@@ -50,6 +51,7 @@ module cln_prof_checker #(
   localparam logic [3:0] RESULT_BUSY = 4'd3;
   localparam int FLAG_TWO_PIECE = CLN_PROF_FLAGS_LSB + CLN_PROF_FLAG_TWO_PIECE;
   localparam int IMAGE_SECOND_LSB = 8 * CLN_PROF_IMG_GO2_BYTE;
+  localparam int IMAGE_EXTEND2_LSB = 8 * CLN_PROF_IMG_GE2_BYTE;
 
   logic [3:0] pin_copy;
   logic [3:0] unpin_copy;
@@ -234,6 +236,24 @@ module cln_prof_checker #(
   always_ff @(posedge clk) begin
     header_second_q <= '{model_second[rd_copy_q], header_second_q[0]};
   end
+
+  // gap term of the range check, four times the larger open plus extend of the pieces in use
+  logic [8:0] image_gap_first;
+  logic [8:0] image_gap_second;
+  logic [8:0] image_gap_larger;
+  logic [8:0] model_gap;
+
+  assign image_gap_first = 9'(beat_data_q[CLN_PROF_GO_LSB+:8]) + 9'(beat_data_q[CLN_PROF_GE_LSB+:8]);
+  assign image_gap_second = beat_data_q[FLAG_TWO_PIECE] ?
+      9'(beat_data_q[IMAGE_SECOND_LSB+:8]) + 9'(beat_data_q[IMAGE_EXTEND2_LSB+:8]) : 9'd0;
+  assign image_gap_larger = (image_gap_second > image_gap_first) ? image_gap_second : image_gap_first;
+
+  always_ff @(posedge clk) begin
+    if (beat_header) model_gap <= image_gap_larger;
+  end
+
+  gap_term :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_end |-> range_gap_q == {model_gap, 2'b00});
 
   header_second_piece :
   assert property (@(posedge clk) disable iff (!rst_n)
