@@ -769,7 +769,7 @@ def test_two_piece_matches_cell_by_cell_reference():
                 if expected[0] == float("-inf"):
                     expected[0] = None
                 assert values == expected, cell
-                assert entry["pointer"][k] == ref["pointers"][cell], cell
+                assert entry["pointer"][k] == ref["pointers"][cell] < 0x80, cell
 
 
 def test_two_piece_without_second_piece_win():
@@ -853,13 +853,21 @@ def test_two_piece_ties():
     for pieces, source in (((4, 2, 5, 2), defs.SRC2_DEL1), ((4, 2, 5, 1), defs.SRC2_DEL1),
                            ((4, 2, 0, 3), defs.SRC2_DEL2)):
         prof = profile.two_piece_dna_profile(2, -4, *pieces)
-        result = align(seq.from_string("ACG"), seq.from_string("ACG"), prof, GLOBAL, trace=True)
-        step = result.trace[1]
-        cell = -step["i0"] - 1
-        assert step["H"][cell] == step["H"][cell + 1] == -min(pieces[0] + pieces[1], pieces[2] + pieces[3])
-        opens = defs.PTR2_DEL1_OPEN | defs.PTR2_DEL2_OPEN
-        assert step["pointer"][cell] == source | opens
-        assert step["pointer"][cell + 1] == (source - 2) | opens >> 2
+        first, second = pieces[0] + pieces[1], pieces[2] + pieces[3]
+        for mode in (GLOBAL, LOCAL):
+            result = align(seq.from_string("ACG"), seq.from_string("ACG"), prof, mode, trace=True)
+            step = result.trace[1]
+            cell = -step["i0"] - 1
+            opens = defs.PTR2_DEL1_OPEN | defs.PTR2_DEL2_OPEN
+            gaps = [[int(step[name][k]) for name in ("I1", "I2", "D1", "D2")] for k in (cell, cell + 1)]
+            assert gaps == [[NEG_INF, NEG_INF, -first, -second], [-first, -second, NEG_INF, NEG_INF]]
+            if mode == GLOBAL:
+                assert step["H"][cell] == step["H"][cell + 1] == -min(first, second)
+                assert step["pointer"][cell] == source | opens
+                assert step["pointer"][cell + 1] == (source - 2) | opens >> 2
+            else:
+                assert step["H"][cell] == step["H"][cell + 1] == 0
+                assert step["pointer"][cell] & 7 == step["pointer"][cell + 1] & 7 == defs.SRC2_ZERO
 
 
 def test_two_piece_edge_slides_at_range_limit():

@@ -697,18 +697,18 @@ class _TwoPieceBand(_Band):
         live = (cells >= low[:, None]) & (cells <= high[:, None])
 
         if self.check_range and self.range_fault is None:
-            pairs = [(f"{self.TERMS[first + 1]} open/extend", gap_open[first], gap_extend[first])
-                     for first in range(4)]
-            pairs += [(f"{self.TERMS[first]}/{self.TERMS[second]}", terms[first], terms[second])
-                      for first in range(5) for second in range(first + 1, 5)]
+            pairs = [(f"{self.TERMS[gap + 1]} open/extend", gap_open[gap], gap_extend[gap]) for gap in range(4)]
+            pairs += [(f"{self.TERMS[one]}/{self.TERMS[other]}", terms[one], terms[other])
+                      for one in range(5) for other in range(one + 1, 5)]
             pairs += [("H/up H", h, up[:, 0]), ("H/left H", h, left[:, 0]), ("H/diagonal H", h, h_diag)]
             faults = []
-            for pair, (name, first, second) in enumerate(pairs):
-                bad = live & (first > UNREACHED) & (second > UNREACHED) & (np.abs(first - second) > DIFF_LIMIT)
+            for pair, (name, one, other) in enumerate(pairs):
+                difference = np.abs(one - other)
+                bad = live & (one > UNREACHED) & (other > UNREACHED) & (difference > DIFF_LIMIT)
                 hits = np.argwhere(bad)
                 if len(hits):
                     index, cell = hits[0]
-                    faults.append((int(index), pair, int(cell), name, int(abs(first[index, cell] - second[index, cell]))))
+                    faults.append((int(index), pair, int(cell), name, int(difference[index, cell])))
             if faults:
                 index, _, cell, name, gap = min(faults)
                 self.range_fault = (int(steps[index]), cell, name, gap)
