@@ -940,6 +940,8 @@ def test_two_piece_tiles():
             assert_score_only_twin(query, target, prof, mode, result)
             assert_cigar(query, target, prof, result, mode)
             assert align(query, target, profile.dna_profile(2, -4, 4, 2), mode).tiles == 1
+    traced = align(query, target, prof, GLOBAL, trace=True).trace
+    assert [entry["tile"] for entry in traced if entry["step"] in (0, 511, 512)] == [0, 0, 1]
 
     # groups of 8,192 steps beyond 32 tiles, in both models
     last = 65535 + 65535 - 2

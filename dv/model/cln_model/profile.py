@@ -126,24 +126,21 @@ def table_row(profile, row):
 
 
 def dna_profile(match, mismatch, gap_open, gap_extend, band_width=64, n_score=-1,
-                adaptive=False, zdrop=0, min_score=MIN_SCORE_FLOOR, fill=None):
+                adaptive=False, zdrop=0, min_score=MIN_SCORE_FLOOR, fill=None, two_piece=False, gap_open2=0,
+                gap_extend2=0):
     # entries outside the dna rows and columns never score a dna job, but they count in the range check
     table = np.full((TABLE_SIZE, TABLE_SIZE), mismatch if fill is None else fill, dtype=np.int64)
     table[:4, :4] = mismatch
     np.fill_diagonal(table[:4, :4], match)
     table[4, :DNA_SYMBOLS] = n_score
     table[:DNA_SYMBOLS, 4] = n_score
-    return Profile(gap_open, gap_extend, band_width, adaptive, zdrop, min_score, table)
+    return Profile(gap_open, gap_extend, band_width, adaptive, zdrop, min_score, table, two_piece, gap_open2,
+                   gap_extend2)
 
 
-def two_piece_dna_profile(match, mismatch, gap_open, gap_extend, gap_open2, gap_extend2, band_width=64,
-                          n_score=-1, adaptive=False, zdrop=0, min_score=MIN_SCORE_FLOOR, fill=None):
-    prof = dna_profile(match, mismatch, gap_open, gap_extend, band_width=band_width, n_score=n_score,
-                       adaptive=adaptive, zdrop=zdrop, min_score=min_score, fill=fill)
-    prof.two_piece = True
-    prof.gap_open2 = gap_open2
-    prof.gap_extend2 = gap_extend2
-    return prof
+def two_piece_dna_profile(match, mismatch, gap_open, gap_extend, gap_open2, gap_extend2, **options):
+    return dna_profile(match, mismatch, gap_open, gap_extend, two_piece=True, gap_open2=gap_open2,
+                       gap_extend2=gap_extend2, **options)
 
 
 def race_logic_profile(band_width=64):
