@@ -750,8 +750,8 @@ class Host:
             seen = [struct.unpack("<I", self.memory.read(addr, 4))[0] for addr, _ in placed]
             expected = [word for _, word in placed]
             if seen != expected:
-                self.env.fail(f"cookie {job.cookie:#x} {status_name(status)} buffer holds {cigar_text(seen)} "
-                              f"from {lowest:#x}, expected {cigar_text(expected)}")
+                self.env.fail(f"cookie {job.cookie:#x} {self.describe(job)} {status_name(status)} buffer holds "
+                              f"{cigar_text(seen)} from {lowest:#x}, expected {cigar_text(expected)}")
             # an overflow leaves only the tail in the buffer, so the model's CIGAR is rescored instead
             self.rescore(job, gen, seen if status == DEFS.ST_OK else words)
         elif status == DEFS.ST_WRITE_ERR:
