@@ -701,6 +701,11 @@ async def test_two_piece_range_limit(env):
         for mode in MODES:
             query, target = gapped_pair(rng, rng.randint(100, 300), gaps=4)
             jobs.append(host.job(0, query, target, slot=target_slot, mode=mode, cigar=True))
+            short = random_dna(rng, rng.randint(10, 30))
+            long = random_dna(rng, rng.randint(300, 600))
+            spot = rng.randrange(len(long) - len(short))
+            long[spot:spot + len(short)] = short
+            jobs.append(host.job(0, long, short, slot=target_slot, mode=mode, cigar=True))
     await run_jobs(host, jobs, batch=3)
     for job in jobs:
         env.check(job.entry["gen"] == 1, f"a slot {job.slot} job pinned generation {job.entry['gen']}")
@@ -757,9 +762,12 @@ async def test_two_piece_corners(env):
     stops = []
     for stop in (511, 512, 1023):
         for mode in (SEMI, LOCAL):
-            slot = 4 + len(stops) % 2
-            found = zdrop_pair(rng, profiles[slot], mode, stop)
-            if found is None:
+            # adaptive steering can hold the drop back past the wanted step, so either Z-drop profile may serve
+            for slot in (4 + len(stops) % 2, 5 - len(stops) % 2):
+                found = zdrop_pair(rng, profiles[slot], mode, stop)
+                if found:
+                    break
+            else:
                 env.fail(f"no stimulus stops by Z-drop at step {stop} in mode {mode}")
             stops.append(host.job(0, *found, mode=mode, slot=slot, cigar=True))
 
