@@ -2,7 +2,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from driver import Host, dna_profile, mutate, qreg, random_dna
-from env import DEFS, testcase
+from env import DEFS, DESC_BYTES, ENTRY_BYTES, testcase
+from test_features import fit
 
 
 def related(rng, length, rate=0.05):
@@ -179,3 +180,92 @@ async def test_generation_before_commit_result(env):
     pinned = [job.entry["gen"] for job in jobs + [late]]
     env.log.info("generations pinned before the commit result was read: %s", pinned)
     await host.finish()
+
+
+# base and size writes are taken only while the queue is disabled and idle
+@testcase(cycles=200_000)
+async def test_ring_base_write_while_enabled(env):
+    rng = env.rng
+    host = Host(env)
+    await host.commit(0, dna_profile())
+    index = 2
+    queue = await host.setup_queue(index, sq_log2=3, cq_log2=3)
+    stray = env.memory.alloc(4096, align=4096)
+    env.port.forbidden.append((stray, stray + 4096))
+
+    def ring_registers():
+        return {DEFS.QREG_SQ_BASE_LO: queue.sq_base & 0xFFFFFFC0, DEFS.QREG_SQ_BASE_HI: queue.sq_base >> 32,
+                DEFS.QREG_CQ_BASE_LO: queue.cq_base & 0xFFFFFFE0, DEFS.QREG_CQ_BASE_HI: queue.cq_base >> 32,
+                DEFS.QREG_SIZE: 3 | 3 << 8}
+
+    async def check_ignored(when):
+        writes = [(DEFS.QREG_SQ_BASE_HI, (queue.sq_base >> 32) ^ 0x5A),
+                  (DEFS.QREG_CQ_BASE_LO, stray & 0xFFFFFFFF),
+                  (DEFS.QREG_CQ_BASE_HI, (queue.cq_base >> 32) ^ 0x3C00),
+                  (DEFS.QREG_SIZE, 1 | 12 << 8),
+                  (DEFS.QREG_SQ_BASE_LO, stray & 0xFFFFFFFF)]
+        rng.shuffle(writes)
+        for offset, value in writes:
+            await host.write_queue(index, offset, value)
+        for offset, expected in ring_registers().items():
+            seen = await host.read_queue(index, offset)
+            env.check(seen == expected, f"queue {index} register {offset:#04x} reads {seen:#x} after a write "
+                      f"while {when}, expected {expected:#x}")
+
+    def batch(count, low, high):
+        jobs = []
+        for _ in range(count):
+            query = random_dna(rng, rng.randint(low, high))
+            jobs.append(host.job(index, query, fit(rng, mutate(rng, query, 0.05), len(query))))
+        return jobs
+
+    async def busy():
+        return (await host.queue_status(index)) >> DEFS.QSTAT_INFLIGHT_LSB & 0x3F
+
+    # enabled and idle
+    await check_ignored("enabled and idle")
+    await host.run(batch(4, 20, 200), batch=2)
+    await host.wait_idle()
+
+    # enabled with jobs in flight
+    long_jobs = batch(3, 1200, 1500)
+    await host.run(long_jobs, batch=3)
+    await host.poll(qreg(index, DEFS.QREG_SQ_HEAD), lambda value: value & 0xFFFF == queue.tail)
+    env.check(await busy() > 0, "no job in flight before the writes")
+    await check_ignored("enabled with jobs in flight")
+    env.check(await busy() > 0, "the jobs ended before the writes were checked")
+    await host.wait_idle()
+    await check_ignored("enabled and idle after traffic")
+
+    # disabled with jobs in flight
+    long_jobs = batch(3, 1200, 1500)
+    await host.run(long_jobs, batch=3)
+    await host.poll(qreg(index, DEFS.QREG_SQ_HEAD), lambda value: value & 0xFFFF == queue.tail)
+    await host.set_ctrl(index, enable=False)
+    status = await host.queue_status(index)
+    env.check(not status >> DEFS.QSTAT_IDLE & 1, f"queue STATUS reads {status:#x} with jobs in flight")
+    await check_ignored("disabled with jobs in flight")
+    await host.wait_idle()
+    await host.poll(qreg(index, DEFS.QREG_STATUS), lambda value: value >> DEFS.QSTAT_IDLE & 1)
+
+    # disabled and idle, so the rings move
+    sq_base = env.memory.alloc(DESC_BYTES * queue.sq_size, align=DESC_BYTES)
+    cq_base = env.memory.alloc(ENTRY_BYTES * queue.cq_size, align=ENTRY_BYTES)
+    env.memory.write(cq_base, env.memory.read(queue.cq_base, ENTRY_BYTES * queue.cq_size))
+    await host.write_queue(index, DEFS.QREG_SQ_BASE_LO, sq_base)
+    await host.write_queue(index, DEFS.QREG_SQ_BASE_HI, sq_base >> 32)
+    await host.write_queue(index, DEFS.QREG_CQ_BASE_LO, cq_base)
+    await host.write_queue(index, DEFS.QREG_CQ_BASE_HI, cq_base >> 32)
+    env.port.forbidden.append((queue.sq_base, queue.sq_base + DESC_BYTES * queue.sq_size))
+    queue.sq_base = sq_base
+    queue.cq_base = cq_base
+    queue.ring.lo = cq_base
+    queue.ring.hi = cq_base + ENTRY_BYTES * queue.cq_size
+    for offset, expected in ring_registers().items():
+        seen = await host.read_queue(index, offset)
+        env.check(seen == expected, f"queue {index} register {offset:#04x} reads {seen:#x} after a write "
+                  f"while disabled and idle, expected {expected:#x}")
+    await host.set_ctrl(index, enable=True)
+    await host.run(batch(10, 20, 300), batch=3)
+    await host.finish()
+    await host.check_cells()

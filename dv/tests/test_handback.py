@@ -1,7 +1,8 @@
 from cocotb.triggers import RisingEdge
 
-from driver import GLOBAL, LOCAL, SEMI, Host, dna_profile
+from driver import GLOBAL, LOCAL, SEMI, Host, dna_profile, mutate, random_dna
 from env import BEAT_BYTES, DEFS, DESC_BYTES, testcase
+from test_profile_commit import finish, start
 from test_stress import everyone, related
 
 # jobs in flight on one queue with every engine parked, the fetched jobs that wait for an engine in the
@@ -219,3 +220,47 @@ async def test_parked_queue_in_flight(env):
     env.check(not early, f"{early} jobs completed with every engine parked")
     env.check(held == PARKED_IN_FLIGHT, f"with every engine parked the queue held {held} of {len(jobs)} jobs in "
               f"flight, expected {PARKED_IN_FLIGHT}")
+
+
+@testcase(cycles=150_000)
+async def test_park_handback_keeps_pin(env):
+    rng = env.rng
+    slot = 2
+    host = await start(env, {0: dna_profile(), slot: dna_profile(3, -3, 3, 1)}, queues=(0,), sq_log2=4,
+                       cq_log2=4)
+    engine = rng.randrange(env.num_engines)
+    everyone = (1 << env.num_engines) - 1
+    await host.park(everyone & ~(1 << engine))
+
+    # a long job runs on the only free engine and a short one is bound behind it
+    query = random_dna(rng, 3000)
+    long_job = host.job(0, query, mutate(rng, query, 0.05), slot=0)
+    await host.submit(long_job)
+    await host.poll(DEFS.REG_ENG_STATUS, lambda value: value >> 8 + engine & 1)
+    query = random_dna(rng, 120)
+    bound = host.job(0, query, mutate(rng, query, 0.1), slot=slot)
+    await host.submit(bound)
+    await host.poll(DEFS.REG_PROF_PINS + 4 * slot, lambda value: (value & 0x3F) + (value >> 8 & 0x3F) == 1)
+    _, old_copy_pins, _ = await host.copies(slot)
+    env.check(old_copy_pins == 1, "the bound job's pin is not on the active copy")
+    old_copy = await host.read(DEFS.REG_PROF_SLOT + 4 * slot) >> 16 & 1
+
+    # the commit moves the pinned copy to the shadow, then the park hands the job back
+    await host.commit(slot, dna_profile(1, -2, 2, 1))
+    await host.write(DEFS.REG_ENG_PARK, 1 << engine)
+    query = random_dna(rng, 80)
+    after = host.job(0, query, mutate(rng, query, 0.1), slot=slot)
+    await host.submit(after)
+    await host.wait_jobs([bound, after])
+    long_done = long_job.entry is not None
+    await host.poll(DEFS.REG_PROF_PINS + 4 * slot, lambda value: value >> 8 * old_copy & 0x3F == 0)
+    await host.poll(DEFS.REG_ENG_STATUS, lambda value: value & 1 << engine)
+    env.check(after.entry["gen"] == 2,
+              f"a job bound after the commit reports generation {after.entry['gen']}")
+    seen = (f"the job bound behind the long job on engine {engine} ran on engine {bound.entry['engine']} "
+            f"under generation {bound.entry['gen']}, and the long job was "
+            f"{'already complete' if long_done else 'still running'}")
+    env.check(bound.entry["gen"] == 1, seen + ", it pinned generation 1")
+    env.check(bound.entry["engine"] != engine and not long_done, seen)
+    await host.park(0)
+    await finish(env, host, [long_job, bound, after])

@@ -1,8 +1,10 @@
 from cocotb.triggers import RisingEdge
 
-from driver import GLOBAL, SEMI, Host, dna_profile, model_align, model_seq, mutate, qreg, race_logic_profile, random_dna
+from driver import (GLOBAL, SEMI, Host, dna_profile, model_align, model_profile, model_seq, mutate, qreg,
+                    race_logic_profile, random_dna)
 from env import BEAT_BYTES, DEFS, ENTRY_BYTES, testcase
-from test_review import check_invariants
+from test_band_scores import check_invariants
+from test_profile_commit import MODES, CommitHost, finish
 
 # cycles after the CTRL write in which a completion already on its way may still be issued
 RESET_SLACK = 16
@@ -14,6 +16,11 @@ CIGAR_RUNNING = 3000
 WALK_RUN = 1
 HOLD_LATENCY = 3000
 LONG = 1100
+PARK_SLACK = 32
+COMMITS = 200
+PINNED_REFUSALS = 12
+REFUSALS_PER_JOB = 3
+UNPARK_WINDOW = 64
 
 
 def fit(rng, symbols, length):
@@ -732,3 +739,241 @@ async def test_abort_running(env):
     await host.finish()
     await check_pins(env, host, 0, 0, "with every job complete")
     print("ABORT_LATENCY " + " ".join(figures))
+
+
+def watch_read_data(env):
+    # cycle of every read beat by its 32-byte line, to see when a job's first symbols arrived
+    port = env.port
+    arrivals = {}
+    step = port.step_read_data
+
+    def watched(cycle):
+        if port.driven["rvalid"] and port.r_beat is not None and port.sample("rready"):
+            burst = port.r_beat
+            arrivals.setdefault(burst.first + BEAT_BYTES * burst.sent, []).append(cycle)
+        step(cycle)
+
+    port.step_read_data = watched
+    return arrivals
+
+
+def first_arrival(arrivals, addr, since):
+    cycles = arrivals.get(addr & ~(BEAT_BYTES - 1), ())
+    return min((cycle for cycle in cycles if cycle >= since), default=None)
+
+
+def traffic_image(rng):
+    return dna_profile(match=rng.randint(1, 5), mismatch=-rng.randint(1, 6), gap_open=rng.randint(0, 8),
+                       gap_extend=rng.randint(1, 3), band_width=rng.choice((64, 64, 48, 33, 16, 1)),
+                       n_score=rng.randint(-3, 0), adaptive=rng.random() < 0.3,
+                       zdrop=rng.choice((0, 0, 0, 25)),
+                       min_score=rng.choice((model_profile.MIN_SCORE_FLOOR,) * 3 + (30,)))
+
+
+def failing_image(rng):
+    kind = rng.randrange(3)
+    if kind == 0:
+        profile = dna_profile(match=rng.randint(120, 127), mismatch=-rng.randint(120, 128),
+                              gap_open=rng.randint(4, 20), gap_extend=rng.randint(2, 6))
+    elif kind == 1:
+        # out-of-range entries outside the dna rows still fail the check
+        profile = traffic_image(rng)
+        profile.table[rng.randrange(5, 32), rng.randrange(5)] = 127
+        profile.table[rng.randrange(5), rng.randrange(5, 32)] = -128
+    else:
+        profile = dna_profile(match=2, mismatch=-4, gap_open=rng.randint(50, 200),
+                              gap_extend=rng.randint(20, 50))
+    return profile
+
+
+@testcase(cycles=600_000)
+async def test_reconfiguration(env):
+    rng = env.rng
+    traffic_slots = list(range(DEFS.NUM_SLOTS - 1))
+    long_slot = DEFS.NUM_SLOTS - 1
+    host = CommitHost(env)
+    for slot in traffic_slots + [long_slot]:
+        await host.commit(slot, traffic_image(rng) if slot != long_slot else dna_profile())
+    for index in range(DEFS.NUM_QUEUES):
+        await host.setup_queue(index, sq_log2=rng.randint(3, 5), cq_log2=rng.randint(3, 5),
+                               weight=rng.randint(1, 4), head_batch=rng.choice((1, 2)))
+    lite = env.watch_lite()
+    arrivals = watch_read_data(env)
+    jobs = []
+    state = {"stop": False}
+
+    async def feed(index):
+        while not state["stop"]:
+            batch = []
+            for _ in range(rng.randint(1, 4)):
+                query = random_dna(rng, rng.randint(1, 150))
+                if rng.random() < 0.8:
+                    target = mutate(rng, query, rng.choice((0.02, 0.1, 0.3)))
+                else:
+                    target = random_dna(rng, rng.randint(1, 150))
+                job = host.job(index, query, target, slot=rng.choice(traffic_slots), mode=rng.choice(MODES))
+                jobs.append(job)
+                batch.append(job)
+                await host.submit(job, doorbell=False)
+            await host.doorbell(index)
+            await env.cycles(rng.randrange(300))
+
+    # commits, with a long job of its own slot that keeps that slot's shadow copy pinned. Every long job takes
+    # a commit that moves its copy to the shadow and then a few commits aimed at that pinned copy, and the
+    # schedule keeps back enough of the 200 commits for the refusals still owed.
+    counts = {"pinned_busy": 0}
+
+    async def long_commit(job):
+        failing = rng.random() < 0.3
+        profile = failing_image(rng) if failing else traffic_image(rng)
+        expected = model_profile.check_profile(profile, env.num_cells)
+        result = await host.tracked_commit(long_slot, profile)
+        if job.entry is None:
+            env.check(result == "BUSY", f"commit to slot {long_slot}, whose shadow copy the long job pins, "
+                      f"ended {result}")
+            counts["pinned_busy"] += 1
+        else:
+            env.check(result in (expected, "BUSY"), f"commit to slot {long_slot} after its long job completed "
+                      f"ended {result}, expected {expected} or BUSY")
+
+    async def commits():
+        long_job = None
+        swapped = False
+        aimed = 0
+        issued = 0
+        while issued < COMMITS:
+            if long_job is None or long_job.entry is not None:
+                query = random_dna(rng, 1200)
+                long_job = host.job(rng.randrange(DEFS.NUM_QUEUES), query, mutate(rng, query, 0.05),
+                                    slot=long_slot)
+                jobs.append(long_job)
+                await host.submit(long_job)
+                swapped = False
+                aimed = 0
+            owed = max(0, PINNED_REFUSALS - counts["pinned_busy"])
+            tight = COMMITS - issued <= owed + -(-owed // REFUSALS_PER_JOB)
+            if not swapped:
+                _, long_pins, _ = await host.copies(long_slot)
+                if long_pins and long_job.entry is None:
+                    # swap the long job's copy into the shadow
+                    profile = dna_profile(rng.randint(1, 4), -rng.randint(1, 5), 3, 1)
+                    result = await host.tracked_commit(long_slot, profile)
+                    env.check(result == "DONE",
+                              f"commit to slot {long_slot} with a free shadow copy ended {result}")
+                    issued += 1
+                    swapped = True
+                    continue
+                if tight:
+                    await env.cycles(16)
+                    continue
+            elif aimed < REFUSALS_PER_JOB and long_job.entry is None and (tight or rng.random() < 0.5):
+                await long_commit(long_job)
+                issued += 1
+                aimed += 1
+                continue
+            elif tight:
+                await env.cycles(16)
+                continue
+
+            slot = rng.choice(traffic_slots)
+            failing = rng.random() < 0.2
+            profile = failing_image(rng) if failing else traffic_image(rng)
+            expected = model_profile.check_profile(profile, env.num_cells)
+            env.check(expected == ("REJECTED" if failing else "DONE"), "an image does not check as intended")
+            _, _, shadow_pins = await host.copies(slot)
+            result = await host.tracked_commit(slot, profile)
+            issued += 1
+            allowed = {expected, "BUSY"} if shadow_pins else {expected}
+            env.check(result in allowed, f"commit to slot {slot} with {shadow_pins} pins on its shadow copy "
+                      f"ended {result}, expected {' or '.join(sorted(allowed))}")
+            await env.cycles(rng.randrange(200))
+        counts["issued"] = issued
+
+    # parks of random engines, timed from the ENG_PARK write to the ENG_STATUS read that shows them
+    parks = []
+
+    async def parking():
+        everyone = (1 << env.num_engines) - 1
+        for _ in range(50):
+            await env.cycles(rng.randint(100, 1200))
+            engines = rng.sample(range(env.num_engines), rng.choice((1, 1, 1, 2)))
+            mask = sum(1 << engine for engine in engines) & everyone
+            in_flight = [job for job in jobs if job.entry is None and job.index is not None]
+            await host.write(DEFS.REG_ENG_PARK, mask)
+            request = max(cycle for cycle, addr, _ in lite.writes if addr == DEFS.REG_ENG_PARK)
+            await host.poll(DEFS.REG_ENG_STATUS, lambda value: value & mask == mask, interval=0)
+            seen = max(cycle for cycle, addr in lite.reads if addr == DEFS.REG_ENG_STATUS)
+            await env.cycles(rng.randrange(600))
+            await host.write(DEFS.REG_ENG_PARK, 0)
+            unpark = max(cycle for cycle, addr, _ in lite.writes if addr == DEFS.REG_ENG_PARK)
+            parks.append((mask, request, seen, unpark, in_flight))
+            await host.poll(DEFS.REG_ENG_STATUS, lambda value: not value & everyone, interval=0)
+
+    feeders = [host.spawn(feed(index)) for index in range(DEFS.NUM_QUEUES)]
+    committer = host.spawn(commits())
+    parker = host.spawn(parking())
+    await committer
+    await parker
+    state["stop"] = True
+    for feeder in feeders:
+        await feeder
+    await finish(env, host, jobs)
+
+    stats = {}
+    for job in jobs[::8]:
+        check_invariants(env, job, host.profiles[(job.slot, job.entry["gen"])], stats)
+    results = host.commit_results
+    env.log.info("%d jobs, commits %s with %d refused on a pinned shadow copy, band held the optimal path "
+                 "in %d sampled jobs", len(jobs), results, counts["pinned_busy"], stats.get("held", 0))
+    env.check(counts["issued"] == COMMITS, f"{counts['issued']} commits issued")
+    mixed = results.get("REJECTED", 0) >= 20 and results.get("DONE", 0) >= 100 and counts["pinned_busy"] >= 10
+    env.check(mixed, f"commit mix {results} with {counts['pinned_busy']} refusals on a pinned shadow copy")
+    gens = {job.entry["gen"] for job in jobs}
+    env.check(len(gens) > 20, f"jobs reported only {len(gens)} generations")
+    pins = [await host.read(DEFS.REG_PROF_PINS + 4 * slot) for slot in range(DEFS.NUM_SLOTS)]
+    env.check(not any(pins), f"pins left after every job completed: {pins}")
+    status = await host.read(DEFS.REG_ENG_STATUS)
+    env.check(status == 0, f"ENG_STATUS reads {status:#x} with every engine unparked and idle")
+
+    # a park waits for the job running on its engine, whose remaining cycles are estimated as its step
+    # count (N + M - 1 steps, fewer when it stopped early) plus the wait for its first symbols when they
+    # arrived after the request, as if it started the moment they arrived. The jobs of a parked engine are
+    # those it completed between the request and shortly after the unpark, because a job bound after the
+    # unpark waits a memory round trip for its symbols. Any but the first of them had not started at the
+    # request and should have been handed back.
+    late = []
+    kept = []
+    worst = longest = None
+    for mask, request, seen, unpark, in_flight in parks:
+        held = sorted((job for job in in_flight if mask >> job.entry["engine"] & 1
+                       and request <= job.entry_cycle <= unpark + UNPARK_WINDOW),
+                      key=lambda job: job.entry_cycle)
+        remaining = []
+        for job in held:
+            steps = job.outcome(job.entry["gen"]).result.last_step + 1
+            arrived = [first_arrival(arrivals, addr, job.submit_cycle) for addr in (job.qaddr, job.taddr)]
+            wait = max(0, max(arrived) - request) if None not in arrived else 0
+            remaining.append(steps + wait)
+        engines = [job.entry["engine"] for job in held]
+        behind = [job for index, job in enumerate(held) if job.entry["engine"] in engines[:index]]
+        bound = max(remaining, default=0) + PARK_SLACK
+        serial = max((sum(cycles for cycles, engine in zip(remaining, engines) if engine == index)
+                      for index in set(engines)), default=0) + PARK_SLACK
+        took = seen - request
+        if worst is None or took - bound > worst[0] - worst[1]:
+            worst = (took, bound, mask)
+        if longest is None or took > longest[0]:
+            longest = (took, bound, mask)
+        if took > bound:
+            late.append(f"engines {mask:#x} at cycle {request} took {took} cycles for a bound of {bound}, "
+                        f"{len(held)} jobs ran on them, {len(behind)} of them behind another, "
+                        f"{'within' if took <= serial else 'beyond'} {serial} cycles for all of them in turn")
+        if behind:
+            kept.append(len(behind))
+    print(f"PARK parks={len(parks)} longest={longest[0]} cycles of a bound of {longest[1]}, worst against "
+          f"its bound {worst[0]} of {worst[1]} cycles, {len(kept)} parks kept {sum(kept)} bound jobs on "
+          "their engines")
+    for line in late:
+        env.log.error("late park: %s", line)
+    env.check(not late, f"{len(late)} of {len(parks)} parks took longer than their bound, and {len(kept)} "
+              "kept jobs that had not started on their parked engines")

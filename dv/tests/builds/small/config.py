@@ -5,8 +5,9 @@ FILELISTS = ["rtl/cln.f", "rtl/cln_checkers.f"]
 SOURCES = []
 PARAMETERS = {"NUM_ENGINES": 1, "NUM_CELLS": 16}
 DEFINES = {}
-TEST_MODULE = ("test_top,test_features,test_review,test_local_width,test_switch,test_stress,test_directed,"
-               "test_park_tiles,test_coverage_gaps,test_window_chunks,test_write_lines")
+TEST_MODULE = ("test_top,test_features,test_early_stop,test_band_scores,test_profile_commit,test_local_width,"
+               "test_switch,test_stress,test_directed,test_park_tiles,test_backpressure,test_read_errors,"
+               "test_window_chunks,test_write_lines")
 # top-level tests that pass unchanged at one engine of 16 cells, for the mutant rows that run on this top
 TESTCASES = [
     "test_random_global",
