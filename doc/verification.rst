@@ -1303,9 +1303,12 @@ Mutants
 and new text and the suite and test that must catch it. ``dv/mutants/draw.py`` drew the lines with ``shuf``
 from a fixed list of operators, half of them in control logic. The first 30 rows were drawn over every unit,
 m31 and m32 were drawn one at a time later, and m33 to m42 were drawn over the traceback unit, the checkpoint
-store, the band, the array and the start band fill, which were written after the first draw. The table holds
-42 rows. A row whose line has moved, also into another module, follows it. A row whose line was rewritten
-carries the same fault on the line that now does that line's job, and no row leaves the table.
+store, the band, the array and the start band fill, which were written after the first draw
+(``draw.py --files``). The table holds 42 rows. A row whose line has moved, also into another module, follows
+it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
+when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A
+row whose line was rewritten carries the same fault on the line that now does that line's job, and no row
+leaves the table.
 
 Table history
 ~~~~~~~~~~~~~
@@ -1353,16 +1356,68 @@ The table below lists every change to a row other than a move of its line, as re
 
 No other row had its old or new text changed.
 
+Suites
+~~~~~~
+
+Each row runs on the top or testbench that its suite names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 62 24
+
+   * - suite
+     - top or testbench
+     - rows
+   * - ``tests_small``
+     - ``cln_top`` at one engine of 16 cells (``dv/tests/builds/small/``), running only the tests of its
+       ``TESTCASES``, each of which passes unchanged at that size
+     - m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30
+   * - ``tests``
+     - ``cln_top`` at four engines of 64 cells, for m19 and m31 because ``test_profile_commit_errors``
+       commits profiles with a band of 64 cells, and for the rows drawn later because they were run only
+       on this top
+     - m19, m31, m33, m37 and m39 to m42
+   * - ``rdma``
+     - the read DMA testbench
+     - m13, m14, m20, m22 and m26 to m28
+   * - ``lane``
+     - the lane testbench, for m07 because its build is small and ``test_read_order`` already runs there
+       unchanged for m32
+     - m07, m32 and m35
+   * - ``array``
+     - the array testbench
+     - m18 and m38
+   * - ``tb``
+     - the traceback testbench
+     - m34 and m36
+   * - ``wr``
+     - the writer testbench, for m24 because it places completion rings across a 128 KB line
+     - m24
+
 Runs
 ~~~~
 
 ``make mutants`` builds an unchanged copy of the RTL for each suite that holds rows and runs the rows' tests
 on it, or the whole suite when one of its rows names no test. Beside these runs, every row is applied to a
 copy of its own and runs its test, or its whole suite, and its outcome counts only when the unchanged copy
-has passed. A row is killed when the test fails or its cycle watchdog ends it. A build error or a
-wall-clock time-out is no kill. A row that survives must be proved equivalent
-(``dv/mutants/equivalent.tsv``) or waived with a reason (``dv/mutants/waivers.tsv``), or the target fails.
-The waiver list may hold two rows at most, and ``make mutants`` fails before any run when it holds more.
+has passed. Every copy compiles through one compiler cache (``build/ccache``), so a row recompiles little
+more than its own module. Rows run ``JOBS`` at a time. Builds start first, and the runs follow in order of
+their test's watchdog budget, the longest first, so that m33, m39 and m41 (``test_tiled_cigar``, 1,500,000
+cycles) start next to the default top's unchanged run as soon as that top is built and the proofs still
+waiting have started.
+
+The rows of the unit testbenches are built with coverage, so that their objects come from the cache that
+``make coverage`` fills, and their unchanged copies are built once the top-level builds are done, to give
+that stage time to build the testbenches first. The rows on the default top are built without coverage,
+because they run longest and such a build simulates the default top about 1.6 times as fast
+(``test_fill_past_query_end`` took 12.5 s against 20.0 s with coverage).
+
+A row is killed when the test fails or its cycle watchdog ends it. A build error or a wall-clock time-out
+is no kill. A row that survives must be proved equivalent (``dv/mutants/equivalent.tsv``) or waived with a
+reason (``dv/mutants/waivers.tsv``), or the target fails. The waiver list may hold two rows at most, and
+``make mutants`` fails before any run when it holds more. A row also fails the target, waived or not, when
+it cannot be applied, does not build, leaves no result or names a test that its suite does not list. The
+one exception is a waived row that does not build, under the conditions of ``--elaborate`` below.
 
 Every row of either list gives the arguments of its ``dv/mutants/equiv.py`` call in the ``proof`` column.
 The proofs of the selected rows run in the same worker pool as the simulations, on the RTL of the tree and
@@ -1468,3 +1523,197 @@ m31 reads the minimum tree of the profile store from the level above instead of 
 last level ``g_tree[level+1]`` names a generate block that does not exist. The mutant cannot be built, so no
 test or proof can judge its fault. Its ``--elaborate`` check shows that slang stops on it with
 ``hierarchical index 5 is out of scope's declared range`` at the changed line and with no other error.
+
+Regression runs
+---------------
+
+``make ci`` runs the model's self-tests (``make test-model``) on their own first, because one of them
+(``test_speed``) is timed. It then runs ``make coverage``, ``make formal``, ``make mutants``, ``make
+test-reduced``, ``make lint`` and ``make elab`` side by side under one ``make -j``, the longest first. Each of
+them scales its own simulator builds and processes with ``JOBS`` (the core count by default), and the
+simulations run at a lower priority (``nice -n 10``) than the proofs, whose time limits are in wall-clock
+time. A stage that fails does not stop the others, and ``make ci`` fails when any of them fails. ``make test``
+runs the model's self-tests and every suite of ``dv/run.py`` that does not set ``MANUAL``, one suite after
+another and without coverage.
+
+The top-level tests run in up to eight simulator processes that share one build (``SHARDS`` in
+``dv/tests/config.py``, capped by ``dv/run.py -j``). Each process writes its log to ``shard_N.log`` in the
+suite's build folder (``build/cov/tests/`` under ``make coverage``, ``build/sim/tests/`` otherwise), and the
+logs are printed in order when every process has ended.
+
+``.ci/run`` installs the compiler cache from Debian's packages when it is missing, creates a Python 3.11
+virtual environment in ``build/venv`` from ``dv/requirements.txt`` and calls ``make ci``. It needs Verilator
+5.052, Yosys with slang, slang, SymbiYosys and Verible on the PATH. CI starts from a clean clone, so the
+compiler cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor
+time (user and system) must stay below 200 minutes.
+
+The last full run of ``.ci/run`` started from a clean clone of the main line, with an empty home directory,
+on a machine of 8 cores that a layout run (``make pnr``, four threads) shared for the whole run. It passed in
+33 minutes 6 seconds of wall-clock time and used 150.1 minutes of processor time (8,431 s user and 577 s
+system, from ``/usr/bin/time -v bash .ci/run``). The model's self-tests passed, the 22 tasks of ``make
+formal`` passed in 5 minutes 39 seconds, the three reduced builds passed, and ``make coverage`` passed with 82
+top-level and 35 unit tests (``test_job_switch_after_stop`` failing as listed). ``make lint`` and ``make
+elab`` passed. ``make mutants`` passed with every row of the table (42 rows: 30 killed, 10 proved equivalent,
+2 waived, 0 failed, 12 of 12 proofs proved) and ended last, with m39 on the default top (1,200 s, ended by its
+cycle watchdog) as its longest row. The aim of 30 minutes on 8 cores was missed by about 3 minutes in that
+run. A machine of 2 cores needs at least 75 minutes for the same processor time, which was not run.
+
+Synthesis and layout
+--------------------
+
+``make pnr`` and ``make synth-engine`` take one engine of 16 cells through the OpenROAD flow on ASAP7
+(``syn/pnr/``). Its constraints time every port for setup and hold against a virtual clock that stands for
+the neighbouring registers of the top on the same clock tree, with their insertion delay as its source
+latency. ``make pnr`` ends with ``make pnr-report`` (``syn/pnr/report.tcl``), which prints the worst setup and
+hold slack per corner, the router's violations and the unrouted nets, and fails on a miss or a missing
+report.
+
+``make synth`` takes the whole ``cln_top`` through the flow's synthesis (``syn/synth/``) and then times the
+netlist before placement at 2,080 ps in the slow corner, writing ``1_3_timing.rpt`` and
+``1_3_timing_units.rpt`` under ``build/synth/reports/``. The synthesis is hierarchical, and identical module
+copies are merged before it (``syn/synth/merge_modules.py``), so ABC maps one array cell and one engine
+instead of the flattened top. A run of ``make synth`` takes about 30 minutes on one core. ``SYNTH_ENGINES``
+and ``SYNTH_CELLS`` select a reduced top. None of these targets is part of CI.
+
+Synthesized top
+~~~~~~~~~~~~~~~
+
+``make synth`` times the synthesized netlist with an ideal clock, no wire parasitics and no buffer trees
+other than those ABC builds inside each module. The paths that start at the reset synchronizer are reported
+on their own, because the synchronized reset is still one net.
+
+The table lists the twenty worst pairs of start and end unit with the worst path of each, from
+``1_3_timing_units.rpt`` of ``make synth``. The endpoint count covers every endpoint of the pair, met or not.
+The four engines share one netlist, and paths inside an engine are named in engine 0
+(``g_engine[0].u_engine``), without the cell suffix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 17 9 24 24 9
+
+   * - start unit
+     - end unit
+     - endpoints
+     - start point
+     - end point
+     - slack (ps)
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_tag_table
+     - 256
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[10][6]``
+     - +88.5
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_park
+     - 32
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_park/disp_tag_back_q[16]``
+     - +122.6
+   * - u_engine/u_band/u_step
+     - u_engine/u_tb/u_store
+     - 5,156
+     - ``g_engine[0].u_engine.u_band/u_step/tb_row_first``
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[190]``
+     - +193.5
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_ctx
+     - 288
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[1][15]``
+     - +244.1
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_tag_table/u_regfile
+     - 210
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[3]``
+     - +319.7
+   * - u_engine/u_band/u_step
+     - u_engine/u_array/u_pe
+     - 1,056
+     - ``g_engine[0].u_engine.u_band/u_step/cj_syms_left_q[0]``
+     - ``g_engine[0].u_engine.u_array/g_cell[0].u_pe/pe_diag_q[8]``
+     - +338.7
+   * - u_engine/u_term/u_tree
+     - u_engine/u_band/u_step
+     - 340
+     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
+     - ``g_engine[0].u_engine.u_band/u_step/cj_next_j0_q[10]``
+     - +346.5
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_job_table/u_regfile
+     - 423
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
+     - +382.7
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_array/u_pe
+     - 146,448
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[6]``
+     - +384.7
+   * - u_disp/u_bind/u_job_fifo
+     - u_wr
+     - 154
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_wr/wr_flags_s1[0]``
+     - +446.5
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_bad_fifo
+     - 22
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_bad_fifo.fifo_wr_ptr``
+     - +460.3
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind
+     - 4
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/disp_chk_valid_q``
+     - +483.1
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_job_fifo
+     - 3
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_job_fifo.count[1]``
+     - +549.8
+   * - u_engine/u_unpack/u_ctx
+     - u_engine/u_band
+     - 752
+     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_tlen_q[0][3]``
+     - ``g_engine[0].u_engine.u_band/nj_bound_q[20]``
+     - +567.0
+   * - u_engine/u_array
+     - u_engine/u_array/u_pe
+     - 6,608
+     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[10].u_pe/pe_h_q[1]``
+     - +576.2
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_array
+     - 1,956
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_copy[0].gap_oe_q[2]``
+     - +597.2
+   * - u_disp/u_alloc
+     - u_wr
+     - 580
+     - ``u_disp.u_alloc/disp_tag_squash_q[21]``
+     - ``u_wr/wr_pend_q[12]``
+     - +622.4
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_term/u_decision/u_info_fifo
+     - 1,844
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[2][100]``
+     - +632.3
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_lead/u_qsout
+     - 20
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_lead/u_qsout/count[2]``
+     - +653.0
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_band/u_step
+     - 1,408
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_band/u_step/cj_syms_left_q[7]``
+     - +654.3
