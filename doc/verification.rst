@@ -1401,10 +1401,10 @@ Runs
 on it, or the whole suite when one of its rows names no test. Beside these runs, every row is applied to a
 copy of its own and runs its test, or its whole suite, and its outcome counts only when the unchanged copy
 has passed. Every copy compiles through one compiler cache (``build/ccache``), so a row recompiles little
-more than its own module. Rows run ``JOBS`` at a time. Builds start first, and the runs follow in order of
-their test's watchdog budget, the longest first, so that m33, m39 and m41 (``test_tiled_cigar``, 1,500,000
-cycles) start next to the default top's unchanged run as soon as that top is built and the proofs still
-waiting have started.
+more than its own module. Rows run ``JOBS`` at a time. Apart from the proofs with ``--top`` (see below), the
+builds start first, and the runs follow in order of their test's watchdog budget, the longest first, so that
+m33, m39 and m41 (``test_tiled_cigar``, 1,500,000 cycles) start next to the default top's unchanged run as
+soon as that top is built and the proofs still waiting have started.
 
 The rows of the unit testbenches are built with coverage, so that their objects come from the cache that
 ``make coverage`` fills, and their unchanged copies are built once the top-level builds are done, to give
