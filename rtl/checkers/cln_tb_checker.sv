@@ -5,6 +5,7 @@ module cln_tb_checker #(
     input logic        rst_n,
     input logic        tb_row_valid,
     input logic        tb_row_first,
+    input logic        tb_row_two,
     input logic        tb_row_stall,
     input logic        term_res_valid,
     input logic        tb_res_ready,
@@ -12,6 +13,8 @@ module cln_tb_checker #(
     input logic [ 7:0] term_res_status,
     input logic [31:0] term_res_score,
     input logic        term_res_walk,
+    input logic        term_res_two,
+    input logic        term_res_edge2,
     input logic        eng_cig_valid,
     input logic        wr_cig_ready,
     input logic [ 4:0] eng_cig_tag,
@@ -30,12 +33,18 @@ module cln_tb_checker #(
     input logic [31:0] eng_res_words,
     input logic        row_end,
     input logic [10:0] row_step,
+    input logic [ 8:0] row_word_idx,
+    input logic        store_two_q,
     input logic        next_end_q,
     input logic [ 1:0] end_busy_q,
     input logic        walk_reading,
     input logic        walk_end_q,
     input logic [ 8:0] need_word,
     input logic [ 4:0] walk_tag_q,
+    input logic        walk_two_q,
+    input logic [ 2:0] walk_st_q,
+    input logic        fetch_issue,
+    input logic [ 7:0] fetch_addr,
     input logic [ 3:0] slot_valid_q,
     input logic        fetch_pend_q,
     input logic [ 3:0] fill_at,
@@ -97,7 +106,7 @@ module cln_tb_checker #(
   term_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       term_res_valid && !tb_res_ready |=> term_res_valid && $stable(
-      {term_res_tag, term_res_status, term_res_score, term_res_walk}
+      {term_res_tag, term_res_status, term_res_score, term_res_walk, term_res_two, term_res_edge2}
   ));
 
   // rows
@@ -105,17 +114,61 @@ module cln_tb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) tb_row_stall |=> !tb_row_valid);
 
   row_in_store :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_row_valid |-> row_step < 11'd1024);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid |-> row_step < (tb_row_two ? 11'd512 : 11'd1024));
+
+  // every row of a job carries the model of its first row
+  row_model_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid && !tb_row_first |-> tb_row_two == store_two_q);
 
   row_first_on_free_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       tb_row_valid && tb_row_first |-> !end_busy_q[next_end_q]);
 
-  // a write never lands on a word that the walk of the other end has still to read
+  // a write never lands on a word that the walk of the other end has still to read, whatever the models
+  // of the two jobs
+  logic [10:0] row_word_step;
+  assign row_word_step = tb_row_two ? row_step : {1'b0, row_step[10:1]};
+
   no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
       tb_row_valid && walk_reading && (row_end != walk_end_q) |->
-      (12'(row_step[10:1]) + 12'(need_word)) < 12'd511);
+      (12'(row_word_step) + 12'(need_word)) < 12'd511);
+
+  row_word_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid |-> row_word_idx == (row_end ? ~row_word_step[8:0] : row_word_step[8:0]));
+
+  // model of every stored word, so that a walk reads only words of its own model below its first group
+  logic [511:0] word_two_q;
+  logic fetch_later_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_two_q <= '0;
+      fetch_later_q <= 1'b0;
+    end else begin
+      if (tb_row_valid) begin
+        word_two_q[row_word_idx] <= tb_row_two;
+      end
+      if (term_res_valid && tb_res_ready && term_res_walk) begin
+        fetch_later_q <= 1'b0;
+      end else if (fetch_issue) begin
+        fetch_later_q <= 1'b1;
+      end
+    end
+  end
+
+  word_model_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_issue && fetch_later_q |->
+      word_two_q[{fetch_addr, 1'b0}] == walk_two_q && word_two_q[{fetch_addr, 1'b1}] == walk_two_q);
+
+  walk_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_state_q != WALK_IDLE |-> walk_st_q <= 3'd4 && (walk_two_q || walk_st_q == 3'd0 ||
+      walk_st_q == 3'd1 || walk_st_q == 3'd3));
 
   // words
   words_in_walk :
@@ -152,5 +205,16 @@ module cln_tb_checker #(
   // test plan covers
   store_end_stall :
   cover property (@(posedge clk) disable iff (!rst_n) tb_row_stall);
+
+  two_piece_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_row_stall && store_two_q);
+
+  model_switch_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_row_stall && walk_reading && (store_two_q != walk_two_q));
+
+  two_piece_second_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_two_q && walk_st_q != 3'd0 && $past(
+      walk_st_q
+  ) == 3'd0 && walk_state_q == WALK_RUN);
 
 endmodule

@@ -7,7 +7,8 @@ module cln_tb #(
     input  wire                   tb_row_first,
     input  wire                   tb_row_move,
     input  wire                   tb_row_last,
-    input  wire [4*NUM_CELLS-1:0] tb_row_ptr,
+    input  wire [8*NUM_CELLS-1:0] tb_row_ptr,
+    input  wire                   tb_row_two,
     input  wire [           31:0] eng_tag_kill,
     output wire                   tb_start_ok,
     output wire                   tb_row_stall,
@@ -30,6 +31,8 @@ module cln_tb #(
     input  wire                   term_res_tiled,
     input  wire                   term_res_walk,
     input  wire                   term_res_local,
+    input  wire                   term_res_two,
+    input  wire                   term_res_edge2,
     input  wire [           16:0] term_res_step,
     input  wire [            5:0] term_res_k,
     output wire                   tb_busy,
@@ -70,7 +73,7 @@ module cln_tb #(
   wire                    result_end_q;
   wire                    walk_tiled_q;
   wire                    bwd_open_q;
-  wire [             6:0] wr_tile_q;
+  wire [             7:0] wr_tile_q;
   wire                    wr_done_q;
 
   cln_tb_store #(
@@ -83,6 +86,7 @@ module cln_tb #(
       .tb_row_move      (tb_row_move),
       .tb_row_last      (tb_row_last),
       .tb_row_ptr       (tb_row_ptr),
+      .tb_row_two       (tb_row_two),
       .tb_start_ok      (tb_start_ok),
       .tb_row_stall     (tb_row_stall),
       .tb_tile_ok       (tb_tile_ok),
@@ -93,6 +97,7 @@ module cln_tb #(
       .fetch_moves_raw  (fetch_moves_raw),
       .term_res_rows    (term_res_rows),
       .term_res_walk    (term_res_walk),
+      .term_res_two     (term_res_two),
       .term_res_step    (term_res_step),
       .res_take         (res_take),
       .res_walk         (res_walk),
@@ -130,6 +135,8 @@ module cln_tb #(
       .term_res_tiled   (term_res_tiled),
       .term_res_walk    (term_res_walk),
       .term_res_local   (term_res_local),
+      .term_res_two     (term_res_two),
+      .term_res_edge2   (term_res_edge2),
       .term_res_step    (term_res_step),
       .term_res_k       (term_res_k),
       .tb_busy          (tb_busy),

@@ -9,7 +9,8 @@ module cln_tb_store #(
     input  wire                   tb_row_first,
     input  wire                   tb_row_move,
     input  wire                   tb_row_last,
-    input  wire [4*NUM_CELLS-1:0] tb_row_ptr,
+    input  wire [8*NUM_CELLS-1:0] tb_row_ptr,
+    input  wire                   tb_row_two,
     output reg                    tb_start_ok,
     output reg                    tb_row_stall,
     output reg                    tb_tile_ok,
@@ -24,6 +25,7 @@ module cln_tb_store #(
     // results and walks
     input  wire        term_res_rows,
     input  wire        term_res_walk,
+    input  wire        term_res_two,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tile of the result step is used here
     input  wire [16:0] term_res_step,
@@ -45,7 +47,7 @@ module cln_tb_store #(
     input  wire       walk_tiled_q,
     input  wire       bwd_open_q,
     input  wire       band_bwd_end,
-    output reg  [6:0] wr_tile_q,
+    output reg  [7:0] wr_tile_q,
     output reg        wr_done_q
 );
 
@@ -55,6 +57,7 @@ module cln_tb_store #(
 
   localparam ROW_W = CLN_PTR_W * NUM_CELLS;
   localparam WORD_W = 2 * ROW_W;
+  localparam TWO_IDX_W = $clog2(CLN_TILE_STEPS_TWO);
   localparam BANK_DEPTH = CLN_PTR_ROWS / 4;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam ROW_IDX_W = CLN_PTR_ROW_IDX_W;
@@ -68,6 +71,7 @@ module cln_tb_store #(
 
   // store writes
   reg store_end_q;
+  reg store_two_q;
   reg [ROW_IDX_W:0] store_step_q;
   reg [ROW_W-1:0] store_prev_q;
   reg [CLN_PTR_ROWS-1:0] store_move_q;
@@ -77,31 +81,56 @@ module cln_tb_store #(
   wire row_end = tb_row_first ? next_end_q : store_end_q;
   wire [ROW_IDX_W:0] row_step = tb_row_first ? {(ROW_IDX_W + 1) {1'b0}} : store_step_q;
   wire [ROW_IDX_W-1:0] row_index = row_end ? ~row_step[ROW_IDX_W-1:0] : row_step[ROW_IDX_W-1:0];
+  wire [WORD_IDX_W-1:0] row_two_word = row_end ? ~row_step[TWO_IDX_W-1:0] : row_step[TWO_IDX_W-1:0];
+  wire [WORD_IDX_W-1:0] row_word_idx = tb_row_two ? row_two_word : row_index[ROW_IDX_W-1:1];
   wire row_pair = row_step[0];
   wire row_half = row_index[0];
+
+  // a single-piece row keeps the low nibble of every cell
+  reg [ROW_W-1:0] row_narrow;
+  integer cell_index;
+  always @(*) begin
+    for (cell_index = 0; cell_index < NUM_CELLS; cell_index = cell_index + 1) begin
+      row_narrow[CLN_PTR_W*cell_index+:CLN_PTR_W] = tb_row_ptr[CLN_PTR2_W*cell_index+:CLN_PTR_W];
+    end
+  end
+
   wire [ROW_W-1:0] row_other = row_pair ? store_prev_q : {ROW_W{1'b0}};
-  wire [WORD_W-1:0] row_word = row_half ? {tb_row_ptr, row_other} : {row_other, tb_row_ptr};
-  wire row_bank = row_index[1];
-  wire [BANK_ADDR_W-1:0] row_addr = row_index[ROW_IDX_W-1:2];
+  wire [WORD_W-1:0] row_pack = row_half ? {row_narrow, row_other} : {row_other, row_narrow};
+  wire [WORD_W-1:0] row_word = tb_row_two ? tb_row_ptr : row_pack;
+  wire row_bank = row_word_idx[0];
+  wire [BANK_ADDR_W-1:0] row_addr = row_word_idx[WORD_IDX_W-1:1];
 
   wire next_end_new = (tb_row_valid && tb_row_first) ? !next_end_q : next_end_q;
   wire store_end_new = tb_row_valid ? row_end : store_end_q;
+  wire store_two_new = tb_row_valid ? tb_row_two : store_two_q;
   wire [ROW_IDX_W:0] store_step_new = tb_row_valid ? row_step + 1'b1 : store_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_end_q  <= 1'b0;
+      store_two_q  <= 1'b0;
       store_step_q <= {(ROW_IDX_W + 1) {1'b0}};
     end else begin
       store_end_q  <= store_end_new;
+      store_two_q  <= store_two_new;
       store_step_q <= store_step_new;
     end
   end
 
   always @(posedge clk) begin
     if (tb_row_valid) begin
-      store_prev_q <= tb_row_ptr;
-      store_move_q[row_index] <= tb_row_move;
+      store_prev_q <= row_narrow;
+    end
+  end
+
+  // a two-piece row sets the move bits of both halves of its word
+  integer move;
+  always @(posedge clk) begin
+    for (move = 0; move < CLN_PTR_ROWS; move = move + 1) begin
+      if (tb_row_valid && (row_word_idx == move[ROW_IDX_W-1:1]) && (tb_row_two || (row_half == move[0]))) begin
+        store_move_q[move] <= tb_row_move;
+      end
     end
   end
 
@@ -183,8 +212,10 @@ module cln_tb_store #(
 
   // two rows beyond the last received can still be written before a stall takes hold, and a job
   // about to start can write its first four rows before its first row arrives here
-  wire [ROW_IDX_W:0] guard_word = {1'b0, store_step_new[ROW_IDX_W:1]} + {{ROW_IDX_W{1'b0}}, 1'b1};
-  wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
+  wire [ROW_IDX_W:0] guard_base = store_two_new ? store_step_new : {1'b0, store_step_new[ROW_IDX_W:1]};
+  wire [ROW_IDX_W:0] guard_word = guard_base + {{ROW_IDX_W{1'b0}}, 1'b1};
+  // the model of a job is known only from its first row, so the start guard covers four two-piece rows
+  wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd3};
   // inside a backward pass the rows in flight belong to the tile being written, and the next first row
   // comes only after that tile is complete, which already holds from the cycle its own first row arrives
   wire guard_near = !bwd_open_q || (wr_started_q && !wr_done_q);
@@ -243,7 +274,7 @@ module cln_tb_store #(
 
   always @(posedge clk) begin
     if (res_walk) begin
-      wr_tile_q <= term_res_step[16:ROW_IDX_W];
+      wr_tile_q <= term_res_two ? term_res_step[16:TWO_IDX_W] : {1'b0, term_res_step[16:ROW_IDX_W]};
     end else if (tb_row_valid && tb_row_first && wr_started_q && bwd_open_q) begin
       wr_tile_q <= wr_tile_q - 1'b1;
     end

@@ -17,6 +17,8 @@ module cln_tb_walk #(
     input  wire        term_res_tiled,
     input  wire        term_res_walk,
     input  wire        term_res_local,
+    input  wire        term_res_two,
+    input  wire        term_res_edge2,
     input  wire [16:0] term_res_step,
     input  wire [ 5:0] term_res_k,
     output wire        tb_busy,
@@ -45,7 +47,7 @@ module cln_tb_walk #(
     // backward pass
     output reg         walk_tiled_q,
     output reg         bwd_open_q,
-    input  wire [ 6:0] wr_tile_q,
+    input  wire [ 7:0] wr_tile_q,
     input  wire        wr_done_q,
     output reg         tb_bwd_valid,
     output reg         tb_bwd_walk,
@@ -78,7 +80,9 @@ module cln_tb_walk #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam ROW_W = CLN_PTR_W * NUM_CELLS;
+  localparam ROW2_W = CLN_PTR2_W * NUM_CELLS;
   localparam ROW_IDX_W = CLN_PTR_ROW_IDX_W;
+  localparam TWO_IDX_W = $clog2(CLN_TILE_STEPS_TWO);
   localparam GROUP_W = ROW_IDX_W - 2;
   localparam SLOTS = 4;
   localparam T_W = ROW_IDX_W + 2;
@@ -87,16 +91,19 @@ module cln_tb_walk #(
   localparam CIG_W = 1 + 5 + 32;
   localparam CIG_DEPTH = 4;
   localparam [T_W-1:0] T_ORIGIN = -2;
-  localparam TILE_W = 7;
+  localparam TILE_W = 8;
 
   localparam [1:0] WALK_IDLE = 2'd0;
   localparam [1:0] WALK_RUN = 2'd1;
   localparam [1:0] WALK_FLUSH = 2'd2;
   localparam [1:0] WALK_DRAIN = 2'd3;
 
-  localparam [1:0] STATE_H = 2'd0;
-  localparam [1:0] STATE_I = 2'd1;
-  localparam [1:0] STATE_D = 2'd2;
+  // walk states share the codes of the two-piece sources
+  localparam [2:0] STATE_H = CLN_SRC2_DIAG;
+  localparam [2:0] STATE_I1 = CLN_SRC2_INS1;
+  localparam [2:0] STATE_I2 = CLN_SRC2_INS2;
+  localparam [2:0] STATE_D1 = CLN_SRC2_DEL1;
+  localparam [2:0] STATE_D2 = CLN_SRC2_DEL2;
 
   // walk and fetch
   reg [1:0] walk_state_q;
@@ -108,11 +115,13 @@ module cln_tb_walk #(
   reg [15:0] walk_qend_q;
   reg [15:0] walk_tend_q;
   reg walk_local_q;
+  reg walk_two_q;
+  reg walk_edge2_q;
   reg [T_W-1:0] walk_t_q;
   reg [5:0] walk_k_q;
   reg [POS_W-1:0] walk_i_q;
   reg [POS_W-1:0] walk_j_q;
-  reg [1:0] walk_st_q;
+  reg [2:0] walk_st_q;
   reg [1:0] run_op_q;
   reg [LEN_W-1:0] run_len_q;
   reg [LEN_W-1:0] word_count_q;
@@ -148,68 +157,103 @@ module cln_tb_walk #(
   assign fetch_addr = walk_end_q ? ~fetch_group_q : fetch_group_q;
 
   // group arriving from the banks, in step order
+  // a two-piece row fills a word and sets the move bits of both its halves
   reg [4*ROW_W-1:0] fetch_rows;
   reg [3:0] fetch_moves;
   integer row_pos;
   always @(*) begin
     for (row_pos = 0; row_pos < 4; row_pos = row_pos + 1) begin
-      fetch_rows[ROW_W*row_pos+:ROW_W] = fetch_pend_end_q ? fetch_rows_raw[ROW_W*(3-row_pos)+:ROW_W] :
-          fetch_rows_raw[ROW_W*row_pos+:ROW_W];
+      if (!fetch_pend_end_q) begin
+        fetch_rows[ROW_W*row_pos+:ROW_W] = fetch_rows_raw[ROW_W*row_pos+:ROW_W];
+      end else if (walk_two_q) begin
+        fetch_rows[ROW_W*row_pos+:ROW_W] = fetch_rows_raw[ROW_W*(row_pos^2)+:ROW_W];
+      end else begin
+        fetch_rows[ROW_W*row_pos+:ROW_W] = fetch_rows_raw[ROW_W*(3-row_pos)+:ROW_W];
+      end
       fetch_moves[row_pos] = fetch_pend_end_q ? fetch_moves_raw[3-row_pos] : fetch_moves_raw[row_pos];
     end
   end
 
-  // walker window, slot 0 holds steps 4h to 4h + 3 and slot 1 the group below
-  wire [T_W-3:0] walk_h = walk_t_q[T_W-1:2];
-  wire [1:0] walk_u = walk_t_q[1:0];
+  // walker window, slot 0 holds the group of the step and slot 1 the group below, four single-piece
+  // rows or two two-piece rows each
+  wire [T_W-3:0] walk_h = walk_two_q ? walk_t_q[T_W-2:1] : walk_t_q[T_W-1:2];
+  wire [1:0] walk_u = walk_two_q ? {1'b0, walk_t_q[0]} : walk_t_q[1:0];
   // steps -1 and -2 exist below tile 0 only, a higher tile continues in the one below
   wire walk_low = walk_tile_q == {TILE_W{1'b0}};
   wire walk_neg = walk_t_q[T_W-1];
   wire walk_bottom = walk_low && (walk_h == {(T_W - 2) {1'b0}});
-  wire [3:0] edge_moves = 4'b1000;
+  wire [3:0] edge_moves = walk_two_q ? 4'b1100 : 4'b1000;
   wire [3:0] hi_moves = walk_neg ? edge_moves : slot_moves_q[0];
   wire [3:0] lo_moves = walk_bottom ? edge_moves : slot_moves_q[1];
-  wire [8*ROW_W-1:0] win_rows = {slot_rows_q[0], slot_rows_q[1]};
+  wire [9*ROW_W-1:0] win_rows = {{ROW_W{1'b0}}, slot_rows_q[0], slot_rows_q[1]};
   wire [7:0] win_moves = {hi_moves, lo_moves};
   wire win_ok = walk_neg || (slot_valid_q[0] && (slot_valid_q[1] || walk_bottom));
 
-  wire [2:0] idx_t0 = {1'b1, walk_u};
-  wire [2:0] idx_t1 = idx_t0 - 3'd1;
-  wire [2:0] idx_t2 = idx_t0 - 3'd2;
-  wire [2:0] idx_t3 = idx_t0 - 3'd3;
-  wire [ROW_W-1:0] row_t0 = win_rows[ROW_W*idx_t0+:ROW_W];
-  wire [ROW_W-1:0] row_t1 = win_rows[ROW_W*idx_t1+:ROW_W];
-  wire [ROW_W-1:0] row_t2 = win_rows[ROW_W*idx_t2+:ROW_W];
+  // window position of step t - n in single-piece rows, a two-piece row spans two
+  wire [2:0] idx_t0 = walk_two_q ? {1'b1, walk_u[0], 1'b0} : {1'b1, walk_u};
+  wire [2:0] idx_step = walk_two_q ? 3'd2 : 3'd1;
+  wire [2:0] idx_t1 = idx_t0 - idx_step;
+  wire [2:0] idx_t2 = idx_t1 - idx_step;
+  wire [2:0] idx_t3 = idx_t2 - idx_step;
+  wire [ROW2_W-1:0] row_t0 = win_rows[ROW_W*idx_t0+:ROW2_W];
+  wire [ROW2_W-1:0] row_t1 = win_rows[ROW_W*idx_t1+:ROW2_W];
+  wire [ROW2_W-1:0] row_t2 = win_rows[ROW_W*idx_t2+:ROW2_W];
   wire move_t0 = win_moves[idx_t0];
   wire move_t1 = win_moves[idx_t1];
   wire move_t2 = win_moves[idx_t2];
   wire move_t3 = win_moves[idx_t3];
 
-  // fixed pointers of step -1, (-1, 0) deletes and (0, -1) inserts
-  function automatic [3:0] edge_ptr;
+  // fixed pointers of step -1, (-1, 0) deletes and (0, -1) inserts, on the cheaper piece
+  function automatic [7:0] edge_ptr;
     input top;
     input local_mode;
+    input second;
+    reg [2:0] src;
     begin
+      edge_ptr = 8'd0;
       if (top) begin
-        edge_ptr = {1'b0, 1'b1, local_mode ? CLN_SRC_ZERO : CLN_SRC_DEL};
+        src = second ? CLN_SRC2_DEL2 : CLN_SRC2_DEL1;
+        edge_ptr[CLN_PTR2_DEL1_OPEN] = 1'b1;
+        edge_ptr[CLN_PTR2_DEL2_OPEN] = 1'b1;
       end else begin
-        edge_ptr = {1'b1, 1'b0, local_mode ? CLN_SRC_ZERO : CLN_SRC_INS};
+        src = second ? CLN_SRC2_INS2 : CLN_SRC2_INS1;
+        edge_ptr[CLN_PTR2_INS1_OPEN] = 1'b1;
+        edge_ptr[CLN_PTR2_INS2_OPEN] = 1'b1;
+      end
+      edge_ptr[CLN_PTR2_SRC_LSB+:3] = local_mode ? CLN_SRC2_ZERO : src;
+    end
+  endfunction
+
+  // a single-piece pointer reads as a two-piece one on the first piece
+  function automatic [7:0] cell_ptr;
+    input [ROW2_W-1:0] row;
+    input [5:0] index;
+    input two;
+    reg [3:0] narrow;
+    reg [2:0] src;
+    begin
+      narrow = row[CLN_PTR_W*index+:CLN_PTR_W];
+      case (narrow[CLN_PTR_SRC_LSB+:2])
+        CLN_SRC_DIAG: src = CLN_SRC2_DIAG;
+        CLN_SRC_INS: src = CLN_SRC2_INS1;
+        CLN_SRC_DEL: src = CLN_SRC2_DEL1;
+        default: src = CLN_SRC2_ZERO;
+      endcase
+      if (two) begin
+        cell_ptr = row[CLN_PTR2_W*index+:CLN_PTR2_W];
+      end else begin
+        cell_ptr = 8'd0;
+        cell_ptr[CLN_PTR2_SRC_LSB+:3] = src;
+        cell_ptr[CLN_PTR2_INS1_OPEN] = narrow[CLN_PTR_INS_OPEN];
+        cell_ptr[CLN_PTR2_DEL1_OPEN] = narrow[CLN_PTR_DEL_OPEN];
       end
     end
   endfunction
 
-  function automatic [3:0] cell_ptr;
-    input [ROW_W-1:0] row;
-    input [5:0] index;
-    begin
-      cell_ptr = row[CLN_PTR_W*index+:CLN_PTR_W];
-    end
-  endfunction
-
-  // move into state and op
-  function automatic [1:0] move_op;
-    input [1:0] state;
-    input [1:0] src;
+  // move out of a state, the source picks it in state H
+  function automatic [2:0] move_op;
+    input [2:0] state;
+    input [2:0] src;
     begin
       if (state == STATE_H) begin
         move_op = src;
@@ -219,16 +263,29 @@ module cln_tb_walk #(
     end
   endfunction
 
-  function automatic [1:0] move_next_state;
-    input [1:0] op;
-    input [3:0] ptr;
+  function automatic [2:0] move_next_state;
+    input [2:0] op;
+    input [7:0] ptr;
     begin
-      if (op == CLN_SRC_INS) begin
-        move_next_state = ptr[CLN_PTR_INS_OPEN] ? STATE_H : STATE_I;
-      end else if (op == CLN_SRC_DEL) begin
-        move_next_state = ptr[CLN_PTR_DEL_OPEN] ? STATE_H : STATE_D;
+      case (op)
+        STATE_I1: move_next_state = ptr[CLN_PTR2_INS1_OPEN] ? STATE_H : STATE_I1;
+        STATE_I2: move_next_state = ptr[CLN_PTR2_INS2_OPEN] ? STATE_H : STATE_I2;
+        STATE_D1: move_next_state = ptr[CLN_PTR2_DEL1_OPEN] ? STATE_H : STATE_D1;
+        STATE_D2: move_next_state = ptr[CLN_PTR2_DEL2_OPEN] ? STATE_H : STATE_D2;
+        default:  move_next_state = STATE_H;
+      endcase
+    end
+  endfunction
+
+  function automatic [1:0] cigar_op;
+    input [2:0] op;
+    begin
+      if ((op == STATE_I1) || (op == STATE_I2)) begin
+        cigar_op = CLN_CIGAR_I[1:0];
+      end else if ((op == STATE_D1) || (op == STATE_D2)) begin
+        cigar_op = CLN_CIGAR_D[1:0];
       end else begin
-        move_next_state = STATE_H;
+        cigar_op = CLN_CIGAR_M[1:0];
       end
     end
   endfunction
@@ -236,28 +293,35 @@ module cln_tb_walk #(
   // first move
   wire walk_i_top = walk_i_q == {POS_W{1'b1}};
   wire walk_i_zero = walk_i_q == {POS_W{1'b0}};
-  wire [3:0] ptr_a = walk_neg ? edge_ptr(walk_i_top, walk_local_q) : cell_ptr(row_t0, walk_k_q);
-  wire [1:0] op_a = move_op(walk_st_q, ptr_a[1:0]);
-  wire end_a = (walk_low && (walk_t_q == T_ORIGIN)) || ((walk_st_q == STATE_H) && (ptr_a[1:0] == CLN_SRC_ZERO));
-  wire diag_a = op_a == CLN_SRC_DIAG;
-  wire ins_a = op_a == CLN_SRC_INS;
-  wire [1:0] st_a = move_next_state(op_a, ptr_a);
+  wire walk_edge2 = walk_two_q && walk_edge2_q;
+  wire [7:0] ptr_a = walk_neg ? edge_ptr(
+      walk_i_top, walk_local_q, walk_edge2
+  ) : cell_ptr(
+      row_t0, walk_k_q, walk_two_q
+  );
+  wire [2:0] op_a = move_op(walk_st_q, ptr_a[CLN_PTR2_SRC_LSB+:3]);
+  wire end_a = (walk_low && (walk_t_q == T_ORIGIN)) || ((walk_st_q == STATE_H) &&
+      (ptr_a[CLN_PTR2_SRC_LSB+:3] >= CLN_SRC2_ZERO));
+  wire [1:0] cig_a = cigar_op(op_a);
+  wire diag_a = op_a == STATE_H;
+  wire ins_a = cig_a == CLN_CIGAR_I[1:0];
+  wire [2:0] st_a = move_next_state(op_a, ptr_a);
   wire [T_W-1:0] t_a = walk_t_q - {{(T_W - 2) {1'b0}}, diag_a, !diag_a};
   wire [1:0] shift_a = diag_a ? {1'b0, move_t0} + {1'b0, move_t1} : (ins_a ? {1'b0, move_t0} :
       {1'b0, move_t0} + 2'd1);
   wire [5:0] k_a = walk_k_q - 6'd1 + {4'd0, shift_a};
-  wire push_a = (run_len_q != {LEN_W{1'b0}}) && (op_a != run_op_q);
+  wire push_a = (run_len_q != {LEN_W{1'b0}}) && (cig_a != run_op_q);
 
   // second move, from every cell that the first can reach
-  wire [3:0] cand_1m = cell_ptr(row_t1, walk_k_q - 6'd1);
-  wire [3:0] cand_10 = cell_ptr(row_t1, walk_k_q);
-  wire [3:0] cand_1p = cell_ptr(row_t1, walk_k_q + 6'd1);
-  wire [3:0] cand_2m = cell_ptr(row_t2, walk_k_q - 6'd1);
-  wire [3:0] cand_20 = cell_ptr(row_t2, walk_k_q);
-  wire [3:0] cand_2p = cell_ptr(row_t2, walk_k_q + 6'd1);
+  wire [7:0] cand_1m = cell_ptr(row_t1, walk_k_q - 6'd1, walk_two_q);
+  wire [7:0] cand_10 = cell_ptr(row_t1, walk_k_q, walk_two_q);
+  wire [7:0] cand_1p = cell_ptr(row_t1, walk_k_q + 6'd1, walk_two_q);
+  wire [7:0] cand_2m = cell_ptr(row_t2, walk_k_q - 6'd1, walk_two_q);
+  wire [7:0] cand_20 = cell_ptr(row_t2, walk_k_q, walk_two_q);
+  wire [7:0] cand_2p = cell_ptr(row_t2, walk_k_q + 6'd1, walk_two_q);
   wire t_a_neg = walk_low && t_a[T_W-1];
   wire i_a_top = (walk_i_top && !(diag_a || ins_a)) || (walk_i_zero && (diag_a || ins_a));
-  reg [3:0] ptr_b_row;
+  reg [7:0] ptr_b_row;
   always @(*) begin
     case ({
       diag_a, shift_a
@@ -270,21 +334,25 @@ module cln_tb_walk #(
       default: ptr_b_row = cand_2p;
     endcase
   end
-  wire [3:0] ptr_b = t_a_neg ? edge_ptr(i_a_top, walk_local_q) : ptr_b_row;
+  wire [7:0] ptr_b = t_a_neg ? edge_ptr(i_a_top, walk_local_q, walk_edge2) : ptr_b_row;
   wire move_b0 = diag_a ? move_t2 : move_t1;
   wire move_b1 = diag_a ? move_t3 : move_t2;
-  wire [1:0] op_b = move_op(st_a, ptr_b[1:0]);
-  wire end_b = (walk_low && (t_a == T_ORIGIN)) || ((st_a == STATE_H) && (ptr_b[1:0] == CLN_SRC_ZERO));
-  wire diag_b = op_b == CLN_SRC_DIAG;
-  wire ins_b = op_b == CLN_SRC_INS;
-  wire [1:0] st_b = move_next_state(op_b, ptr_b);
+  wire [2:0] op_b = move_op(st_a, ptr_b[CLN_PTR2_SRC_LSB+:3]);
+  wire end_b = (walk_low && (t_a == T_ORIGIN)) || ((st_a == STATE_H) &&
+      (ptr_b[CLN_PTR2_SRC_LSB+:3] >= CLN_SRC2_ZERO));
+  wire [1:0] cig_b = cigar_op(op_b);
+  wire diag_b = op_b == STATE_H;
+  wire ins_b = cig_b == CLN_CIGAR_I[1:0];
+  wire [2:0] st_b = move_next_state(op_b, ptr_b);
   wire [T_W-1:0] t_b = t_a - {{(T_W - 2) {1'b0}}, diag_b, !diag_b};
   wire [1:0] shift_b = diag_b ? {1'b0, move_b0} + {1'b0, move_b1} : (ins_b ? {1'b0, move_b0} :
       {1'b0, move_b0} + 2'd1);
   wire [5:0] k_b = k_a - 6'd1 + {4'd0, shift_b};
   // one word per cycle, so the second move waits when it would close a second run
-  wire take_b = !end_b && ((op_b == op_a) || !push_a);
-  wire push_b = take_b && (op_b != op_a);
+  // two-piece moves must end in the group below at the lowest, which two diagonals never do
+  wire fit_b = !walk_two_q || (!(diag_a && diag_b) && (walk_u[0] || !(diag_a || diag_b)));
+  wire take_b = !end_b && fit_b && ((cig_b == cig_a) || !push_a);
+  wire push_b = take_b && (cig_b != cig_a);
 
   // a killed walk is cut after at most one more move and its result is reported as aborted
   assign walk_cut = walk_kill_q && ((walk_state_q == WALK_RUN) || (walk_state_q == WALK_FLUSH));
@@ -296,15 +364,16 @@ module cln_tb_walk #(
   assign walk_abort = walk_run && walk_err_q;
   wire [T_W-1:0] t_step = take_b ? t_b : t_a;
   wire walk_wrap = !walk_low && t_step[T_W-1];
-  wire [T_W-1:0] t_new = walk_wrap ? {2'b00, t_step[ROW_IDX_W-1:0]} : t_step;
+  wire [T_W-1:0] t_wrap = walk_two_q ? {3'b000, t_step[TWO_IDX_W-1:0]} : {2'b00, t_step[ROW_IDX_W-1:0]};
+  wire [T_W-1:0] t_new = walk_wrap ? t_wrap : t_step;
   // the walk leaves its group when it descends further than its offset in the group
   wire [2:0] descent = {1'b0, diag_a, !diag_a} + (take_b ? {1'b0, diag_b, !diag_b} : 3'd0);
   wire walk_shift = walk_move && (descent > {1'b0, walk_u});
 
   wire [1:0] query_a = {1'b0, diag_a || ins_a};
-  wire [1:0] target_a = {1'b0, diag_a || (op_a == CLN_SRC_DEL)};
+  wire [1:0] target_a = {1'b0, diag_a || (cig_a == CLN_CIGAR_D[1:0])};
   wire [1:0] query_b = take_b ? {1'b0, diag_b || ins_b} : 2'd0;
-  wire [1:0] target_b = take_b ? {1'b0, diag_b || (op_b == CLN_SRC_DEL)} : 2'd0;
+  wire [1:0] target_b = take_b ? {1'b0, diag_b || (cig_b == CLN_CIGAR_D[1:0])} : 2'd0;
 
   // slots shift up as the walk crosses a group, and an arriving group takes the lowest free slot
   wire [SLOTS-1:0] slot_kept = walk_shift ? {1'b0, slot_valid_q[SLOTS-1:1]} : slot_valid_q;
@@ -350,7 +419,7 @@ module cln_tb_walk #(
       cig_push = 1'b1;
     end else if (walk_move && push_b) begin
       cig_push = 1'b1;
-      cig_op   = op_a;
+      cig_op   = cig_a;
       cig_len  = len_a;
     end else if (flush_push) begin
       cig_push = 1'b1;
@@ -455,6 +524,8 @@ module cln_tb_walk #(
   end
 
   // walk position
+  wire [TILE_W-1:0] res_tile = term_res_two ? term_res_step[16:TWO_IDX_W] : {1'b0, term_res_step[16:ROW_IDX_W]};
+
   always @(posedge clk) begin
     if (fetch_issue) begin
       fetch_group_q <= fetch_group_q - 1'b1;
@@ -465,9 +536,9 @@ module cln_tb_walk #(
       fetch_tile_q <= fetch_tile_q - 1'b1;
     end
     if (res_walk) begin
-      fetch_group_q <= term_res_step[ROW_IDX_W-1:2];
-      fetch_tile_q <= term_res_tiled ? term_res_step[16:ROW_IDX_W] : {TILE_W{1'b0}};
-      walk_tile_q <= term_res_tiled ? term_res_step[16:ROW_IDX_W] : {TILE_W{1'b0}};
+      fetch_group_q <= term_res_two ? term_res_step[TWO_IDX_W-1:1] : term_res_step[ROW_IDX_W-1:2];
+      fetch_tile_q <= term_res_tiled ? res_tile : {TILE_W{1'b0}};
+      walk_tile_q <= term_res_tiled ? res_tile : {TILE_W{1'b0}};
       walk_tag_q <= term_res_tag;
       walk_status_q <= term_res_status;
       walk_flags_q <= term_res_flags;
@@ -475,7 +546,9 @@ module cln_tb_walk #(
       walk_qend_q <= term_res_qend;
       walk_tend_q <= term_res_tend;
       walk_local_q <= term_res_local;
-      walk_t_q <= {2'b00, term_res_step[ROW_IDX_W-1:0]};
+      walk_two_q <= term_res_two;
+      walk_edge2_q <= term_res_edge2;
+      walk_t_q <= term_res_two ? {3'b000, term_res_step[TWO_IDX_W-1:0]} : {2'b00, term_res_step[ROW_IDX_W-1:0]};
       walk_k_q <= term_res_k;
       walk_i_q <= {1'b0, term_res_qend} - 1'b1;
       walk_j_q <= {1'b0, term_res_tend} - 1'b1;
@@ -491,7 +564,7 @@ module cln_tb_walk #(
       walk_st_q <= take_b ? st_b : st_a;
     end
     if (walk_move) begin
-      run_op_q <= take_b ? op_b : op_a;
+      run_op_q <= take_b ? cig_b : cig_a;
     end
     if (walk_cut) begin
       walk_status_q <= CLN_ST_ABORTED;
