@@ -210,12 +210,11 @@ module cln_tb_store #(
     end
   endfunction
 
-  // two rows beyond the last received can still be written before a stall takes hold, and a job
-  // about to start can write its first four rows before its first row arrives here
+  // two rows beyond the last received can still be written before a stall takes hold, and a job about
+  // to start is kept out of its first two words, which its rows cannot pass before the stall holds
   wire [ROW_IDX_W:0] guard_base = store_two_new ? store_step_new : {1'b0, store_step_new[ROW_IDX_W:1]};
   wire [ROW_IDX_W:0] guard_word = guard_base + {{ROW_IDX_W{1'b0}}, 1'b1};
-  // the model of a job is known only from its first row, so the start guard covers four two-piece rows
-  wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd3};
+  wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
   // inside a backward pass the rows in flight belong to the tile being written, and the next first row
   // comes only after that tile is complete, which already holds from the cycle its own first row arrives
   wire guard_near = !bwd_open_q || (wr_started_q && !wr_done_q);

@@ -11,6 +11,11 @@ PTR_ROWS = 1024
 RIGHT, DOWN = 0, 1
 SRC_DIAG, SRC_INS, SRC_DEL, SRC_ZERO = 0, 1, 2, 3
 DEL_OPEN, INS_OPEN = 4, 8
+TWO_ROWS = 512
+TILE_STEPS, TILE_STEPS_TWO = 1024, 512
+SRC2_DIAG, SRC2_INS1, SRC2_INS2, SRC2_DEL1, SRC2_DEL2, SRC2_ZERO = range(6)
+OPEN2 = {SRC2_INS1: 1 << 3, SRC2_INS2: 1 << 4, SRC2_DEL1: 1 << 5, SRC2_DEL2: 1 << 6}
+NEG = float("-inf")
 OP_M, OP_I, OP_D = 0, 1, 2
 ST_OK, ST_BELOW_MIN, ST_ABORTED = 0x00, 0x01, 0x02
 WATCHDOG_CYCLES = 200000
@@ -24,6 +29,61 @@ def fixed_pointer(i, j, local):
     if (i, j) == (-1, 0):
         return DEL_OPEN | (SRC_ZERO if local else SRC_DEL)
     return INS_OPEN | (SRC_ZERO if local else SRC_INS)
+
+
+def merge_runs(ops):
+    runs = []
+    for op in reversed(ops):
+        if runs and runs[-1][0] == op:
+            runs[-1][1] += 1
+        else:
+            runs.append([op, 1])
+    return [(op, length) for op, length in runs]
+
+
+def fixed_pointer_two(i, j, local, edge2):
+    """Two-piece pointers of the two cells of step -1, on the piece with the cheaper first symbol."""
+    if (i, j) == (-1, 0):
+        src = SRC2_DEL2 if edge2 else SRC2_DEL1
+        flags = OPEN2[SRC2_DEL1] | OPEN2[SRC2_DEL2]
+    else:
+        src = SRC2_INS2 if edge2 else SRC2_INS1
+        flags = OPEN2[SRC2_INS1] | OPEN2[SRC2_INS2]
+    return flags | (SRC2_ZERO if local else src)
+
+
+def reference_walk_two(job):
+    """The walk with states H, I1, I2, D1 and D2, keeping the step that each move leaves."""
+    i, j = job.end
+    state = SRC2_DIAG
+    ops = []
+    job.walk_steps = []
+    while (i, j) != (-1, -1):
+        t = i + j
+        if t == -1:
+            ptr = fixed_pointer_two(i, j, job.local, job.edge2)
+        else:
+            ptr = job.rows[t][i - job.i0[t]]
+        if state == SRC2_DIAG:
+            src = ptr & 7
+            if src >= SRC2_ZERO:
+                break
+            if src == SRC2_DIAG:
+                ops.append(OP_M)
+                job.walk_steps.append((OP_M, t))
+                i, j = i - 1, j - 1
+                continue
+            state = src
+        if state in (SRC2_INS1, SRC2_INS2):
+            ops.append(OP_I)
+            i -= 1
+        else:
+            ops.append(OP_D)
+            j -= 1
+        job.walk_steps.append((ops[-1], t))
+        if ptr & OPEN2[state]:
+            state = SRC2_DIAG
+    return merge_runs(ops), (i + 1, j + 1)
 
 
 def reference_walk(job):
@@ -67,9 +127,14 @@ class Job:
     """Pointer rows of one synthetic job, built around a chosen path with random cells elsewhere."""
 
     def __init__(self, rng, tag, runs, local=False, start=(-1, -1), extra=0, wander=0.0, walk=True,
-                 rows=True):
+                 rows=True, two=False, edge2=False, tiled=False):
         self.tag = tag
         self.local = local
+        self.two = two
+        self.edge2 = edge2
+        self.tiled = tiled
+        if tiled:
+            self.forward = rng.randint(10, 60)
         self.walk = walk
         self.has_rows = rows
         self.status = ST_OK if walk else ST_BELOW_MIN
@@ -82,9 +147,9 @@ class Job:
             return
         self.build_path(runs, start)
         if sum(self.end) < 0:
-            self.build_path(list(runs) + [(OP_M, 1)], start)
+            self.build_path(list(runs) + [(OP_M, 1, 0) if two else (OP_M, 1)], start)
         self.last = self.end[0] + self.end[1] + extra
-        assert self.last < PTR_ROWS
+        assert tiled or self.last < (TWO_ROWS if two else PTR_ROWS)
         self.steps = self.last + 1
         for _ in range(50):
             if self.plan_band(rng, wander):
@@ -93,13 +158,16 @@ class Job:
         else:
             raise AssertionError("path does not fit the band")
         self.fill_rows(rng)
-        self.runs, self.start = reference_walk(self)
+        self.runs, self.start = (reference_walk_two if two else reference_walk)(self)
         if walk:
             assert self.runs == self.path_runs and self.start == self.path_start, (
                 f"job {tag}: walk {self.runs[:4]} from {self.start}, "
                 f"path {self.path_runs[:4]} from {self.path_start}")
 
     def build_path(self, runs, start):
+        if self.two:
+            self.build_path_two(runs, start)
+            return
         i, j = start
         self.cells = {}
         self.path_runs = []
@@ -132,6 +200,38 @@ class Job:
         self.end = (i, j)
         self.pointers = pointers
 
+    def build_path_two(self, runs, start):
+        """Path cells of two-piece gaps, each run (op, length, piece) one gap of its own."""
+        i, j = start
+        self.path_runs = []
+        self.path_start = (start[0] + 1, start[1] + 1)
+        self.start_cell = start
+        pointers = {}
+        if start != (-1, -1) and start[0] + start[1] >= 0:
+            pointers[start] = (SRC2_ZERO, 7)
+        for op, length, piece in runs:
+            if self.path_runs and self.path_runs[-1][0] == op:
+                self.path_runs[-1] = (op, self.path_runs[-1][1] + length)
+            else:
+                self.path_runs.append((op, length))
+            for index in range(length):
+                if op == OP_M:
+                    i, j = i + 1, j + 1
+                    pointers[(i, j)] = (SRC2_DIAG, 7)
+                    continue
+                if op == OP_I:
+                    i += 1
+                    src = SRC2_INS1 if piece == 1 else SRC2_INS2
+                else:
+                    j += 1
+                    src = SRC2_DEL1 if piece == 1 else SRC2_DEL2
+                value, mask = (OPEN2[src] if index == 0 else 0), OPEN2[src]
+                if index == length - 1:
+                    value, mask = value | src, mask | 7
+                pointers[(i, j)] = (value, mask)
+        self.end = (i, j)
+        self.pointers = pointers
+
     def plan_band(self, rng, wander):
         """Moves that keep every path cell inside the band."""
         on_path = {}
@@ -158,7 +258,11 @@ class Job:
         return True
 
     def fill_rows(self, rng):
-        self.rows = [[rng.randrange(16) for _ in range(NUM_CELLS)] for _ in range(self.last + 1)]
+        if self.two:
+            self.rows = [[rng.randrange(6) | (rng.randrange(16) << 3) for _ in range(NUM_CELLS)]
+                         for _ in range(self.last + 1)]
+        else:
+            self.rows = [[rng.randrange(16) for _ in range(NUM_CELLS)] for _ in range(self.last + 1)]
         for (i, j), (value, mask) in self.pointers.items():
             t = i + j
             if t >= 0:
@@ -179,6 +283,135 @@ class Job:
     @property
     def moves(self):
         return sum(length for _, length in self.runs)
+
+
+class RecurrenceJob(Job):
+    """Two-piece pointer rows of a banded alignment of random sequences, from the recurrence itself."""
+
+    def __init__(self, rng, tag, length, local=False, tiled=False):
+        self.tag = tag
+        self.local = local
+        self.two = True
+        self.tiled = tiled
+        self.forward = rng.randint(10, 60)
+        self.walk = True
+        self.has_rows = True
+        self.status = ST_OK
+        self.flags = rng.randrange(8)
+        target = [rng.randrange(4) for _ in range(length)]
+        query = []
+        position = 0
+        while position < len(target):
+            choice = rng.random()
+            if choice < 0.04:
+                query += [rng.randrange(4) for _ in range(rng.choice([1, 2, 3, rng.randint(4, 25)]))]
+            elif choice < 0.08:
+                position += rng.choice([1, 2, 3, rng.randint(4, 25)])
+            else:
+                query.append(target[position] if rng.random() < 0.9 else rng.randrange(4))
+                position += 1
+        if local:
+            query = [rng.randrange(4) for _ in range(rng.randint(0, 20))] + query
+            target = target + [rng.randrange(4) for _ in range(rng.randint(0, 20))]
+        self.query, self.target = query or [0], target
+        self.match = rng.randint(1, 3)
+        self.mismatch = -rng.randint(2, 6)
+        pieces = [(rng.randint(2, 6), rng.randint(2, 3)), (rng.randint(8, 24), 1)]
+        if rng.random() < 0.5:
+            pieces.reverse()
+        (self.open1, self.extend1), (self.open2, self.extend2) = pieces
+        self.edge2 = self.open2 + self.extend2 < self.open1 + self.extend1
+        n, m = len(self.query), len(self.target)
+        self.last = n + m - 2
+        assert tiled or self.last < TWO_ROWS
+        self.steps = self.last + 1
+        self.plan_band(n, m)
+        self.fill_rows()
+        self.runs, self.start = reference_walk_two(self)
+        rescored = self.rescore()
+        assert rescored == self.best, f"job {tag}: cigar rescores to {rescored}, recurrence gives {self.best}"
+        self.score = self.best & 0xFFFFFFFF
+
+    def plan_band(self, n, m):
+        self.move = [RIGHT]
+        self.i0 = [-CENTER]
+        for t in range(1, self.last + 1):
+            row = (t * n) // (n + m)
+            move = DOWN if row - self.i0[t - 1] > CENTER else RIGHT
+            self.move.append(move)
+            self.i0.append(self.i0[t - 1] + move)
+
+    def gap_cost(self, length):
+        return min(self.open1 + length * self.extend1, self.open2 + length * self.extend2)
+
+    def fill_rows(self):
+        n, m = len(self.query), len(self.target)
+        first = (self.open1 + self.extend1, self.open2 + self.extend2)
+        extend = (self.extend1, self.extend2)
+        values = {(-1, -1): (0, NEG, NEG, NEG, NEG)}
+        edge_cells = [(-1, 0), (0, -1)]
+        self.rows = []
+        best = None
+        for t in range(-1, self.last + 1):
+            if t < 0:
+                cells = [(k, cell) for k, cell in enumerate(edge_cells)]
+            else:
+                cells = [(k, (self.i0[t] + k, t - self.i0[t] - k)) for k in range(NUM_CELLS)]
+                self.rows.append([0] * NUM_CELLS)
+            for k, (i, j) in cells:
+                if not (-1 <= i < n and -1 <= j < m):
+                    continue
+                up = values.get((i - 1, j))
+                left = values.get((i, j - 1))
+                diag = values.get((i - 1, j - 1)) if i >= 0 and j >= 0 else None
+                flags = 0
+                gaps = []
+                for piece in range(2):
+                    for neighbour, state, src in ((up, 1 + piece, SRC2_INS1 + piece), (left, 3 + piece,
+                                                                                        SRC2_DEL1 + piece)):
+                        if neighbour is None:
+                            gaps.append((state, NEG))
+                            continue
+                        opening = neighbour[0] - first[piece]
+                        extending = neighbour[state] - extend[piece]
+                        value = max(opening, extending)
+                        if value != NEG and opening >= extending:
+                            flags |= OPEN2[src]
+                        gaps.append((state, value))
+                gap = dict(gaps)
+                terms = [NEG if diag is None else
+                         diag[0] + (self.match if self.query[i] == self.target[j] else self.mismatch),
+                         gap[1], gap[2], gap[3], gap[4]]
+                top = max(terms)
+                src = terms.index(top)
+                if self.local and top <= 0:
+                    top, src = 0, SRC2_ZERO
+                values[(i, j)] = (top, gap[1], gap[2], gap[3], gap[4])
+                if t >= 0:
+                    self.rows[t][k] = src | flags
+                    if self.local and i >= 0 and j >= 0 and (best is None or top > best[0]):
+                        best = (top, (i, j))
+        if self.local:
+            self.best, self.end = best
+        else:
+            self.end = (n - 1, m - 1)
+            self.best = values[self.end][0]
+        t = sum(self.end)
+        assert 0 <= self.end[0] - self.i0[t] < NUM_CELLS, "result cell outside the band"
+
+    def rescore(self):
+        i, j = self.start
+        total = 0
+        for op, length in self.runs:
+            if op == OP_M:
+                for _ in range(length):
+                    total += self.match if self.query[i] == self.target[j] else self.mismatch
+                    i, j = i + 1, j + 1
+            else:
+                total -= self.gap_cost(length)
+                i, j = (i + length, j) if op == OP_I else (i, j + length)
+        assert (i, j) == (self.end[0] + 1, self.end[1] + 1), "cigar does not reach the result cell"
+        return total
 
 
 class Bench:
@@ -231,9 +464,12 @@ class Bench:
             dut.term_res_tend.value = 0
             dut.term_res_step.value = 0
             dut.term_res_k.value = 0
-        dut.term_res_rows.value = int(job.has_rows)
+        dut.term_res_rows.value = int(job.has_rows and not job.tiled)
+        dut.term_res_tiled.value = int(job.tiled)
         dut.term_res_walk.value = int(job.walk)
         dut.term_res_local.value = int(job.local)
+        dut.term_res_two.value = int(job.two)
+        dut.term_res_edge2.value = int(job.edge2)
 
     def check_killed(self, job, fields, words):
         want_words = job.expected_words()
@@ -272,6 +508,8 @@ class Bench:
         pending = list(jobs)
         band_job = None
         band_step = 0
+        # backward pass of a tiled job: phase, tile, cycles of checkpoint load and last step of the tile
+        back = None
         first_cycle = 0
         term_ready = False
         row_next = None
@@ -290,6 +528,10 @@ class Bench:
                 self.fail(f"watchdog, {done} of {len(jobs)} results")
             stall = int(dut.tb_row_stall.value)
             start_ok = int(dut.tb_start_ok.value)
+            tile_ok = int(dut.tb_tile_ok.value)
+            bwd_valid = int(dut.tb_bwd_valid.value)
+            bwd_walk = int(dut.tb_bwd_walk.value)
+            bwd_stop = int(dut.tb_bwd_stop.value)
 
             # result taken by the unit at the last edge
             if term_head is not None and term_ready:
@@ -343,44 +585,63 @@ class Bench:
             term_ready = term_head is not None and int(dut.tb_res_ready.value)
 
             # rows, one cycle after the step advanced
+            dut.band_bwd_end.value = 0
             if row_next is not None:
-                job, t = row_next
+                job, t, last = row_next
+                first = t % (TILE_STEPS_TWO if job.two else TILE_STEPS) == 0 if job.tiled else t == 0
                 dut.tb_row_valid.value = 1
-                dut.tb_row_first.value = int(t == 0)
+                dut.tb_row_first.value = int(first)
+                dut.tb_row_last.value = int(last)
                 dut.tb_row_move.value = job.move[t]
                 dut.tb_row_ptr.value = job.row_bits(t)
-                if t == 0:
+                dut.tb_row_two.value = int(job.two)
+                if first:
                     first_cycle = cycle
-                if t == job.last:
+                if t == job.last and not job.tiled:
                     result_queue.append((cycle + rng.randint(*self.term_lat), job))
                 row_next = None
             else:
                 dut.tb_row_valid.value = 0
                 dut.tb_row_first.value = 0
+                dut.tb_row_last.value = 0
 
             # band, a job starts in one cycle and advances from the next, one step per cycle unless stalled
             if band_job is None and pending:
                 job = pending[0]
-                if not job.has_rows:
+                if not job.has_rows or job.tiled:
                     pending.pop(0)
                     band_job = job
                     band_step = 0
+                    back = None
                 elif start_ok and first_cycle < cycle:
                     pending.pop(0)
                     band_job = job
                     band_step = 0
                     first_cycle = WATCHDOG_CYCLES
+            elif band_job is not None and (not band_job.has_rows or (band_job.tiled and back is None)):
+                # a score-only job or the forward pass of a tiled job, which send no rows
+                job = band_job
+                band_step += 1
+                if band_step >= (job.forward if job.tiled else job.steps):
+                    result_queue.append((cycle + rng.randint(*self.term_lat), job))
+                    if job.tiled:
+                        back = {"phase": "hold"}
+                    else:
+                        band_job = None
+            elif band_job is not None and band_job.tiled:
+                back = self.backward_step(band_job, back, bwd_valid, bwd_walk, bwd_stop, tile_ok, stall)
+                if "row" in back:
+                    row_next = back.pop("row")
+                if back["phase"] == "end":
+                    dut.band_bwd_end.value = 1
+                    band_job = None
+                    back = None
             elif band_job is not None:
                 job = band_job
-                if not job.has_rows:
-                    band_step += 1
-                    if band_step >= job.steps:
-                        result_queue.append((cycle + rng.randint(*self.term_lat), job))
-                        band_job = None
-                elif stall:
+                if stall:
                     self.stall_cycles += 1
                 elif rng.random() >= self.row_idle:
-                    row_next = (job, band_step)
+                    row_next = (job, band_step, False)
                     band_step += 1
                     if band_step > job.last:
                         band_job = None
@@ -389,6 +650,44 @@ class Bench:
             if int(dut.eng_cig_valid.value) or int(dut.eng_res_valid.value):
                 self.fail("output after the last result")
         return cycle
+
+    def backward_step(self, job, back, bwd_valid, bwd_walk, bwd_stop, tile_ok, stall):
+        """One cycle of the band in the backward pass of a tiled job, as the band section describes it."""
+        rng = self.rng
+        size = TILE_STEPS_TWO if job.two else TILE_STEPS
+        end_step = sum(job.end)
+        phase = back["phase"]
+        if phase == "hold":
+            if bwd_valid:
+                back = {"phase": "wait" if bwd_walk else "done", "tile": end_step // size, "stop": False,
+                        "delay": 2}
+            return back
+        if bwd_stop and not back["stop"]:
+            back.update(stop=True, phase="done", delay=rng.randint(2, 4))
+        elif phase == "wait" and tile_ok:
+            back.update(phase="load", delay=rng.randint(3, 70))
+        elif phase == "load":
+            back["delay"] -= 1
+            if back["delay"] == 0:
+                back.update(phase="rows", step=back["tile"] * size,
+                            last=min(end_step, back["tile"] * size + size - 1))
+        elif phase == "rows":
+            if stall:
+                self.stall_cycles += 1
+            elif rng.random() >= self.row_idle:
+                back["row"] = (job, back["step"], back["step"] == back["last"])
+                back["step"] += 1
+                if back["step"] > back["last"]:
+                    back["tiles"] = back.get("tiles", 0) + 1
+                    if back["tile"] == 0:
+                        back.update(phase="done", delay=rng.randint(2, 4))
+                    else:
+                        back.update(phase="wait", tile=back["tile"] - 1)
+        elif phase == "done":
+            back["delay"] -= 1
+            if back["delay"] == 0:
+                back["phase"] = "end"
+        return back
 
 
 def runs_for(rng, kind, budget):
@@ -437,6 +736,47 @@ def random_job(rng, tag, max_steps, local_rate=0.3, below_rate=0.05, score_only_
     extra = rng.choice([0, 0, 1, 2, 5])
     walk = rng.random() >= below_rate
     return Job(rng, tag, runs, local=local, start=start, extra=extra, wander=0.2, walk=walk)
+
+
+def with_pieces(rng, runs):
+    """Each run becomes one gap on a random piece."""
+    return [(op, length, 0 if op == OP_M else rng.choice([1, 2])) for op, length in runs]
+
+
+def random_job_two(rng, tag, max_steps, local_rate=0.3, below_rate=0.05, score_only_rate=0.1, tiled=False,
+                   kind="mixed"):
+    if rng.random() < score_only_rate:
+        return Job(rng, tag, [], rows=False, walk=False, two=True)
+    budget = rng.randint(max_steps // 2 if tiled else 1, max_steps)
+    local = rng.random() < local_rate
+    start = (-1, -1)
+    lead = []
+    if local:
+        choice = rng.random()
+        if choice < 0.2:
+            start = rng.choice([(-1, 0), (0, -1)])
+        elif choice < 0.9:
+            start = (rng.randint(-1, budget // 3), rng.randint(-1, budget // 3))
+            if start[0] + start[1] < 0:
+                start = (0, 0)
+        budget = max(2, budget - (start[0] + start[1] + 2))
+        if start == (-1, -1):
+            lead = [(OP_M, 1, 0)]
+    runs = lead + with_pieces(rng, runs_for(rng, kind, budget) or [(OP_M, 1)])
+    extra = 0 if tiled else rng.choice([0, 0, 1, 2, 5])
+    walk = rng.random() >= below_rate
+    return Job(rng, tag, runs, local=local, start=start, extra=extra, wander=0.2, walk=walk, two=True,
+               edge2=rng.random() < 0.5, tiled=tiled)
+
+
+def tile_crossings(job):
+    """Operations of the moves that leave a two-piece tile for the one below."""
+    crossed = set()
+    for op, t in getattr(job, "walk_steps", []):
+        below = t - (2 if op == OP_M else 1)
+        if job.walk and below >= 0 and below // TILE_STEPS_TWO != t // TILE_STEPS_TWO:
+            crossed.add(op)
+    return crossed
 
 
 async def start_bench(dut, seed, **kwargs):
@@ -519,4 +859,104 @@ async def test_walker_rate(dut):
         rate = job.moves / bench.walk_cycles[job.tag]
         dut._log.info(f"job {job.tag} (runs {job.runs}): {job.moves} moves in "
                       f"{bench.walk_cycles[job.tag]} cycles, {rate:.3f} moves per cycle")
+        assert rate >= limits[job.tag], f"job {job.tag}: {rate:.3f} moves per cycle"
+
+
+@cocotb.test()
+async def test_two_piece_jobs(dut):
+    """Two-piece jobs of every length the store holds, global and local, on both edge pieces."""
+    bench = await start_bench(dut, 27, row_idle=0.1, cig_ready=0.6, res_ready=0.6)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [random_job_two(rng, tag % 32, rng.choice([8, 60, 250, 500])) for tag in range(60)]
+    cycles = await bench.run(jobs)
+    dut._log.info(f"seed {bench.seed}: {len(jobs)} jobs in {cycles} cycles, {bench.stall_cycles} stalled steps")
+
+
+@cocotb.test()
+async def test_two_piece_recurrence(dut):
+    """Pointer rows of the two-piece recurrence over random similar sequences, each CIGAR rescored."""
+    bench = await start_bench(dut, 28, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [RecurrenceJob(rng, tag, rng.randint(10, 230), local=tag % 2 == 1) for tag in range(16)]
+    gaps = sum(1 for job in jobs for op, _ in job.runs if op != OP_M)
+    assert gaps > 0, "no gap in any alignment"
+    await bench.run(jobs)
+    dut._log.info(f"{len(jobs)} jobs with {gaps} gap runs")
+
+
+@cocotb.test()
+async def test_model_mix(dut):
+    """Single-piece and two-piece jobs alternate on one unit, long ones at full store."""
+    bench = await start_bench(dut, 29, row_idle=0.0, cig_ready=0.3, res_ready=0.5)
+    rng = random.Random(bench.seed * 7919)
+    jobs = []
+    for round_index in range(4):
+        base = 4 * round_index
+        kind = "choppy" if round_index % 2 else "mixed"
+        jobs.append(Job(rng, base, runs_for(rng, kind, 1020), extra=3, wander=0.2))
+        jobs.append(Job(rng, base + 1, with_pieces(rng, runs_for(rng, kind, 505)), extra=rng.choice([0, 6]),
+                        wander=0.2, two=True, edge2=rng.random() < 0.5))
+        jobs.append(Job(rng, base + 2, runs_for(rng, "mixed", rng.choice([3, 12, 200])), extra=0, wander=0.2))
+        jobs.append(Job(rng, base + 3, with_pieces(rng, runs_for(rng, kind, 504)), extra=7, wander=0.2, two=True,
+                        edge2=rng.random() < 0.5))
+    jobs += [random_job(rng, 16 + tag, 1000) if tag % 2 else random_job_two(rng, 16 + tag, 500)
+             for tag in range(16)]
+    await bench.run(jobs)
+    assert bench.stall_cycles > 0, "the store never filled"
+    dut._log.info(f"{bench.stall_cycles} stalled steps")
+
+
+@cocotb.test()
+async def test_two_piece_tiles(dut):
+    """Tiled two-piece jobs walked across 512-step tiles, between single-pass jobs of both models."""
+    bench = await start_bench(dut, 30, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    tiled = []
+    crossed = set()
+    while len(tiled) < 8 or crossed != {OP_M, OP_I, OP_D}:
+        assert len(tiled) < 40, f"tile boundaries crossed only by {crossed}"
+        kind = rng.choice(["mixed", "choppy"])
+        job = random_job_two(rng, len(tiled), 1800, local_rate=0.3, below_rate=0.0, score_only_rate=0.0,
+                             tiled=True, kind=kind)
+        tiled.append(job)
+        crossed |= tile_crossings(job)
+    tiled.append(RecurrenceJob(rng, len(tiled), rng.randint(380, 600), tiled=True))
+    tiled.append(RecurrenceJob(rng, len(tiled), rng.randint(380, 600), local=True, tiled=True))
+    tiled.append(Job(rng, len(tiled), with_pieces(rng, runs_for(rng, "mixed", 1500)), walk=False, two=True,
+                     tiled=True))
+    jobs = []
+    for tag, job in enumerate(tiled):
+        job.tag = tag % 32
+        jobs.append(job)
+        if tag % 3 == 0:
+            jobs.append(random_job(rng, (tag + 16) % 32, 1000, score_only_rate=0.0))
+        elif tag % 3 == 1:
+            jobs.append(random_job_two(rng, (tag + 16) % 32, 500, score_only_rate=0.0))
+    await bench.run(jobs)
+    tiles = sum(sum(job.end) // TILE_STEPS_TWO + 1 for job in tiled)
+    dut._log.info(f"{len(tiled)} tiled jobs over {tiles} tiles, tile boundaries crossed by "
+                  f"{sorted('MID'[op] for op in crossed)}, {bench.stall_cycles} stalled steps")
+
+
+@cocotb.test()
+async def test_two_piece_rate(dut):
+    """Moves retired per cycle by two-piece walks, with a single-piece walk beside them."""
+    bench = await start_bench(dut, 31)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        Job(rng, 1, [(OP_M, 255, 0)], two=True),
+        Job(rng, 2, [(OP_M, 1, 0), (OP_I, 507, 1), (OP_M, 1, 0)], two=True),
+        Job(rng, 3, [(OP_M, 1, 0), (OP_D, 507, 2), (OP_M, 1, 0)], two=True, edge2=True),
+        Job(rng, 4, [(OP_M, 1, 0), (OP_I, 250, 2), (OP_I, 257, 1), (OP_M, 1, 0)], two=True),
+        Job(rng, 5, [(OP_M, 255, 0)], local=True, start=(-1, 0), two=True),
+        Job(rng, 6, [(OP_M, 511)]),
+    ]
+    await bench.run(jobs)
+    limits = {1: 0.9, 2: 1.8, 3: 1.8, 4: 1.8, 5: 0.9, 6: 1.9}
+    for job in jobs:
+        cycles = bench.walk_cycles[job.tag]
+        rate = job.moves / cycles
+        model = "two-piece" if job.two else "single-piece"
+        dut._log.info(f"job {job.tag}, {model} (runs {job.runs}): {job.moves} moves in {cycles} cycles, "
+                      f"{rate:.3f} moves per cycle, {cycles / job.moves:.3f} cycles per move")
         assert rate >= limits[job.tag], f"job {job.tag}: {rate:.3f} moves per cycle"
