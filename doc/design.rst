@@ -1217,9 +1217,12 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
    * - ``tb_row_move``
      - in
      - the move into this step (step 0 counts as right)
-   * - ``tb_row_ptr[4*NUM_CELLS-1:0]``
+   * - ``tb_row_ptr[8*NUM_CELLS-1:0]``
      - in
-     - cell k in bits [4k + 3 : 4k], as defined in :doc:`algorithm`
+     - cell k in bits [8k + 7 : 8k], a single-piece pointer of :doc:`algorithm` in the low 4 bits and 0 above
+   * - ``tb_row_two``
+     - in
+     - the row belongs to a two-piece job, valid with ``tb_row_valid``
    * - ``tb_start_ok``
      - out
      - a CIGAR job may start, because the end of the store that it will take is free
@@ -1247,6 +1250,12 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
    * - ``term_res_local``
      - in
      - the job is local, which sets the pointers of step −1 and reports the start cell
+   * - ``term_res_two``
+     - in
+     - the job uses two-piece gaps
+   * - ``term_res_edge2``
+     - in
+     - O2 < O1 for a two-piece job, so the fixed pointers of step −1 take the second piece
    * - ``tb_busy``
      - out
      - a walk is in progress or a result is held, and counts toward ``eng_busy``
@@ -1269,13 +1278,21 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
      - in
      - a recompute used a symbol with a read-error mark, and the backward pass has ended
 
-The store holds 1,024 rows. Successive CIGAR jobs take its two ends in turn: step t of a job at the low end
-is row t, and at the high end row 1,023 − t. Row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256] at
-64 cells, and word w lies in bank w mod 2 at address ⌊w / 2⌋, so one read of each bank at address a
-returns rows 4a to 4a + 3. Every row writes its word whole, the first row of a word with zeros in the
-other half and the second together with the first, so the last word of a job with an odd number of rows
-carries one row and zeros, and an end is reserved in whole words.
-The move of step t is kept in a 1,024-entry flop array at the row's index.
+A two-piece pointer holds the source in bits [2:0] (0 diagonal, 1 and 2 insertion on the first and second
+piece, 3 and 4 deletion on the first and second piece, 5 zero floor), the open flags of I1, I2, D1 and D2 in
+bits [3] to [6], and 0 in bit [7].
+
+The store holds 512 words of 512 bits. Successive CIGAR jobs take its two ends in turn, and both ends are
+counted in words, so jobs of the two models can follow each other in any order. A single-piece job keeps the
+low 4 bits of each cell, 256 bits a row at 64 cells. Step t of such a job at the low end is row t, and at the
+high end row 1,023 − t, and row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256]. A two-piece row is
+a whole word, so step t of a two-piece job is word t at the low end and word 511 − t at the high end. Word w
+lies in bank w mod 2 at address ⌊w / 2⌋, so one read of each bank at address a returns single-piece rows 4a
+to 4a + 3 or two-piece rows 2a and 2a + 1. Every row writes its word whole, the first single-piece row of a
+word with zeros in the other half and the second together with the first, so the last word of a job with
+an odd number of rows carries one row and zeros, and an end is reserved in whole words. The move of step t
+is kept in a 1,024-entry flop array at the row's index, and a two-piece row sets the entries of both halves
+of its word.
 
 A CIGAR job may start at an end only after the walk of the job that last used that end has finished
 (``tb_start_ok``). The array never writes a word that the walker has still to read (``tb_row_stall``).
@@ -1288,25 +1305,43 @@ CIGAR job while the step 0 row of the previous CIGAR job is still on its way, be
 ends on that row. Both outputs are registers.
 
 A word counts as still to be read until the cycle after its read is issued. The stall is computed for the
-row two steps beyond the last row received, which covers the row in flight and the step of the next cycle,
-and for the first four rows of a job that may start at the other end before its first row arrives.
+word of the row two steps beyond the last row received, which covers the row in flight and the step of the
+next cycle, and for the first two words of a job that may start at the other end before its first row
+arrives. The model of a job is known only from its first row, so those two words stand for four
+single-piece rows or two two-piece rows. A job starts only on ``tb_start_ok``, which rises no earlier than
+the first cycle in which the walk at the other end reads, so the registered stall holds before the job's
+first step advances.
 
-The walker keeps four groups of four rows in registers: the group holding its step, the group below, and
-two more fetched ahead. A read of both banks is issued while fewer than four groups are held or in flight,
-and its address counts down from the group of the result cell, so the read never depends on the moves of
-the same cycle. The second move of a cycle is taken from the six cells that the first move can reach. It
-waits a cycle when it would close a second run, so at most one word enters the 4-word output queue per
-cycle. The result of a walk is offered once every
-word has been accepted, and the next result is taken only after that, so the words and result of one job
-never overlap those of the next. A walk of 511 diagonal moves takes 263 cycles from result taken to result
+The walker keeps four groups in registers, each the four single-piece or two two-piece rows of one read:
+the group holding its step, the group below, and two more fetched ahead. A read of both banks is issued
+while fewer than four groups are held or in flight, and its address counts down from the group of the
+result cell, so the read never depends on the moves of the same cycle. The second move of a cycle is taken
+from the six cells that the first move can reach. It waits a cycle when it would close a second run, so at
+most one word enters the 4-word output queue per cycle. The result of a walk is offered once every word has
+been accepted, and the next result is taken only after that, so the words and result of one job never
+overlap those of the next. A walk of 511 diagonal moves takes 263 cycles from result taken to result
 offered.
 
-The walker reads four rows per cycle and retires up to two moves per cycle, a diagonal move spanning two
-rows and a gap move one. It keeps the cell as its row, its band index and its absolute (i, j), and follows
-the band index back through the move bits: a diagonal move from band index k in step t lands on index
-k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on k − 1 + d(t) and a deletion on k + d(t) in step
-t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
-pointers of :doc:`algorithm`.
+A single-piece walk reads four rows per cycle and retires up to two moves per cycle, a diagonal move
+spanning two rows and a gap move one. A two-piece walk reads two rows per cycle. Its second move is taken
+only when it ends no lower than the group below, so it retires two gap moves per cycle, a diagonal and a
+gap move when the walk starts from the upper row of a group, and one diagonal move otherwise. A walk of 255
+two-piece diagonal moves, and one of 509 insertions or deletions, each take 262 cycles from result taken to
+result offered.
+
+The walker has the states H, I1, I2, D1 and D2. A single-piece pointer is read as a two-piece pointer on the
+first piece, so a single-piece walk uses H, I1 and D1 only and keeps its CIGAR and timing. Runs merge on the
+CIGAR operation, so adjacent gaps of the two pieces make one run. The walker keeps the cell as its row, its
+band index and its absolute (i, j), and follows the band index back through the move bits: a diagonal move
+from band index k in step t lands on index k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on
+k − 1 + d(t) and a deletion on k + d(t) in step t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
+pointers of :doc:`algorithm`. For a two-piece job (−1, 0) takes the source D2 when ``term_res_edge2`` is set
+and D1 otherwise, with both deletion open flags set, and (0, −1) likewise takes I2 or I1 with both
+insertion open flags. In local mode both are the zero floor.
+
+A tile is 1,024 steps for a single-piece job and 512 steps for a two-piece job, so a tile fills the store in
+both models. The walker and the store take the result tile from ``term_res_step`` bits [16:10] or [16:9], up
+to 256 tiles, and the walk moves to the tile below when its step falls below 0.
 
 ``cln_tb`` only connects the store writer ``cln_tb_store`` and the walker ``cln_tb_walk``. The store writer
 takes the pointer rows and holds the two banks, the move flops, the ends of the store and the count of
@@ -1324,7 +1359,7 @@ the bank RAMs.
    * - signal
      - dir
      - meaning
-   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_ptr``
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_ptr``, ``tb_row_two``
      - in
      - pointer rows, as on ``cln_tb``
    * - ``tb_start_ok``, ``tb_row_stall``, ``tb_tile_ok``
@@ -1335,11 +1370,11 @@ the bank RAMs.
      - read both banks at this group address
    * - ``fetch_rows_raw[16*NUM_CELLS-1:0]``
      - out
-     - the four rows of the group read in the cycle before, bank 1 above bank 0
+     - the group read in the cycle before, bank 1 above bank 0
    * - ``fetch_pend_addr_q[7:0]``, ``fetch_moves_raw[3:0]``
      - in, out
-     - group address of that read, and the move bits of its four rows
-   * - ``term_res_rows``, ``term_res_walk``, ``term_res_step[16:0]``
+     - group address of that read, and its four move bits
+   * - ``term_res_rows``, ``term_res_walk``, ``term_res_two``, ``term_res_step[16:0]``
      - in
      - result fields that claim or free an end, and the result tile
    * - ``res_take``, ``res_walk``
@@ -1357,7 +1392,7 @@ the bank RAMs.
    * - ``walk_tiled_q``, ``bwd_open_q``, ``band_bwd_end``
      - in
      - the walk belongs to a tiled job, its backward pass is open, and the pass has ended
-   * - ``wr_tile_q[6:0]``, ``wr_done_q``
+   * - ``wr_tile_q[7:0]``, ``wr_done_q``
      - out
      - tile that the recompute writes, and its last row has arrived
 

@@ -35,7 +35,9 @@ bind cln_tb cln_tb_checker #(
     .fill_at     (u_walk.fill_at),
     .walk_state_q(u_walk.walk_state_q),
     .walk_kill_q (u_walk.walk_kill_q),
-    .cig_push    (u_walk.cig_push)
+    .cig_push    (u_walk.cig_push),
+    .walk_move   (u_walk.walk_move),
+    .take_b      (u_walk.take_b)
 );
 
 bind cln_engine cln_tile_checker #(.NUM_CELLS(NUM_CELLS)) u_tile_checker (.*);

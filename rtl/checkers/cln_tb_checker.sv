@@ -40,6 +40,7 @@ module cln_tb_checker #(
     input logic        walk_reading,
     input logic        walk_end_q,
     input logic [ 8:0] need_word,
+    input logic        fetch_cross,
     input logic [ 4:0] walk_tag_q,
     input logic        walk_two_q,
     input logic [ 2:0] walk_st_q,
@@ -52,6 +53,8 @@ module cln_tb_checker #(
     input logic [ 1:0] walk_state_q,
     input logic        walk_kill_q,
     input logic        cig_push,
+    input logic        walk_move,
+    input logic        take_b,
     input logic        tb_bwd_valid,
     input logic        tb_bwd_walk,
     input logic        tb_bwd_stop,
@@ -212,9 +215,10 @@ module cln_tb_checker #(
   model_switch_stall :
   cover property (@(posedge clk) disable iff (!rst_n) tb_row_stall && walk_reading && (store_two_q != walk_two_q));
 
-  two_piece_second_gap :
-  cover property (@(posedge clk) disable iff (!rst_n) walk_two_q && walk_st_q != 3'd0 && $past(
-      walk_st_q
-  ) == 3'd0 && walk_state_q == WALK_RUN);
+  two_piece_tile_cross :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_cross && walk_two_q);
+
+  two_piece_double_move :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_two_q && walk_move && take_b);
 
 endmodule

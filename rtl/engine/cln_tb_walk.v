@@ -293,13 +293,13 @@ module cln_tb_walk #(
   // first move
   wire walk_i_top = walk_i_q == {POS_W{1'b1}};
   wire walk_i_zero = walk_i_q == {POS_W{1'b0}};
-  wire walk_edge2 = walk_two_q && walk_edge2_q;
   wire [7:0] ptr_a = walk_neg ? edge_ptr(
-      walk_i_top, walk_local_q, walk_edge2
+      walk_i_top, walk_local_q, walk_edge2_q
   ) : cell_ptr(
       row_t0, walk_k_q, walk_two_q
   );
   wire [2:0] op_a = move_op(walk_st_q, ptr_a[CLN_PTR2_SRC_LSB+:3]);
+  // source codes above the zero floor never occur and end the walk like it
   wire end_a = (walk_low && (walk_t_q == T_ORIGIN)) || ((walk_st_q == STATE_H) &&
       (ptr_a[CLN_PTR2_SRC_LSB+:3] >= CLN_SRC2_ZERO));
   wire [1:0] cig_a = cigar_op(op_a);
@@ -334,7 +334,7 @@ module cln_tb_walk #(
       default: ptr_b_row = cand_2p;
     endcase
   end
-  wire [7:0] ptr_b = t_a_neg ? edge_ptr(i_a_top, walk_local_q, walk_edge2) : ptr_b_row;
+  wire [7:0] ptr_b = t_a_neg ? edge_ptr(i_a_top, walk_local_q, walk_edge2_q) : ptr_b_row;
   wire move_b0 = diag_a ? move_t2 : move_t1;
   wire move_b1 = diag_a ? move_t3 : move_t2;
   wire [2:0] op_b = move_op(st_a, ptr_b[CLN_PTR2_SRC_LSB+:3]);
@@ -547,7 +547,7 @@ module cln_tb_walk #(
       walk_tend_q <= term_res_tend;
       walk_local_q <= term_res_local;
       walk_two_q <= term_res_two;
-      walk_edge2_q <= term_res_edge2;
+      walk_edge2_q <= term_res_two && term_res_edge2;
       walk_t_q <= term_res_two ? {3'b000, term_res_step[TWO_IDX_W-1:0]} : {2'b00, term_res_step[ROW_IDX_W-1:0]};
       walk_k_q <= term_res_k;
       walk_i_q <= {1'b0, term_res_qend} - 1'b1;
