@@ -960,3 +960,42 @@ async def test_two_piece_rate(dut):
         dut._log.info(f"job {job.tag}, {model} (runs {job.runs}): {job.moves} moves in {cycles} cycles, "
                       f"{rate:.3f} moves per cycle, {cycles / job.moves:.3f} cycles per move")
         assert rate >= limits[job.tag], f"job {job.tag}: {rate:.3f} moves per cycle"
+
+
+@cocotb.test()
+async def test_two_piece_kill(dut):
+    """A two-piece walk killed midway ends as ABORTED within the bound and frees its end."""
+    bench = await start_bench(dut, 32, row_idle=0.0, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [Job(rng, 1, with_pieces(rng, runs_for(rng, "choppy", 505)), extra=3, wander=0.2, two=True)]
+    jobs += [random_job_two(rng, tag, 500, score_only_rate=0.0, below_rate=0.0) if tag % 2 else
+             random_job(rng, tag, 1000, score_only_rate=0.0, below_rate=0.0) for tag in range(2, 8)]
+    bench.kill = (1, 60)
+    await bench.run(jobs)
+    dut._log.info(f"killed walk reported {bench.kill_cycles} cycles after its kill")
+    assert bench.kill_cycles is not None, "the killed job was not reported"
+    assert bench.kill_cycles <= KILL_CYCLES, f"killed walk reported after {bench.kill_cycles} cycles"
+
+
+@cocotb.test()
+async def test_tiles_both_models(dut):
+    """Tiled jobs of both models and single-pass jobs alternate, so tiles of one model meet rows of the other."""
+    bench = await start_bench(dut, 33, row_idle=0.05, cig_ready=0.5, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = []
+    for tag in range(16):
+        choice = tag % 4
+        if choice == 0:
+            local = rng.random() < 0.3
+            start = (rng.randint(0, 400), rng.randint(0, 400)) if local else (-1, -1)
+            runs = runs_for(rng, rng.choice(["mixed", "choppy"]), rng.randint(1100, 3000))
+            jobs.append(Job(rng, tag, runs, local=local, start=start, wander=0.2, tiled=True))
+        elif choice == 1:
+            jobs.append(random_job_two(rng, tag, 500, score_only_rate=0.0))
+        elif choice == 2:
+            jobs.append(random_job_two(rng, tag, 1800, local_rate=0.3, below_rate=0.0, score_only_rate=0.0,
+                                       tiled=True, kind=rng.choice(["mixed", "choppy"])))
+        else:
+            jobs.append(random_job(rng, tag, 1000, score_only_rate=0.0))
+    await bench.run(jobs)
+    dut._log.info(f"{len(jobs)} jobs, {bench.stall_cycles} stalled steps")
