@@ -652,7 +652,7 @@ class Bench:
         return cycle
 
     def backward_step(self, job, back, bwd_valid, bwd_walk, bwd_stop, tile_ok, stall):
-        """One cycle of the band in the backward pass of a tiled job, as the band section describes it."""
+        """One cycle of the band in the backward pass of a tiled job, as Design, Tiled jobs describes it."""
         rng = self.rng
         size = TILE_STEPS_TWO if job.two else TILE_STEPS
         end_step = sum(job.end)
