@@ -21,6 +21,7 @@ module cln_prof_checker #(
     input logic [  NUM_ENGINES-1:0] prof_tbl_req_ready,
     input logic [6*NUM_ENGINES-1:0] eng_tbl_req_row,
     input logic [  NUM_ENGINES-1:0] prof_tbl_rsp_valid,
+    input logic [            255:0] prof_tbl_rsp_data,
     input logic                     prof_rdma_req_valid,
     input logic                     rdma_req_ready,
     input logic [             63:0] prof_rdma_req_addr,
@@ -29,20 +30,28 @@ module cln_prof_checker #(
     input logic                     cmd_pinned,
     input logic                     commit_end,
     input logic                     commit_swap,
+    input logic [             10:0] range_gap_q,
     input logic [              2:0] commit_slot_q,
     input logic                     result_held_q,
     input logic                     beat_row,
+    input logic                     beat_header,
+    input logic [            255:0] beat_data_q,
     input logic [              3:0] commit_copy_q,
     input logic                     rd_valid_q,
     input logic [              3:0] rd_copy_q,
     input logic [              5:0] rd_row_q
 );
 
+  `include "cln_defs.vh"
+
   localparam int COPIES = 16;
   localparam int PIN_MAX = 63;
   localparam int TAGS = 32;
   localparam logic [3:0] RESULT_DONE = 4'd1;
   localparam logic [3:0] RESULT_BUSY = 4'd3;
+  localparam int FLAG_TWO_PIECE = CLN_PROF_FLAGS_LSB + CLN_PROF_FLAG_TWO_PIECE;
+  localparam int IMAGE_SECOND_LSB = 8 * CLN_PROF_IMG_GO2_BYTE;
+  localparam int IMAGE_EXTEND2_LSB = 8 * CLN_PROF_IMG_GE2_BYTE;
 
   logic [3:0] pin_copy;
   logic [3:0] unpin_copy;
@@ -205,6 +214,54 @@ module cln_prof_checker #(
   read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid_q && !rd_row_q[5] && beat_row |-> rd_copy_q != commit_copy_q);
+
+  // second gap piece of each copy, 0 unless the image sets the two-piece flag
+  logic [15:0] model_second   [COPIES];
+  logic [ 1:0] header_read_q;
+  logic [15:0] header_second_q[     2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int copy = 0; copy < COPIES; copy++) model_second[copy] <= '0;
+      header_read_q <= '0;
+    end else begin
+      if (beat_header) begin
+        model_second[commit_copy_q] <= beat_data_q[FLAG_TWO_PIECE] ?
+            beat_data_q[IMAGE_SECOND_LSB+:16] : 16'd0;
+      end
+      header_read_q <= {header_read_q[0], rd_valid_q && rd_row_q[5]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    header_second_q <= '{model_second[rd_copy_q], header_second_q[0]};
+  end
+
+  // gap term of the range check, four times the larger open plus extend of the pieces in use
+  logic [8:0] image_gap_first;
+  logic [8:0] image_gap_second;
+  logic [8:0] image_gap_larger;
+  logic [8:0] model_gap;
+
+  assign image_gap_first = 9'(beat_data_q[CLN_PROF_GO_LSB+:8]) + 9'(beat_data_q[CLN_PROF_GE_LSB+:8]);
+  assign image_gap_second = beat_data_q[FLAG_TWO_PIECE] ?
+      9'(beat_data_q[IMAGE_SECOND_LSB+:8]) + 9'(beat_data_q[IMAGE_EXTEND2_LSB+:8]) : 9'd0;
+  assign image_gap_larger = (image_gap_second > image_gap_first) ? image_gap_second : image_gap_first;
+
+  always_ff @(posedge clk) begin
+    if (beat_header) model_gap <= image_gap_larger;
+  end
+
+  gap_term :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_end |-> range_gap_q == {model_gap, 2'b00});
+
+  header_second_piece :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_read_q[1] |-> prof_tbl_rsp_data[CLN_PROF_GO2_LSB+:16] == header_second_q[1]);
+
+  header_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_read_q[1] |-> prof_tbl_rsp_data[255:CLN_PROF_HDR_W] == '0);
 
   // image request
   request_held :
