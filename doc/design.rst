@@ -1228,7 +1228,7 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
      - the move into this step (step 0 counts as right)
    * - ``tb_row_ptr[8*NUM_CELLS-1:0]``
      - in
-     - cell k in bits [8k + 7 : 8k], a single-piece pointer of :doc:`algorithm` in the low 4 bits and 0 above
+     - cell k in bits [8k + 7 : 8k] as defined in :doc:`algorithm`, a single-piece pointer in the low 4 bits
    * - ``tb_row_two``
      - in
      - the row belongs to a two-piece job, valid with ``tb_row_valid``
@@ -1287,10 +1287,6 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
      - in
      - a recompute used a symbol with a read-error mark, and the backward pass has ended
 
-A two-piece pointer holds the source in bits [2:0] (0 diagonal, 1 and 2 insertion on the first and second
-piece, 3 and 4 deletion on the first and second piece, 5 zero floor), the open flags of I1, I2, D1 and D2 in
-bits [3] to [6], and 0 in bit [7].
-
 The store holds 512 words of 512 bits. Successive CIGAR jobs take its two ends in turn, and both ends are
 counted in words, so jobs of the two models can follow each other in any order. A single-piece job keeps the
 low 4 bits of each cell, 256 bits a row at 64 cells. Step t of such a job at the low end is row t, and at the
@@ -1343,14 +1339,13 @@ first piece, so a single-piece walk uses H, I1 and D1 only and keeps its CIGAR a
 CIGAR operation, so adjacent gaps of the two pieces make one run. The walker keeps the cell as its row, its
 band index and its absolute (i, j), and follows the band index back through the move bits: a diagonal move
 from band index k in step t lands on index k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on
-k − 1 + d(t) and a deletion on k + d(t) in step t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
-pointers of :doc:`algorithm`. For a two-piece job (−1, 0) takes the source D2 when ``term_res_edge2`` is set
-and D1 otherwise, with both deletion open flags set, and (0, −1) likewise takes I2 or I1 with both
-insertion open flags. In local mode both are the zero floor.
+k − 1 + d(t) and a deletion on k + d(t) in step t − 1, where d(t) is 1 when the move into step t was down.
+Cells of steps −1 and −2 have the fixed pointers of :doc:`algorithm`. For a two-piece job the walker takes
+their piece from ``term_res_edge2``, the second piece when it is set.
 
-A tile is 1,024 steps for a single-piece job and 512 steps for a two-piece job, so a tile fills the store in
-both models. The walker and the store take the result tile from ``term_res_step`` bits [16:10] or [16:9], up
-to 256 tiles, and the walk moves to the tile below when its step falls below 0.
+A tile fills the store in both models. The walker and the store take the result tile from
+``term_res_step`` bits [16:10] for a single-piece job and bits [16:9] for a two-piece job, and the walk moves
+to the tile below when its step falls below 0.
 
 ``cln_tb`` only connects the store writer ``cln_tb_store`` and the walker ``cln_tb_walk``. The store writer
 takes the pointer rows and holds the two banks, the move flops, the ends of the store and the count of
