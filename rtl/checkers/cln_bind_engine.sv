@@ -24,14 +24,20 @@ bind cln_tb cln_tb_checker #(
     .*,
     .row_end     (u_store.row_end),
     .row_step    (u_store.row_step),
+    .row_word_idx(u_store.row_word_idx),
+    .store_two_q (u_store.store_two_q),
     .end_busy_q  (u_store.end_busy_q),
     .walk_tag_q  (u_walk.walk_tag_q),
+    .walk_two_q  (u_walk.walk_two_q),
+    .walk_st_q   (u_walk.walk_st_q),
     .slot_valid_q(u_walk.slot_valid_q),
     .fetch_pend_q(u_walk.fetch_pend_q),
     .fill_at     (u_walk.fill_at),
     .walk_state_q(u_walk.walk_state_q),
     .walk_kill_q (u_walk.walk_kill_q),
-    .cig_push    (u_walk.cig_push)
+    .cig_push    (u_walk.cig_push),
+    .walk_move   (u_walk.walk_move),
+    .take_b      (u_walk.take_b)
 );
 
 bind cln_engine cln_tile_checker #(.NUM_CELLS(NUM_CELLS)) u_tile_checker (.*);
