@@ -524,7 +524,7 @@ step 0.
    * - ``lane_job_qlen``, ``lane_job_tlen``
      - out
      - N and M
-   * - ``lane_job_header[111:0]``
+   * - ``lane_job_header[127:0]``
      - out
      - header row 32 of the pinned copy
    * - ``lane_job_status[7:0]``
@@ -644,6 +644,44 @@ started. Every register stage is where it was when the band was one module.
      - backward pass state, checkpoint save and load entries, restore, rewind and start band fill, restore
        and fill enable copies, replay of the band maxima saved with a checkpoint
 
+The band reads the gap model from the flags of the header it takes with the job. A two-piece job
+(``CLN_PROF_FLAG_TWO_PIECE`` set) brings its second gap open and extend, and the band hands the array both
+pieces with the job's other load constants. Each of them is a register of the next job, so the array latches
+them on ``arr_load`` as it does the first piece. Z-drop of a two-piece job scales the skew by the smaller
+extend, which the band forms at the job take and registers, so the step token still carries one extend.
+
+.. list-table:: Job model and load constants
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``arr_load_local``, ``arr_load_center[5:0]``
+     - out
+     - local mode and the center cell c of the next job
+   * - ``arr_load_gap_open[7:0]``, ``arr_load_gap_extend[7:0]``
+     - out
+     - first gap piece, o1 and e1
+   * - ``arr_load_gap_two``
+     - out
+     - the next job has two gap pieces
+   * - ``arr_load_gap_open2[7:0]``, ``arr_load_gap_extend2[7:0]``
+     - out
+     - second gap piece, o2 and e2, as the header holds them (0 for a single-piece job)
+   * - ``band_tok_gap_extend[7:0]``
+     - out
+     - extend that scales the Z-drop skew, e1 or min(e1, e2)
+   * - ``band_info_two``
+     - out
+     - model of the job in the record for the termination unit
+   * - ``tb_row_two``
+     - out
+     - model of the job whose pointer row is on ``tb_row_ptr``, valid with ``tb_row_valid``
+
+A two-piece job has tiles of 512 steps and a single-piece job tiles of 1,024, so the tiled and grouped
+decisions, the checkpoint entries and the first row of each recomputed tile all follow the job's model.
+
 ``cln_band_step`` takes the next job's fields on ``arr_load`` and a loaded checkpoint on ``arr_restore``.
 Its band maximum comes from the termination unit, except for the first two steps after a restore, which
 use the values saved with the checkpoint (``bwd_replay``).
@@ -662,7 +700,8 @@ use the values saved with the checkpoint (``bwd_replay``).
      - in
      - the next job starts
    * - ``nj_seq_q``, ``nj_tag_q``, ``nj_qlen_q``, ``nj_tlen_q``, ``nj_width_q``, ``nj_adaptive_q``,
-       ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_smax_q``, ``nj_bound_q``, ``nj_gap_extend_q``
+       ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_two_q``, ``nj_smax_q``, ``nj_bound_q``,
+       ``nj_drop_extend_q``
      - in
      - fields of the next job
    * - ``nj_err_q``, ``nj_rows_got_q[6:0]``, ``nj_syms_got_q[6:0]``
@@ -699,9 +738,9 @@ use the values saved with the checkpoint (``bwd_replay``).
        ``ckpt_move_cur``, ``ckpt_move_next``, ``ckpt_live``, ``ckpt_mat``
      - in
      - fields of the loaded checkpoint
-   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``
+   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_two_q``
      - out
-     - a job is in its forward pass, and it is tiled or grouped
+     - a job is in its forward pass, it is tiled or grouped, and it has two gap pieces
    * - ``cj_step_q[17:0]``, ``cj_qlen_q[15:0]``, ``cj_tlen_q[15:0]``
      - out
      - step, N and M of the running job
@@ -728,7 +767,7 @@ use the values saved with the checkpoint (``bwd_replay``).
        ``band_tok_bound``, ``band_tok_gap_extend``, ``band_tok_mat``
      - out
      - step token to the termination unit
-   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_two``
      - out
      - pointer row flags to the traceback unit
    * - ``ckpt_band[CKPT_W-1:0]``, ``ckpt_late_data[6:0]``
@@ -754,7 +793,8 @@ checkpoint entries of the forward pass saves, because a refill saves its tiles t
    * - ``stop_now``, ``cj_done``
      - in
      - the forward pass stops or ends
-   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_step_q[17:0]``, ``cj_qlen_q``, ``cj_tlen_q``
+   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_two_q``, ``cj_step_q[17:0]``, ``cj_qlen_q``,
+       ``cj_tlen_q``
      - in
      - running job, from ``cln_band_step``
    * - ``row_need``, ``sym_need``
@@ -1146,7 +1186,8 @@ p1 registers of ``cln_term``, as they were inside one module.
      - in
      - clock and asynchronous reset
    * - ``band_info_valid``, ``band_info_seq``, ``band_info_tag``, ``band_info_mode``, ``band_info_cigar``,
-       ``band_info_status``, ``band_info_qlen``, ``band_info_tlen``, ``band_info_zdrop``, ``band_info_min``
+       ``band_info_status``, ``band_info_qlen``, ``band_info_tlen``, ``band_info_zdrop``, ``band_info_min``,
+       ``band_info_two``
      - in
      - job record, pushed when the band starts a job
    * - ``p2_valid_q``, ``p2_empty_q``, ``p2_kill_q``, ``p2_first_q``, ``p2_last_q``, ``p2_err_q``
@@ -1182,9 +1223,13 @@ p1 registers of ``cln_term``, as they were inside one module.
      - result handshake, and the result taken
    * - ``term_res_tag``, ``term_res_status``, ``term_res_flags``, ``term_res_score``, ``term_res_qend``,
        ``term_res_tend``, ``term_res_rows``, ``term_res_tiled``, ``term_res_walk``, ``term_res_local``,
-       ``term_res_step``, ``term_res_k``
+       ``term_res_step``, ``term_res_k``, ``term_res_two``
      - out
      - result fields, as listed in the section on the traceback unit
+
+The job record carries the gap model to the result as ``term_res_two``. A CIGAR result is tiled when its
+job's last step lies beyond the first tile of that model (N + M above 1,025, or 513 for a two-piece job).
+Z-drop takes its extend from the step token, so it needs no model of its own.
 
 The parameter ``NUM_CELLS`` of ``cln_term_decision`` sets no logic. The bound checker reads it to bound
 ``term_cells``.
@@ -1404,8 +1449,9 @@ the bank RAMs.
 Tiled jobs
 ~~~~~~~~~~
 
-A CIGAR job whose last step is above 1,023 is tiled. Its forward pass runs like a score-only job and
-sends no pointer rows. At the advance into the first step of every tile (steps 0, 1,024, 2,048 and so on)
+A tile is 1,024 steps of a single-piece job or 512 steps of a two-piece job, and a CIGAR job whose last step
+lies beyond tile 0 is tiled. Its forward pass runs like a score-only job and sends no pointer rows. At the
+advance into the first step of every tile (steps 0, 1,024, 2,048 and so on, or 0, 512, 1,024 for two pieces)
 the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
 array. The last field follows one cycle later, and the register is then written to the checkpoint store in
 8 beats, each an eighth of the checkpoint rounded up (638 bits at 64 cells and 170 at 16). The store is one
@@ -1443,11 +1489,16 @@ array. The last field follows one cycle later, and the register is then written 
      - 14
      - the steering-lag pipeline, the second captured one cycle late
 
-A job of more than 32 tiles (N + M above 32,769) saves only every eighth tile, tile 8g in entry g. Before
-the backward pass recomputes the highest tile k of group g that it needs, and k is not 8g itself, it
-refills the group. It restores entry g and runs from step 1,024 · 8g to step 1,024k without rows, saving
-tiles 8g + 1 to k in entries 16 + (k mod 8) as the forward pass does. The tiles of the group are then
-recomputed from those entries as in a shorter job.
+A job of more than 32 tiles (N + M above 32,769, or 16,385 for two pieces) is grouped. A group spans 8,192
+steps in both models, so it holds G = 8 single-piece or 16 two-piece tiles, and a job has at most 16 groups.
+The forward pass saves only the first tile of each group, tile Gg in entry g. Before the backward pass
+recomputes the highest tile k of group g that it needs, and k is not Gg itself, it refills the group. It
+restores entry g and runs from step 8,192g to the first step of tile k without rows, saving tiles Gg + 1 to
+k in entries 16 + (k mod G) as the forward pass does. The tiles of the group are then recomputed from those
+entries as in a shorter job. Group checkpoints take entries 0 to 15 and refills entries 17 to 23, or 17 to
+31 for two pieces, so a refill writes only over the tiles of the group above, which have all been restored.
+The band checker asserts that no save writes over an entry whose tile may still be restored
+(``ckpt_entry_kept``) and that every load finds the step it restores (``ckpt_load_step``).
 
 When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
 taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the
@@ -1460,7 +1511,7 @@ matrix. The shadow start band is not touched, because the band does not preload 
 job is in either pass. The tile is recomputed with steering and without any stop condition, sends no step
 tokens to the termination unit and so counts no cell updates. For the first two steps the band maximum
 comes from the checkpoint, and after that from the maximum tree, which runs on the recomputed steps. The
-tile holding the result ends at the result step and every other tile at its step 1,023.
+tile holding the result ends at the result step and every other tile at its last step.
 
 The staging register keeps the entry that it last wrote or read. A load of that entry is answered in the
 next cycle, and a load of any other entry reads its 8 beats and is answered after 10 cycles. While the band

@@ -13,7 +13,7 @@ module cln_band_rows_formal #(
     input logic lane_job_protein,
     input logic [15:0] lane_job_qlen,
     input logic [15:0] lane_job_tlen,
-    input logic [111:0] lane_job_header,
+    input logic [127:0] lane_job_header,
     input logic [7:0] lane_job_status,
     input logic lane_qrow_valid,
     input logic [ROW_W-1:0] lane_qrow_data,
@@ -76,6 +76,9 @@ module cln_band_rows_formal #(
   logic arr_load_local;
   logic [7:0] arr_load_gap_open;
   logic [7:0] arr_load_gap_extend;
+  logic arr_load_gap_two;
+  logic [7:0] arr_load_gap_open2;
+  logic [7:0] arr_load_gap_extend2;
   logic [5:0] arr_load_center;
   logic [NUM_CELLS-1:0] arr_live;
   logic [ROW_W-1:0] arr_row_data;
@@ -94,6 +97,7 @@ module cln_band_rows_formal #(
   logic [15:0] band_info_tlen;
   logic [31:0] band_info_zdrop;
   logic [31:0] band_info_min;
+  logic band_info_two;
   logic band_tok_valid;
   logic band_tok_empty;
   logic band_tok_first;
@@ -112,6 +116,7 @@ module cln_band_rows_formal #(
   logic tb_row_first;
   logic tb_row_move;
   logic tb_row_last;
+  logic tb_row_two;
   logic band_bwd_err;
   logic band_bwd_end;
   logic ckpt_save;
@@ -184,6 +189,9 @@ module cln_band_rows_formal #(
       .arr_load_local(arr_load_local),
       .arr_load_gap_open(arr_load_gap_open),
       .arr_load_gap_extend(arr_load_gap_extend),
+      .arr_load_gap_two(arr_load_gap_two),
+      .arr_load_gap_open2(arr_load_gap_open2),
+      .arr_load_gap_extend2(arr_load_gap_extend2),
       .arr_load_center(arr_load_center),
       .arr_live(arr_live),
       .arr_row_data(arr_row_data),
@@ -202,6 +210,7 @@ module cln_band_rows_formal #(
       .band_info_tlen(band_info_tlen),
       .band_info_zdrop(band_info_zdrop),
       .band_info_min(band_info_min),
+      .band_info_two(band_info_two),
       .band_tok_valid(band_tok_valid),
       .band_tok_empty(band_tok_empty),
       .band_tok_first(band_tok_first),
@@ -228,6 +237,7 @@ module cln_band_rows_formal #(
       .tb_row_first(tb_row_first),
       .tb_row_move(tb_row_move),
       .tb_row_last(tb_row_last),
+      .tb_row_two(tb_row_two),
       .tb_tile_ok(tb_tile_ok),
       .tb_bwd_valid(tb_bwd_valid),
       .tb_bwd_walk(tb_bwd_walk),
@@ -251,8 +261,8 @@ module cln_band_rows_formal #(
 
   localparam int POS_W = 19;
   localparam int STEP_W = 18;
-  localparam int TILE_W = 8;
-  localparam int TILES = 128;
+  localparam int TILE_W = 9;
+  localparam int TILES = 256;
   localparam int ENTRIES = 32;
   localparam [2:0] BWD_HOLD = 3'd1;
   localparam [2:0] BWD_LOAD = 3'd2;
@@ -278,13 +288,31 @@ module cln_band_rows_formal #(
     return $signed(row) < $signed({3'd0, qlen});
   endfunction
 
-  function automatic logic [4:0] entry(input logic grouped, input logic [TILE_W-1:0] tile);
+  // tiles of 1,024 steps, or 512 for a two-piece job, in groups of 8,192 steps
+  function automatic logic [3:0] part(input logic two, input logic [TILE_W-1:0] tile);
+    return two ? tile[3:0] : {1'b0, tile[2:0]};
+  endfunction
+
+  function automatic logic [TILE_W-1:0] group_first(input logic two, input logic [TILE_W-1:0] tile);
+    return two ? {tile[TILE_W-1:4], 4'd0} : {tile[TILE_W-1:3], 3'd0};
+  endfunction
+
+  function automatic logic [STEP_W-1:0] tile_step(input logic two, input logic [TILE_W-1:0] tile);
+    return two ? {tile, 9'd0} : {tile[TILE_W-2:0], 10'd0};
+  endfunction
+
+  function automatic logic [12:0] tile_offset(input logic two, input logic [STEP_W-1:0] at);
+    return two ? {4'd0, at[8:0]} : {3'd0, at[9:0]};
+  endfunction
+
+  function automatic logic [4:0] entry(input logic grouped, input logic two,
+                                       input logic [TILE_W-1:0] tile);
     if (!grouped) begin
       return tile[4:0];
-    end else if (tile[2:0] == 3'd0) begin
-      return {1'b0, tile[6:3]};
+    end else if (part(two, tile) == 4'd0) begin
+      return {1'b0, two ? tile[7:4] : tile[6:3]};
     end else begin
-      return {2'b10, tile[2:0]};
+      return {1'b1, part(two, tile)};
     end
   endfunction
 
@@ -327,8 +355,8 @@ module cln_band_rows_formal #(
       load_open_q <= 1'b0;
     end else begin
       if (arr_load) begin
-        loaded_q <= 1'b1;
-        saved_q <= '0;
+        loaded_q  <= 1'b1;
+        saved_q   <= '0;
         fwd_adv_q <= 1'b0;
       end else begin
         if (ckpt_save) begin
@@ -385,6 +413,8 @@ module cln_band_rows_formal #(
   logic [16:0] nj_sum;
   logic [2:0] bwd_state;
   logic grouped;
+  logic two;
+  logic nj_two;
   logic refill;
   logic [TILE_W-1:0] bwd_tile;
   logic [TILE_W-1:0] load_tile;
@@ -394,14 +424,20 @@ module cln_band_rows_formal #(
 
   assign qlen_pos = {3'd0, u_band.cj_qlen_q};
   assign nj_start_i0 = -POS_W'(u_band.nj_width_q[6:1]);
-  assign nj_right = $signed(nj_start_i0 + POS_W'(u_band.nj_width_q)) >= $signed({3'd0, u_band.nj_qlen_q});
+  assign nj_right = $signed(
+      nj_start_i0 + POS_W'(u_band.nj_width_q)
+  ) >= $signed(
+      {3'd0, u_band.nj_qlen_q}
+  );
   assign nj_sum = {1'b0, u_band.nj_qlen_q} + {1'b0, u_band.nj_tlen_q};
   assign bwd_state = u_band.u_backward.bwd_state_q;
   assign grouped = u_band.cj_grouped_q;
+  assign two = u_band.cj_two_q;
+  assign nj_two = u_band.nj_two_q;
   assign refill = u_band.bwd_refill_q;
   assign bwd_tile = u_band.u_backward.bwd_tile_q;
-  assign load_tile = refill ? {bwd_tile[TILE_W-1:3], 3'd0} : bwd_tile;
-  assign fwd_tile = fwd_step_q[STEP_W-1:10];
+  assign load_tile = refill ? group_first(two, bwd_tile) : bwd_tile;
+  assign fwd_tile = two ? fwd_step_q[STEP_W-1:9] : {1'b0, fwd_step_q[STEP_W-1:10]};
   assign step = u_band.cj_step_q;
   assign backward = bwd_state inside {BWD_LOAD, BWD_READ, BWD_REWIND, BWD_FILL, BWD_RUN};
 
@@ -436,16 +472,16 @@ module cln_band_rows_formal #(
         assert (settled_q);
       end
       if (u_band.cj_active_q && u_band.cj_tiled_q && fwd_adv_q) begin
-        assert (quiet_after(grouped ? step[12:0] : {3'd0, step[9:0]}, quiet_q));
+        assert (quiet_after(grouped ? step[12:0] : tile_offset(two, step), quiet_q));
       end
-      if (bwd_state == BWD_RUN && refill && step != {load_tile, 10'd0}) begin
-        assert (quiet_after({3'd0, step[9:0]}, quiet_q));
+      if (bwd_state == BWD_RUN && refill && step != tile_step(two, load_tile)) begin
+        assert (quiet_after(tile_offset(two, step), quiet_q));
       end
 
       // next job
       assert (!(u_band.nj_valid_q && u_band.nj_geo_q) || u_band.u_step.nj_move_q == !nj_right);
-      assert (!u_band.nj_valid_q || u_band.nj_grouped_q == (nj_sum > 17'd32769));
-      assert (!u_band.nj_valid_q || !u_band.nj_tiled_q || nj_sum > 17'd1025);
+      assert (!u_band.nj_valid_q || u_band.nj_grouped_q == (nj_sum > (nj_two ? 17'd16385 : 17'd32769)));
+      assert (!u_band.nj_valid_q || !u_band.nj_tiled_q || nj_sum > (nj_two ? 17'd513 : 17'd1025));
 
       // running job
       assert (loaded_q || (u_band.u_backward.bwd_idle && !u_band.cj_active_q));
@@ -455,11 +491,15 @@ module cln_band_rows_formal #(
         assert (above_end(u_band.u_step.cj_i0_q, u_band.cj_qlen_q));
         assert (above_end(u_band.u_step.cj_next_i0_q, u_band.cj_qlen_q));
         assert (u_band.u_step.cj_width_q >= 7'd1);
-        assert (grouped || !u_band.cj_tiled_q || u_band.u_step.cj_last_q <= 18'd32767);
+        assert (grouped || !u_band.cj_tiled_q || u_band.u_step.cj_last_q <= (two ? 18'd16383 : 18'd32767));
       end
 
       // every save and every entry saved in this job
-      assert (!ckpt_save || (above_end(save_i0, u_band.cj_qlen_q) && above_end(save_next_i0, u_band.cj_qlen_q)));
+      assert (!ckpt_save || (above_end(
+          save_i0, u_band.cj_qlen_q
+      ) && above_end(
+          save_next_i0, u_band.cj_qlen_q
+      )));
       for (int index = 0; index < ENTRIES; index++) begin
         assert (!saved_q[index] || (above_end(saved_i0_q[index], u_band.cj_qlen_q) &&
                                     above_end(saved_next_i0_q[index], u_band.cj_qlen_q)));
@@ -475,8 +515,8 @@ module cln_band_rows_formal #(
       end
       if (loaded_q && fwd_adv_q && u_band.cj_tiled_q) begin
         for (int tile = 0; tile < TILES; tile++) begin
-          if (tile <= int'(fwd_tile) && (!grouped || tile % 8 == 0)) begin
-            assert (saved_q[entry(grouped, TILE_W'(tile))]);
+          if (tile <= int'(fwd_tile) && (!grouped || part(two, TILE_W'(tile)) == 4'd0)) begin
+            assert (saved_q[entry(grouped, two, TILE_W'(tile))]);
           end
         end
       end
@@ -492,34 +532,42 @@ module cln_band_rows_formal #(
       if (backward) begin
         assert (fwd_adv_q);
         assert (bwd_tile <= fwd_tile);
-        assert (!refill || (grouped && bwd_tile[2:0] != 3'd0));
-        assert (saved_q[entry(grouped, load_tile)]);
+        assert (!refill || (grouped && part(two, bwd_tile) != 4'd0));
+        assert (saved_q[entry(grouped, two, load_tile)]);
         if (grouped && !refill) begin
-          for (int part = 1; part < 8; part++) begin
-            if (part <= int'(bwd_tile[2:0])) begin
-              assert (saved_q[16+part]);
+          for (int index = 1; index < 16; index++) begin
+            if (index <= int'(part(two, bwd_tile))) begin
+              assert (saved_q[16+index]);
             end
           end
         end
       end
       if (bwd_state inside {BWD_REWIND, BWD_FILL}) begin
-        assert (step == {load_tile, 10'd0});
+        assert (step == tile_step(two, load_tile));
       end
       if (bwd_state == BWD_RUN) begin
-        assert (step >= {load_tile, 10'd0});
+        assert (step >= tile_step(two, load_tile));
         assert (step <= u_band.u_backward.bwd_end_step);
       end
       if (refill && bwd_state inside {BWD_REWIND, BWD_FILL, BWD_RUN}) begin
-        for (int part = 1; part < 8; part++) begin
-          if ({bwd_tile[TILE_W-1:3], 3'(part), 10'd0} < step && 3'(part) <= bwd_tile[2:0]) begin
-            assert (saved_q[16+part]);
+        for (int index = 1; index < 16; index++) begin
+          if (tile_step(
+                  two, load_tile + TILE_W'(index)
+              ) < step && index <= int'(part(
+                  two, bwd_tile
+              ))) begin
+            assert (saved_q[16+index]);
           end
         end
       end
 
       // every load and restore
       assert (!ckpt_load || saved_q[ckpt_load_idx]);
-      assert (!arr_restore || (above_end(load_i0, u_band.cj_qlen_q) && above_end(load_next_i0, u_band.cj_qlen_q)));
+      assert (!arr_restore || (above_end(
+          load_i0, u_band.cj_qlen_q
+      ) && above_end(
+          load_next_i0, u_band.cj_qlen_q
+      )));
 
       // reachable cases
       cover (ckpt_save && u_band.cj_tiled_q);

@@ -10,7 +10,7 @@ module cln_band_checker #(
     input logic [                    4:0] lane_job_tag,
     input logic [                   15:0] lane_job_qlen,
     input logic [                   15:0] lane_job_tlen,
-    input logic [                  111:0] lane_job_header,
+    input logic [                  127:0] lane_job_header,
     input logic [                    7:0] lane_job_status,
     input logic                           lane_qrow_valid,
     input logic                           band_qrow_ready,
@@ -52,7 +52,14 @@ module cln_band_checker #(
     input logic [                    2:0] bwd_state_q,
     input logic                           tb_bwd_valid,
     input logic                           tb_bwd_walk,
-    input logic [                   16:0] tb_bwd_step
+    input logic [                   16:0] tb_bwd_step,
+    input logic                           ckpt_save,
+    input logic [                    4:0] ckpt_save_idx,
+    input logic                           ckpt_load,
+    input logic [                    4:0] ckpt_load_idx,
+    input logic                           arr_restore,
+    input logic [                   17:0] load_step,
+    input logic                           bwd_refill_q
 );
 
   localparam [2:0] BWD_HOLD = 3'd1;
@@ -130,12 +137,12 @@ module cln_band_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_taken_q <= 1'b0;
-      forward_last_q <= '0;
+      forward_last_q  <= '0;
     end else if (arr_load) begin
       forward_taken_q <= 1'b0;
     end else if (arr_adv && cj_active_q) begin
       forward_taken_q <= 1'b1;
-      forward_last_q <= cj_step_q;
+      forward_last_q  <= cj_step_q;
     end
   end
 
@@ -144,6 +151,48 @@ module cln_band_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_walk |->
       forward_taken_q && {1'b0, tb_bwd_step} <= forward_last_q);
+
+  // checkpoint entries, with the step each one holds, and the lowest tile that the backward pass has
+  // restored. Every tile below it may still be restored, from its own entry or through a group refill.
+  localparam int ENTRIES = 32;
+
+  logic [ENTRIES-1:0] entry_live_q;
+  logic [17:0] entry_step_q[ENTRIES];
+  logic [17:0] restored_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_live_q   <= '0;
+      restored_low_q <= '1;
+    end else if (arr_load) begin
+      entry_live_q   <= '0;
+      restored_low_q <= '1;
+    end else begin
+      if (ckpt_save) begin
+        entry_live_q[ckpt_save_idx] <= 1'b1;
+      end
+      if (arr_restore && !bwd_refill_q) begin
+        restored_low_q <= load_step;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ckpt_save) begin
+      entry_step_q[ckpt_save_idx] <= cj_step_q;
+    end
+  end
+
+  // a save never writes over an entry that a later restore still needs
+  ckpt_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_save && !arr_load && entry_live_q[ckpt_save_idx] |->
+      entry_step_q[ckpt_save_idx] >= restored_low_q);
+
+  // and a load finds the state before the first step it restores
+  ckpt_load_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_load |-> entry_live_q[ckpt_load_idx] && entry_step_q[ckpt_load_idx] == load_step);
 
   // test plan covers
   start_held_by_store :

@@ -1,5 +1,5 @@
 module cln_ckpt_checker #(
-    parameter int DATA_W = 5099,
+    parameter int DATA_W = 6379,
     parameter int LATE_W = 7
 ) (
     input logic              clk,

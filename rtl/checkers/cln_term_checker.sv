@@ -15,6 +15,7 @@ module cln_term_checker #(
     input logic        term_res_local,
     input logic        term_res_tiled,
     input logic [16:0] term_res_step,
+    input logic        term_res_two,
     input logic [ 6:0] term_cells,
     input logic        band_info_valid,
     input logic        info_ready,
@@ -45,7 +46,8 @@ module cln_term_checker #(
   // a walked result of a single pass lies in the pointer store
   walk_in_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-      term_res_valid && term_res_walk |-> term_res_status == 8'h00 && (term_res_tiled || term_res_step < 17'd1024));
+      term_res_valid && term_res_walk |->
+      term_res_status == 8'h00 && (term_res_tiled || term_res_step < (term_res_two ? 17'd512 : 17'd1024)));
 
   // queues never overflow or underflow
   record_has_room :

@@ -8,10 +8,11 @@ module cln_tile_checker #(
     input logic [            7:0] band_info_status,
     input logic [           15:0] band_info_qlen,
     input logic [           15:0] band_info_tlen,
+    input logic                   band_info_two,
     input logic                   band_tok_valid,
     input logic [           15:0] band_tok_step,
     input logic                   arr_move_cur,
-    input logic [4*NUM_CELLS-1:0] arr_ptr,
+    input logic [8*NUM_CELLS-1:0] arr_ptr,
     input logic                   tb_row_valid,
     input logic                   tb_row_first,
     input logic                   tb_row_move,
@@ -21,13 +22,15 @@ module cln_tile_checker #(
 );
 
   localparam int TILE_STEPS = 1024;
+  localparam int TILE_STEPS_TWO = 512;
 
   // every pointer row of the forward pass, by step
   localparam int STORED_STEPS = 128 * TILE_STEPS;
 
-  logic [4*NUM_CELLS:0] forward_rows[STORED_STEPS];
+  logic [8*NUM_CELLS:0] forward_rows[STORED_STEPS];
   int forward_job[STORED_STEPS];
   int job_count_q;
+  int tile_steps_q;
   logic forward_tiled_q;
   logic forward_row_q;
   logic forward_move_q;
@@ -48,8 +51,9 @@ module cln_tile_checker #(
       recompute_started_q <= 1'b0;
     end else begin
       if (band_info_valid) begin
+        tile_steps_q <= band_info_two ? TILE_STEPS_TWO : TILE_STEPS;
         forward_tiled_q <= band_info_cigar && (band_info_status == 8'h00) &&
-            (int'(band_info_qlen) + int'(band_info_tlen) > TILE_STEPS + 1);
+            (int'(band_info_qlen) + int'(band_info_tlen) > (band_info_two ? TILE_STEPS_TWO : TILE_STEPS) + 1);
         recompute_q <= 1'b0;
         job_count_q <= job_count_q + 1;
       end
@@ -60,7 +64,7 @@ module cln_tile_checker #(
       if (tb_bwd_valid && tb_bwd_walk) begin
         recompute_q <= 1'b1;
         recompute_started_q <= 1'b0;
-        recompute_tile_q <= int'(tb_bwd_step) / TILE_STEPS;
+        recompute_tile_q <= int'(tb_bwd_step) / tile_steps_q;
       end
       if (tb_row_valid && recompute_q) begin
         if (tb_row_first) begin
@@ -87,7 +91,7 @@ module cln_tile_checker #(
   int recompute_tile;
   int recompute_step;
   assign recompute_tile = (tb_row_first && recompute_started_q) ? recompute_tile_q - 1 : recompute_tile_q;
-  assign recompute_step = recompute_tile * TILE_STEPS + (tb_row_first ? 0 : recompute_index_q);
+  assign recompute_step = recompute_tile * tile_steps_q + (tb_row_first ? 0 : recompute_index_q);
 
   // rows compared, read by the testbench so the check cannot pass without rows
   int rows_compared_q;

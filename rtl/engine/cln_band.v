@@ -15,7 +15,7 @@ module cln_band #(
     input  wire                 lane_job_protein,
     input  wire [         15:0] lane_job_qlen,
     input  wire [         15:0] lane_job_tlen,
-    input  wire [        111:0] lane_job_header,
+    input  wire [        127:0] lane_job_header,
     input  wire [          7:0] lane_job_status,
     input  wire                 lane_qrow_valid,
     output wire                 band_qrow_ready,
@@ -59,6 +59,9 @@ module cln_band #(
     output wire                 arr_load_local,
     output wire [          7:0] arr_load_gap_open,
     output wire [          7:0] arr_load_gap_extend,
+    output wire                 arr_load_gap_two,
+    output wire [          7:0] arr_load_gap_open2,
+    output wire [          7:0] arr_load_gap_extend2,
     output wire [          5:0] arr_load_center,
     output wire [NUM_CELLS-1:0] arr_live,
     output wire [    ROW_W-1:0] arr_row_data,
@@ -77,6 +80,7 @@ module cln_band #(
     output wire [         15:0] band_info_tlen,
     output wire [         31:0] band_info_zdrop,
     output wire [         31:0] band_info_min,
+    output wire                 band_info_two,
     output wire                 band_tok_valid,
     output wire                 band_tok_empty,
     output wire                 band_tok_first,
@@ -103,6 +107,7 @@ module cln_band #(
     output wire                 tb_row_first,
     output wire                 tb_row_move,
     output wire                 tb_row_last,
+    output wire                 tb_row_two,
     input  wire                 tb_tile_ok,
     input  wire                 tb_bwd_valid,
     input  wire                 tb_bwd_walk,
@@ -136,7 +141,9 @@ module cln_band #(
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
   localparam [CELL_W-1:0] CELLS_CNT = NUM_CELLS;
   localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
+  localparam [16:0] TILED_SPAN_TWO = CLN_TILE_STEPS_TWO + 1;
   localparam [16:0] GROUPED_SPAN = CLN_TILE_STEPS * CLN_CKPT_ENTRIES + 1;
+  localparam [16:0] GROUPED_SPAN_TWO = CLN_TILE_STEPS_TWO * CLN_CKPT_ENTRIES + 1;
 
   // next job
   reg nj_valid_q;
@@ -154,6 +161,10 @@ module cln_band #(
   reg [15:0] nj_tlen_q;
   reg [7:0] nj_gap_open_q;
   reg [7:0] nj_gap_extend_q;
+  reg nj_two_q;
+  reg [7:0] nj_gap_open2_q;
+  reg [7:0] nj_gap_extend2_q;
+  reg [7:0] nj_drop_extend_q;
   reg [CELL_W-1:0] nj_width_q;
   reg nj_adaptive_q;
   reg [7:0] nj_smax_q;
@@ -174,6 +185,7 @@ module cln_band #(
   wire cj_active_q;
   wire cj_tiled_q;
   wire cj_grouped_q;
+  wire cj_two_q;
   wire [STEP_W-1:0] cj_step_q;
   wire [15:0] cj_qlen_q;
   wire [15:0] cj_tlen_q;
@@ -228,14 +240,19 @@ module cln_band #(
   wire [CELL_W-1:0] hdr_rows_room = CELLS_CNT - {1'b0, hdr_center};
   wire [CELL_W-1:0] hdr_syms_room = {1'b0, hdr_center} + 7'd1;
   wire hdr_adaptive = hdr_flags[CLN_PROF_FLAG_ADAPTIVE];
+  wire hdr_two = hdr_flags[CLN_PROF_FLAG_TWO_PIECE];
+  wire [7:0] hdr_gap_extend = lane_job_header[CLN_PROF_GE_LSB+:8];
+  wire [7:0] hdr_gap_extend2 = lane_job_header[CLN_PROF_GE2_LSB+:8];
+  // z-drop of a two-piece job scales the skew by the smaller extend
+  wire [7:0] hdr_drop_extend = (hdr_two && (hdr_gap_extend2 < hdr_gap_extend)) ? hdr_gap_extend2 : hdr_gap_extend;
   wire job_lane_ok = lane_job_status == CLN_ST_OK;
   wire job_unbuilt = (lane_job_cigar && (CLN_HAS_TRACEBACK == 0)) ||
       (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
 
   // a cigar job with steps past tile 0 runs a forward and a backward pass
-  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > TILED_SPAN);
-  // past 32 tiles only every eighth tile keeps a checkpoint, and the backward pass refills each group
-  wire hdr_grouped = hdr_sum > GROUPED_SPAN;
+  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > (hdr_two ? TILED_SPAN_TWO : TILED_SPAN));
+  // past 32 tiles only the first tile of each group keeps a checkpoint, and the backward pass refills each group
+  wire hdr_grouped = hdr_sum > (hdr_two ? GROUPED_SPAN_TWO : GROUPED_SPAN);
 
   assign band_job_ready = !nj_valid_q;
 
@@ -286,6 +303,9 @@ module cln_band #(
   assign arr_load_local = nj_mode_q == CLN_MODE_LOCAL;
   assign arr_load_gap_open = nj_gap_open_q;
   assign arr_load_gap_extend = nj_gap_extend_q;
+  assign arr_load_gap_two = nj_two_q;
+  assign arr_load_gap_open2 = nj_gap_open2_q;
+  assign arr_load_gap_extend2 = nj_gap_extend2_q;
 
   // next job registers
   always @(posedge clk or negedge rst_n) begin
@@ -354,7 +374,11 @@ module cln_band #(
       nj_qlen_q <= lane_job_qlen;
       nj_tlen_q <= lane_job_tlen;
       nj_gap_open_q <= lane_job_header[CLN_PROF_GO_LSB+:8];
-      nj_gap_extend_q <= lane_job_header[CLN_PROF_GE_LSB+:8];
+      nj_gap_extend_q <= hdr_gap_extend;
+      nj_two_q <= hdr_two;
+      nj_gap_open2_q <= lane_job_header[CLN_PROF_GO2_LSB+:8];
+      nj_gap_extend2_q <= hdr_gap_extend2;
+      nj_drop_extend_q <= hdr_drop_extend;
       nj_adaptive_q <= hdr_adaptive;
       nj_smax_q <= hdr_smax_floor;
       nj_zdrop_q <= lane_job_header[CLN_PROF_ZDROP_LSB+:32];
@@ -408,6 +432,7 @@ module cln_band #(
   assign band_info_tlen = nj_tlen_q;
   assign band_info_zdrop = nj_zdrop_q;
   assign band_info_min = nj_min_q;
+  assign band_info_two = nj_two_q;
   assign band_tok_empty = start_empty;
 
   cln_band_step #(
@@ -427,9 +452,10 @@ module cln_band #(
       .nj_cigar_q         (nj_cigar_q),
       .nj_tiled_q         (nj_tiled_q),
       .nj_grouped_q       (nj_grouped_q),
+      .nj_two_q           (nj_two_q),
       .nj_smax_q          (nj_smax_q),
       .nj_bound_q         (nj_bound_q),
-      .nj_gap_extend_q    (nj_gap_extend_q),
+      .nj_drop_extend_q   (nj_drop_extend_q),
       .nj_err_q           (nj_err_q),
       .nj_rows_got_q      (nj_rows_got_q),
       .nj_syms_got_q      (nj_syms_got_q),
@@ -466,6 +492,7 @@ module cln_band #(
       .cj_active_q        (cj_active_q),
       .cj_tiled_q         (cj_tiled_q),
       .cj_grouped_q       (cj_grouped_q),
+      .cj_two_q           (cj_two_q),
       .cj_step_q          (cj_step_q),
       .cj_qlen_q          (cj_qlen_q),
       .cj_tlen_q          (cj_tlen_q),
@@ -499,6 +526,7 @@ module cln_band #(
       .tb_row_first       (tb_row_first),
       .tb_row_move        (tb_row_move),
       .tb_row_last        (tb_row_last),
+      .tb_row_two         (tb_row_two),
       .ckpt_band          (ckpt_band),
       .ckpt_late_data     (ckpt_late_data)
   );
@@ -516,6 +544,7 @@ module cln_band #(
       .cj_active_q      (cj_active_q),
       .cj_tiled_q       (cj_tiled_q),
       .cj_grouped_q     (cj_grouped_q),
+      .cj_two_q         (cj_two_q),
       .cj_step_q        (cj_step_q),
       .cj_qlen_q        (cj_qlen_q),
       .cj_tlen_q        (cj_tlen_q),

@@ -11,6 +11,7 @@ module cln_band_backward #(
     input  wire              cj_active_q,
     input  wire              cj_tiled_q,
     input  wire              cj_grouped_q,
+    input  wire              cj_two_q,
     input  wire [      17:0] cj_step_q,
     input  wire [      15:0] cj_qlen_q,
     input  wire [      15:0] cj_tlen_q,
@@ -66,8 +67,16 @@ module cln_band_backward #(
 
   localparam STEP_W = 18;
   localparam POS_W = 19;
-  localparam GROUP_W = $clog2(CLN_CKPT_GROUP);
-  localparam TILE_W = STEP_W - CLN_PTR_ROW_IDX_W;
+  localparam OFFSET_W = $clog2(CLN_TILE_STEPS);
+  localparam OFFSET_TWO_W = $clog2(CLN_TILE_STEPS_TWO);
+  localparam GROUP_W = $clog2(CLN_GROUP_STEPS / CLN_TILE_STEPS);
+  localparam GROUP_TWO_W = $clog2(CLN_GROUP_STEPS / CLN_TILE_STEPS_TWO);
+  localparam TILE_W = STEP_W - OFFSET_TWO_W;
+  localparam PART_W = GROUP_TWO_W;
+  localparam [STEP_W-1:0] TILE_LAST = CLN_TILE_STEPS - 1;
+  localparam [STEP_W-1:0] TILE_LAST_TWO = CLN_TILE_STEPS_TWO - 1;
+  localparam [TILE_W-1:0] GROUP_MASK = ~((1 << GROUP_W) - 1);
+  localparam [TILE_W-1:0] GROUP_MASK_TWO = ~((1 << GROUP_TWO_W) - 1);
   localparam FILL_W = $clog2(NUM_CELLS);
   localparam [FILL_W-1:0] FILL_LAST = {FILL_W{1'b1}};
   localparam [POS_W-1:0] CELLS_POS = NUM_CELLS - 1;
@@ -96,14 +105,51 @@ module cln_band_backward #(
   assign bwd_run  = bwd_state_q == BWD_RUN;
   wire bwd_fill = bwd_state_q == BWD_FILL;
 
+  // tiles of 1,024 steps, or 512 for a two-piece job, and groups of 8,192 steps in both
+  function automatic [TILE_W-1:0] tile_of;
+    input two;
+    input [TILE_W-1:0] step_high;
+    begin
+      tile_of = two ? step_high : {1'b0, step_high[TILE_W-1:1]};
+    end
+  endfunction
+
+  function automatic [STEP_W-1:0] step_of;
+    input two;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a single-piece tile number never reaches its top bit
+    input [TILE_W-1:0] tile;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      step_of = two ? {tile, {OFFSET_TWO_W{1'b0}}} : {tile[TILE_W-2:0], {OFFSET_W{1'b0}}};
+    end
+  endfunction
+
+  function automatic [PART_W-1:0] part_of;
+    input two;
+    input [PART_W-1:0] tile_low;
+    begin
+      part_of = two ? tile_low : {1'b0, tile_low[GROUP_W-1:0]};
+    end
+  endfunction
+
+  function automatic [TILE_W-1:0] group_tile;
+    input two;
+    input [TILE_W-1:0] tile;
+    begin
+      group_tile = tile & (two ? GROUP_MASK_TWO : GROUP_MASK);
+    end
+  endfunction
+
   // a refill runs from its group's checkpoint to the first step of the tile, saving the tiles between
-  wire [TILE_W-1:0] load_tile = bwd_refill_q ? {bwd_tile_q[TILE_W-1:GROUP_W], {GROUP_W{1'b0}}} : bwd_tile_q;
-  assign load_step = {load_tile, {CLN_PTR_ROW_IDX_W{1'b0}}};
-  wire bwd_res_tile = bwd_tile_q == bwd_res_step_q[STEP_W-1:CLN_PTR_ROW_IDX_W];
-  wire [STEP_W-1:0] bwd_end_step = bwd_refill_q ? {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b0}}} :
-      (bwd_res_tile ? bwd_res_step_q : {bwd_tile_q, {CLN_PTR_ROW_IDX_W{1'b1}}});
+  wire [TILE_W-1:0] load_tile = bwd_refill_q ? group_tile(cj_two_q, bwd_tile_q) : bwd_tile_q;
+  assign load_step = step_of(cj_two_q, load_tile);
+  wire [STEP_W-1:0] bwd_tile_step = step_of(cj_two_q, bwd_tile_q);
+  wire [STEP_W-1:0] bwd_tile_end = bwd_tile_step | (cj_two_q ? TILE_LAST_TWO : TILE_LAST);
+  wire bwd_res_tile = bwd_tile_q == tile_of(cj_two_q, bwd_res_step_q[STEP_W-1:OFFSET_TWO_W]);
+  wire [STEP_W-1:0] bwd_end_step = bwd_refill_q ? bwd_tile_step : (bwd_res_tile ? bwd_res_step_q : bwd_tile_end);
   assign bwd_tile_last = arr_adv && bwd_run && (cj_step_q == bwd_end_step);
-  wire tile_refill = cj_grouped_q && (bwd_tile_q[GROUP_W-1:0] == {GROUP_W{1'b0}});
+  wire tile_refill = cj_grouped_q && (part_of(cj_two_q, bwd_tile_q[PART_W-1:0]) == {PART_W{1'b0}});
 
   assign bwd_leave   = (bwd_state_q == BWD_END) && !ckpt_busy;
 
@@ -154,32 +200,36 @@ module cln_band_backward #(
     end
   endgenerate
 
-  // store entry of a tile, entries 16 to 23 take the refilled tiles of one group
+  // store entry of a tile. Group g keeps entry g, and the refilled tiles of one group take 16 plus their
+  // place in the group (17 to 23, or 17 to 31 for a two-piece job), so a refill never writes over a group.
   function automatic [4:0] ckpt_entry;
     input grouped;
+    input two;
     /* verilator lint_off UNUSEDSIGNAL */
-    // a job has at most 128 tiles
+    // a job has at most 128 tiles, or 256 of a two-piece job
     input [TILE_W-1:0] tile;
     /* verilator lint_on UNUSEDSIGNAL */
+    reg [PART_W-1:0] part;
     begin
+      part = part_of(two, tile[PART_W-1:0]);
       if (!grouped) begin
         ckpt_entry = tile[4:0];
-      end else if (tile[GROUP_W-1:0] == {GROUP_W{1'b0}}) begin
-        ckpt_entry = {1'b0, tile[GROUP_W+:4]};
+      end else if (part == {PART_W{1'b0}}) begin
+        ckpt_entry = {1'b0, two ? tile[GROUP_TWO_W+:4] : tile[GROUP_W+:4]};
       end else begin
-        ckpt_entry = {2'b10, tile[GROUP_W-1:0]};
+        ckpt_entry = {1'b1, part};
       end
     end
   endfunction
 
   // checkpoint saves of the forward pass and of a refill
-  wire [TILE_W-1:0] step_tile = cj_step_q[STEP_W-1:CLN_PTR_ROW_IDX_W];
-  wire tile_start = cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}};
-  wire group_start = step_tile[GROUP_W-1:0] == {GROUP_W{1'b0}};
+  wire [TILE_W-1:0] step_tile = tile_of(cj_two_q, cj_step_q[STEP_W-1:OFFSET_TWO_W]);
+  wire tile_start = (cj_step_q[OFFSET_TWO_W-1:0] == {OFFSET_TWO_W{1'b0}}) && (cj_two_q || !cj_step_q[OFFSET_TWO_W]);
+  wire group_start = cj_step_q[$clog2(CLN_GROUP_STEPS)-1:0] == {$clog2(CLN_GROUP_STEPS) {1'b0}};
   wire save_forward = cj_active_q && cj_tiled_q && tile_start && (!cj_grouped_q || group_start);
   wire save_refill = bwd_run && bwd_refill_q && tile_start && !group_start;
   assign ckpt_save = arr_adv && (save_forward || save_refill);
-  assign ckpt_save_idx = ckpt_entry(cj_grouped_q, step_tile);
+  assign ckpt_save_idx = ckpt_entry(cj_grouped_q, cj_two_q, step_tile);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +245,7 @@ module cln_band_backward #(
   wire bwd_err = fill_err || run_err;
 
   assign ckpt_load = (bwd_state_q == BWD_LOAD) && !bwd_stop_q && tb_tile_ok && !ckpt_busy;
-  assign ckpt_load_idx = ckpt_entry(cj_grouped_q, load_tile);
+  assign ckpt_load_idx = ckpt_entry(cj_grouped_q, cj_two_q, load_tile);
   assign arr_restore = (bwd_state_q == BWD_READ) && ckpt_load_done && !bwd_stop_q;
   assign arr_restore_first = load_tile == {TILE_W{1'b0}};
   assign band_rewind_valid = bwd_state_q == BWD_REWIND;
@@ -204,9 +254,9 @@ module cln_band_backward #(
 
   // entry of the next load, named while a tile that saves nothing is recomputed
   wire [TILE_W-1:0] next_tile = bwd_tile_q - 1'b1;
-  wire [TILE_W-1:0] next_load_tile = tile_refill ? {next_tile[TILE_W-1:GROUP_W], {GROUP_W{1'b0}}} : next_tile;
+  wire [TILE_W-1:0] next_load_tile = tile_refill ? group_tile(cj_two_q, next_tile) : next_tile;
   assign ckpt_next_valid = bwd_run && !bwd_refill_q && !bwd_stop_q && (bwd_tile_q != {TILE_W{1'b0}});
-  assign ckpt_next_idx = ckpt_entry(cj_grouped_q, next_load_tile);
+  assign ckpt_next_idx = ckpt_entry(cj_grouped_q, cj_two_q, next_load_tile);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,11 +329,13 @@ module cln_band_backward #(
     end
   end
 
+  wire [TILE_W-1:0] res_tile = tile_of(cj_two_q, {1'b0, tb_bwd_step[16:OFFSET_TWO_W]});
+
   always @(posedge clk) begin
     if ((bwd_state_q == BWD_HOLD) && tb_bwd_valid) begin
-      bwd_tile_q <= {1'b0, tb_bwd_step[16:CLN_PTR_ROW_IDX_W]};
+      bwd_tile_q <= res_tile;
       bwd_res_step_q <= {1'b0, tb_bwd_step};
-      bwd_refill_q <= cj_grouped_q && (tb_bwd_step[CLN_PTR_ROW_IDX_W+:GROUP_W] != {GROUP_W{1'b0}});
+      bwd_refill_q <= cj_grouped_q && (part_of(cj_two_q, res_tile[PART_W-1:0]) != {PART_W{1'b0}});
     end else if (bwd_tile_last && bwd_refill_q) begin
       bwd_refill_q <= 1'b0;
     end else if (bwd_tile_last) begin

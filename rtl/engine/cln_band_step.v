@@ -15,9 +15,10 @@ module cln_band_step #(
     input  wire                 nj_cigar_q,
     input  wire                 nj_tiled_q,
     input  wire                 nj_grouped_q,
+    input  wire                 nj_two_q,
     input  wire [          7:0] nj_smax_q,
     input  wire [         24:0] nj_bound_q,
-    input  wire [          7:0] nj_gap_extend_q,
+    input  wire [          7:0] nj_drop_extend_q,
     input  wire                 nj_err_q,
     input  wire [          6:0] nj_rows_got_q,
     input  wire [          6:0] nj_syms_got_q,
@@ -54,6 +55,7 @@ module cln_band_step #(
     output reg                  cj_active_q,
     output reg                  cj_tiled_q,
     output reg                  cj_grouped_q,
+    output reg                  cj_two_q,
     output reg  [         17:0] cj_step_q,
     output reg  [         15:0] cj_qlen_q,
     output reg  [         15:0] cj_tlen_q,
@@ -87,6 +89,7 @@ module cln_band_step #(
     output reg                  tb_row_first,
     output reg                  tb_row_move,
     output reg                  tb_row_last,
+    output reg                  tb_row_two,
     output wire [   CKPT_W-1:0] ckpt_band,
     output wire [          6:0] ckpt_late_data
 );
@@ -363,6 +366,7 @@ module cln_band_step #(
       cj_cigar_q <= nj_cigar_q;
       cj_tiled_q <= nj_tiled_q;
       cj_grouped_q <= nj_grouped_q;
+      cj_two_q <= nj_two_q;
       cj_smax_q <= nj_smax_q;
       band_tok_bound <= nj_bound_q;
       cj_i0_q <= nj_start_i0;
@@ -371,7 +375,7 @@ module cln_band_step #(
       cj_next_j0_q <= nj_center_pos + {{(POS_W - 1) {1'b0}}, nj_move_q == CLN_MOVE_RIGHT};
       cj_next_hi_q <= nj_hi_row - {{(POS_W - 1) {1'b0}}, nj_first_down};
       cj_next_lo_q <= nj_lo_col + {{(POS_W - 1) {1'b0}}, nj_first_right};
-      arr_gap_extend <= nj_gap_extend_q;
+      arr_gap_extend <= nj_drop_extend_q;
       arr_cur_center <= nj_width_q[6:1];
     end else if (arr_restore) begin
       cj_i0_q <= ckpt_i0;
@@ -391,6 +395,9 @@ module cln_band_step #(
   end
 
   // pointer rows, aligned with the array's pointer registers
+  wire tile_start = (cj_step_q[CLN_PTR_ROW_IDX_W-2:0] == {(CLN_PTR_ROW_IDX_W - 1) {1'b0}}) &&
+      (cj_two_q || !cj_step_q[CLN_PTR_ROW_IDX_W-1]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_row_valid <= 1'b0;
@@ -399,8 +406,8 @@ module cln_band_step #(
       tb_pend_q <= 1'b0;
     end else begin
       tb_row_valid <= arr_adv && cj_rows;
-      tb_row_first <= arr_adv && cj_rows && (cj_step_q[CLN_PTR_ROW_IDX_W-1:0] == {CLN_PTR_ROW_IDX_W{1'b0}});
-      tb_row_last <= bwd_tile_last && !bwd_refill_q;
+      tb_row_first <= arr_adv && cj_rows && tile_start;
+      tb_row_last  <= bwd_tile_last && !bwd_refill_q;
       if (arr_load && nj_cigar_q && !nj_tiled_q) begin
         tb_pend_q <= 1'b1;
       end else if (tb_row_first || (kill_now && (cj_step_q == {STEP_W{1'b0}}))) begin
@@ -412,6 +419,7 @@ module cln_band_step #(
   always @(posedge clk) begin
     if (arr_adv) begin
       tb_row_move <= arr_move_cur;
+      tb_row_two  <= cj_two_q;
     end
   end
 

@@ -17,6 +17,7 @@ module cln_term_decision #(
     input  wire [15:0] band_info_tlen,
     input  wire [31:0] band_info_zdrop,
     input  wire [31:0] band_info_min,
+    input  wire        band_info_two,
     input  wire        p2_valid_q,
     input  wire        p2_empty_q,
     input  wire        p2_kill_q,
@@ -53,7 +54,8 @@ module cln_term_decision #(
     output wire        term_res_walk,
     output wire        term_res_local,
     output wire [16:0] term_res_step,
-    output wire [ 5:0] term_res_k
+    output wire [ 5:0] term_res_k,
+    output wire        term_res_two
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,8 +68,9 @@ module cln_term_decision #(
   localparam SKEW_W = 28;
   localparam GAP_W = SCORE_W + 3;
   localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
-  localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32;
-  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6;
+  localparam [16:0] TILED_SPAN_TWO = CLN_TILE_STEPS_TWO + 1;
+  localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32 + 1;
+  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6 + 1;
 
   // job records, taken by the first token of each job
   wire [INFO_W-1:0] info_push = {
@@ -79,7 +82,8 @@ module cln_term_decision #(
     band_info_qlen,
     band_info_tlen,
     band_info_zdrop,
-    band_info_min
+    band_info_min,
+    band_info_two
   };
   wire [INFO_W-1:0] info_head;
   wire info_pop = p2_empty_q || (p2_valid_q && p2_first_q);
@@ -115,7 +119,7 @@ module cln_term_decision #(
     end
   end
 
-  wire [15:0] job_qlen = job_info[80+:16];
+  wire [15:0] job_qlen = job_info[81+:16];
 
   // running best cells, updated by every token of the job
   reg best_v_q;
@@ -265,7 +269,8 @@ module cln_term_decision #(
   wire [15:0] p3_tlen;
   wire [31:0] p3_zdrop;
   wire [31:0] p3_min;
-  assign {p3_seq, p3_tag, p3_mode, p3_cigar, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min} = p3_info_q;
+  wire        p3_two;
+  assign {p3_seq, p3_tag, p3_mode, p3_cigar, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min, p3_two} = p3_info_q;
 
   wire p3_global = p3_mode == CLN_MODE_GLOBAL;
 
@@ -329,6 +334,7 @@ module cln_term_decision #(
   reg [       15:0] p4_qlen_q;
   reg [       15:0] p4_tlen_q;
   reg [       31:0] p4_min_q;
+  reg               p4_two_q;
   reg               p4_err_q;
   reg               p4_reject_q;
   reg               p4_zdrop_q;
@@ -366,6 +372,7 @@ module cln_term_decision #(
     p4_qlen_q <= p3_qlen;
     p4_tlen_q <= p3_tlen;
     p4_min_q <= p3_min;
+    p4_two_q <= p3_two;
     p4_err_q <= job_err;
     p4_reject_q <= reject;
     p4_zdrop_q <= zdrop;
@@ -452,7 +459,7 @@ module cln_term_decision #(
 
   // the walk starts from the result cell of an alignment that has one
   wire [16:0] job_span = {1'b0, p4_qlen_q} + {1'b0, p4_tlen_q};
-  wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > TILED_SPAN);
+  wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > (p4_two_q ? TILED_SPAN_TWO : TILED_SPAN));
   wire res_rows = p4_cigar_q && !p4_empty_q && !res_tiled;
   wire res_walk = p4_cigar_q && !p4_empty_q && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
@@ -470,7 +477,8 @@ module cln_term_decision #(
     res_walk,
     p4_mode_q == CLN_MODE_LOCAL,
     res_step,
-    res_k
+    res_k,
+    p4_two_q
   };
   wire [RES_W-1:0] res_head;
 
@@ -496,7 +504,8 @@ module cln_term_decision #(
   );
 
   assign {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend,
-          term_res_rows, term_res_tiled, term_res_walk, term_res_local, term_res_step, term_res_k} = res_head;
+          term_res_rows, term_res_tiled, term_res_walk, term_res_local, term_res_step, term_res_k,
+          term_res_two} = res_head;
   assign term_res_done = term_res_valid && tb_res_ready;
 
 endmodule
