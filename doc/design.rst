@@ -672,9 +672,10 @@ extend, which the band forms at the job take and registers, so the step token st
    * - ``band_tok_gap_extend[7:0]``
      - out
      - extend that scales the Z-drop skew, e1 or min(e1, e2)
-   * - ``band_info_two``
+   * - ``band_info_two``, ``band_info_edge2``
      - out
-     - model of the job in the record for the termination unit
+     - model of the job in the record for the termination unit, and the second piece opens more cheaply
+       (o2 + e2 below o1 + e1), which selects the fixed pointers of step −1 for the walk
    * - ``tb_row_two``
      - out
      - model of the job whose pointer row is on ``tb_row_ptr``, valid with ``tb_row_valid``
@@ -1187,7 +1188,7 @@ p1 registers of ``cln_term``, as they were inside one module.
      - clock and asynchronous reset
    * - ``band_info_valid``, ``band_info_seq``, ``band_info_tag``, ``band_info_mode``, ``band_info_cigar``,
        ``band_info_status``, ``band_info_qlen``, ``band_info_tlen``, ``band_info_zdrop``, ``band_info_min``,
-       ``band_info_two``
+       ``band_info_two``, ``band_info_edge2``
      - in
      - job record, pushed when the band starts a job
    * - ``p2_valid_q``, ``p2_empty_q``, ``p2_kill_q``, ``p2_first_q``, ``p2_last_q``, ``p2_err_q``
@@ -1223,11 +1224,11 @@ p1 registers of ``cln_term``, as they were inside one module.
      - result handshake, and the result taken
    * - ``term_res_tag``, ``term_res_status``, ``term_res_flags``, ``term_res_score``, ``term_res_qend``,
        ``term_res_tend``, ``term_res_rows``, ``term_res_tiled``, ``term_res_walk``, ``term_res_local``,
-       ``term_res_step``, ``term_res_k``, ``term_res_two``
+       ``term_res_step``, ``term_res_k``, ``term_res_two``, ``term_res_edge2``
      - out
      - result fields, as listed in the section on the traceback unit
 
-The job record carries the gap model to the result as ``term_res_two``. A CIGAR result is tiled when its
+The job record carries the gap model to the result as ``term_res_two`` and ``term_res_edge2``. A CIGAR result is tiled when its
 job's last step lies beyond the first tile of that model (N + M above 1,025, or 513 for a two-piece job).
 Z-drop takes its extend from the step token, so it needs no model of its own.
 

@@ -98,6 +98,7 @@ module cln_band_rows_formal #(
   logic [31:0] band_info_zdrop;
   logic [31:0] band_info_min;
   logic band_info_two;
+  logic band_info_edge2;
   logic band_tok_valid;
   logic band_tok_empty;
   logic band_tok_first;
@@ -211,6 +212,7 @@ module cln_band_rows_formal #(
       .band_info_zdrop(band_info_zdrop),
       .band_info_min(band_info_min),
       .band_info_two(band_info_two),
+      .band_info_edge2(band_info_edge2),
       .band_tok_valid(band_tok_valid),
       .band_tok_empty(band_tok_empty),
       .band_tok_first(band_tok_first),

@@ -81,6 +81,7 @@ module cln_band #(
     output wire [         31:0] band_info_zdrop,
     output wire [         31:0] band_info_min,
     output wire                 band_info_two,
+    output wire                 band_info_edge2,
     output wire                 band_tok_valid,
     output wire                 band_tok_empty,
     output wire                 band_tok_first,
@@ -162,6 +163,7 @@ module cln_band #(
   reg [7:0] nj_gap_open_q;
   reg [7:0] nj_gap_extend_q;
   reg nj_two_q;
+  reg nj_edge2_q;
   reg [7:0] nj_gap_open2_q;
   reg [7:0] nj_gap_extend2_q;
   reg [7:0] nj_drop_extend_q;
@@ -243,6 +245,10 @@ module cln_band #(
   wire hdr_two = hdr_flags[CLN_PROF_FLAG_TWO_PIECE];
   wire [7:0] hdr_gap_extend = lane_job_header[CLN_PROF_GE_LSB+:8];
   wire [7:0] hdr_gap_extend2 = lane_job_header[CLN_PROF_GE2_LSB+:8];
+  wire [8:0] hdr_gap_first = {1'b0, lane_job_header[CLN_PROF_GO_LSB+:8]} + {1'b0, hdr_gap_extend};
+  wire [8:0] hdr_gap_second = {1'b0, lane_job_header[CLN_PROF_GO2_LSB+:8]} + {1'b0, hdr_gap_extend2};
+  // the fixed pointers of step -1 take the second piece when its first symbol costs less
+  wire hdr_edge2 = hdr_two && (hdr_gap_second < hdr_gap_first);
   // z-drop of a two-piece job scales the skew by the smaller extend
   wire [7:0] hdr_drop_extend = (hdr_two && (hdr_gap_extend2 < hdr_gap_extend)) ? hdr_gap_extend2 : hdr_gap_extend;
   wire job_lane_ok = lane_job_status == CLN_ST_OK;
@@ -376,6 +382,7 @@ module cln_band #(
       nj_gap_open_q <= lane_job_header[CLN_PROF_GO_LSB+:8];
       nj_gap_extend_q <= hdr_gap_extend;
       nj_two_q <= hdr_two;
+      nj_edge2_q <= hdr_edge2;
       nj_gap_open2_q <= lane_job_header[CLN_PROF_GO2_LSB+:8];
       nj_gap_extend2_q <= hdr_gap_extend2;
       nj_drop_extend_q <= hdr_drop_extend;
@@ -433,6 +440,7 @@ module cln_band #(
   assign band_info_zdrop = nj_zdrop_q;
   assign band_info_min = nj_min_q;
   assign band_info_two = nj_two_q;
+  assign band_info_edge2 = nj_edge2_q;
   assign band_tok_empty = start_empty;
 
   cln_band_step #(

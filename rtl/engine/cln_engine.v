@@ -188,6 +188,7 @@ module cln_engine #(
   wire                    tb_row_two;
   wire                    term_res_tiled;
   wire                    term_res_two;
+  wire                    term_res_edge2;
   wire                    band_bwd_err;
   wire                    band_bwd_end;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -237,6 +238,7 @@ module cln_engine #(
   wire [            31:0] band_info_zdrop;
   wire [            31:0] band_info_min;
   wire                    band_info_two;
+  wire                    band_info_edge2;
   wire                    band_tok_valid;
   wire                    band_tok_empty;
   wire                    band_tok_first;
@@ -425,6 +427,7 @@ module cln_engine #(
       .band_info_zdrop     (band_info_zdrop),
       .band_info_min       (band_info_min),
       .band_info_two       (band_info_two),
+      .band_info_edge2     (band_info_edge2),
       .band_tok_valid      (band_tok_valid),
       .band_tok_empty      (band_tok_empty),
       .band_tok_first      (band_tok_first),
@@ -535,6 +538,7 @@ module cln_engine #(
       .band_info_zdrop    (band_info_zdrop),
       .band_info_min      (band_info_min),
       .band_info_two      (band_info_two),
+      .band_info_edge2    (band_info_edge2),
       .band_tok_valid     (band_tok_valid),
       .band_tok_empty     (band_tok_empty),
       .band_tok_first     (band_tok_first),
@@ -570,7 +574,8 @@ module cln_engine #(
       .term_res_local     (term_res_local),
       .term_res_step      (term_res_step),
       .term_res_k         (term_res_k),
-      .term_res_two       (term_res_two)
+      .term_res_two       (term_res_two),
+      .term_res_edge2     (term_res_edge2)
   );
 
   generate
@@ -635,6 +640,7 @@ module cln_engine #(
           .term_res_step  (term_res_step),
           .term_res_k     (term_res_k),
           .term_res_two   (term_res_two),
+          .term_res_edge2 (term_res_edge2),
           .tb_busy        (tb_busy),
           .eng_cig_valid  (eng_cig_valid),
           .wr_cig_ready   (wr_cig_ready),

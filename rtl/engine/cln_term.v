@@ -17,6 +17,7 @@ module cln_term #(
     input  wire [            31:0] band_info_zdrop,
     input  wire [            31:0] band_info_min,
     input  wire                    band_info_two,
+    input  wire                    band_info_edge2,
     input  wire                    band_tok_valid,
     input  wire                    band_tok_empty,
     input  wire                    band_tok_first,
@@ -52,7 +53,8 @@ module cln_term #(
     output wire                    term_res_local,
     output wire [            16:0] term_res_step,
     output wire [             5:0] term_res_k,
-    output wire                    term_res_two
+    output wire                    term_res_two,
+    output wire                    term_res_edge2
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -272,6 +274,7 @@ module cln_term #(
       .band_info_zdrop (band_info_zdrop),
       .band_info_min   (band_info_min),
       .band_info_two   (band_info_two),
+      .band_info_edge2 (band_info_edge2),
       .p2_valid_q      (p2_valid_q),
       .p2_empty_q      (p2_empty_q),
       .p2_kill_q       (p2_kill_q),
@@ -309,7 +312,8 @@ module cln_term #(
       .term_res_local  (term_res_local),
       .term_res_step   (term_res_step),
       .term_res_k      (term_res_k),
-      .term_res_two    (term_res_two)
+      .term_res_two    (term_res_two),
+      .term_res_edge2  (term_res_edge2)
   );
 
 endmodule

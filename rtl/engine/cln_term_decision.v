@@ -18,6 +18,7 @@ module cln_term_decision #(
     input  wire [31:0] band_info_zdrop,
     input  wire [31:0] band_info_min,
     input  wire        band_info_two,
+    input  wire        band_info_edge2,
     input  wire        p2_valid_q,
     input  wire        p2_empty_q,
     input  wire        p2_kill_q,
@@ -55,7 +56,8 @@ module cln_term_decision #(
     output wire        term_res_local,
     output wire [16:0] term_res_step,
     output wire [ 5:0] term_res_k,
-    output wire        term_res_two
+    output wire        term_res_two,
+    output wire        term_res_edge2
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,8 +71,8 @@ module cln_term_decision #(
   localparam GAP_W = SCORE_W + 3;
   localparam [16:0] TILED_SPAN = CLN_TILE_STEPS + 1;
   localparam [16:0] TILED_SPAN_TWO = CLN_TILE_STEPS_TWO + 1;
-  localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32 + 1;
-  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6 + 1;
+  localparam INFO_W = 2 + 5 + 2 + 1 + 8 + 16 + 16 + 32 + 32 + 2;
+  localparam RES_W = 5 + 8 + 8 + 32 + 16 + 16 + 1 + 1 + 1 + 1 + 17 + 6 + 2;
 
   // job records, taken by the first token of each job
   wire [INFO_W-1:0] info_push = {
@@ -83,7 +85,8 @@ module cln_term_decision #(
     band_info_tlen,
     band_info_zdrop,
     band_info_min,
-    band_info_two
+    band_info_two,
+    band_info_edge2
   };
   wire [INFO_W-1:0] info_head;
   wire info_pop = p2_empty_q || (p2_valid_q && p2_first_q);
@@ -119,7 +122,7 @@ module cln_term_decision #(
     end
   end
 
-  wire [15:0] job_qlen = job_info[81+:16];
+  wire [15:0] job_qlen = job_info[82+:16];
 
   // running best cells, updated by every token of the job
   reg best_v_q;
@@ -270,7 +273,9 @@ module cln_term_decision #(
   wire [31:0] p3_zdrop;
   wire [31:0] p3_min;
   wire        p3_two;
-  assign {p3_seq, p3_tag, p3_mode, p3_cigar, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min, p3_two} = p3_info_q;
+  wire        p3_edge2;
+  assign {p3_seq, p3_tag, p3_mode, p3_cigar, p3_status, p3_qlen, p3_tlen, p3_zdrop, p3_min, p3_two,
+          p3_edge2} = p3_info_q;
 
   wire p3_global = p3_mode == CLN_MODE_GLOBAL;
 
@@ -335,6 +340,7 @@ module cln_term_decision #(
   reg [       15:0] p4_tlen_q;
   reg [       31:0] p4_min_q;
   reg               p4_two_q;
+  reg               p4_edge2_q;
   reg               p4_err_q;
   reg               p4_reject_q;
   reg               p4_zdrop_q;
@@ -373,6 +379,7 @@ module cln_term_decision #(
     p4_tlen_q <= p3_tlen;
     p4_min_q <= p3_min;
     p4_two_q <= p3_two;
+    p4_edge2_q <= p3_edge2;
     p4_err_q <= job_err;
     p4_reject_q <= reject;
     p4_zdrop_q <= zdrop;
@@ -478,7 +485,8 @@ module cln_term_decision #(
     p4_mode_q == CLN_MODE_LOCAL,
     res_step,
     res_k,
-    p4_two_q
+    p4_two_q,
+    p4_edge2_q
   };
   wire [RES_W-1:0] res_head;
 
@@ -505,7 +513,7 @@ module cln_term_decision #(
 
   assign {term_res_tag, term_res_status, term_res_flags, term_res_score, term_res_qend, term_res_tend,
           term_res_rows, term_res_tiled, term_res_walk, term_res_local, term_res_step, term_res_k,
-          term_res_two} = res_head;
+          term_res_two, term_res_edge2} = res_head;
   assign term_res_done = term_res_valid && tb_res_ready;
 
 endmodule
