@@ -165,3 +165,26 @@ pass yet, and the known-issues list in the README carries every such row.
      - medium
      - Cell updates are counted in the forward or single pass only.
      - ``test_tiled_cigar`` (cell counters against the model)
+   * - G1
+     - A global two-piece CIGAR job of 65,535 by 65,535 has 256 tiles of 512 steps. Saving every eighth
+       tile fills all 32 checkpoint entries in the forward pass, and the refill of the top group overwrites
+       a group checkpoint that a later restore still needs.
+     - high
+     - Beyond 32 tiles a group spans 8,192 steps in both models, sixteen two-piece tiles, so the forward
+       pass keeps at most 16 group checkpoints and a refill at most 15 more. The band checker asserts that
+       no entry is overwritten while a later restore still needs it.
+     - ``test_two_piece_many_tiles``, ``test_two_piece_full_length``
+   * - G2
+     - The throughput workload with a two-piece profile ends at step 648, past the 512-step tile, so every
+       job runs a forward and a backward pass, about 29% of peak with both tiles recomputed.
+     - high
+     - The pointer banks keep their size and the 512-step tile stands. The target stays measured on the
+       single-piece workload, and the two-piece figure is reported beside it.
+     - ``test_throughput_two_piece``
+   * - G3
+     - With each gap state following its own piece along the edge, a 20 by 400 global two-piece job holds
+       D1 and D2 280 apart at column 299, past the 9-bit form.
+     - medium
+     - The edge gap states come out of the recurrence, so every gap state stays within O_p of its H, and
+       the range check is derived for the values the recurrence holds.
+     - ``test_two_piece_edge_slides``, ``test_two_piece_range_limit``, the model's range self-tests
