@@ -653,6 +653,45 @@ started. Every register stage is where it was when the band was one module.
      - backward pass state, checkpoint save and load entries, restore, rewind and start band fill, restore
        and fill enable copies, replay of the band maxima saved with a checkpoint
 
+The band reads the gap model from the flags of the header it takes with the job. A two-piece job
+(``CLN_PROF_FLAG_TWO_PIECE`` set) brings its second gap open and extend, and the band hands the array both
+pieces with the job's other load constants. Each of them is a register of the next job, so the array latches
+them on ``arr_load`` as it does the first piece. Z-drop of a two-piece job scales the skew by the smaller
+extend, which the band forms at the job take and registers, so the step token still carries one extend.
+
+.. list-table:: Job model and load constants
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``arr_load_local``, ``arr_load_center[5:0]``
+     - out
+     - local mode and the center cell c of the next job
+   * - ``arr_load_gap_open[7:0]``, ``arr_load_gap_extend[7:0]``
+     - out
+     - first gap piece, o1 and e1
+   * - ``arr_load_gap_two``
+     - out
+     - the next job has two gap pieces
+   * - ``arr_load_gap_open2[7:0]``, ``arr_load_gap_extend2[7:0]``
+     - out
+     - second gap piece, o2 and e2, as the header holds them (0 for a single-piece job)
+   * - ``band_tok_gap_extend[7:0]``
+     - out
+     - extend that scales the Z-drop skew, e1 or min(e1, e2)
+   * - ``band_info_two``, ``band_info_edge2``
+     - out
+     - model of the job in the record for the termination unit, and the second piece opens more cheaply
+       (o2 + e2 below o1 + e1), which selects the fixed pointers of step −1 for the walk
+   * - ``tb_row_two``
+     - out
+     - model of the job whose pointer row is on ``tb_row_ptr``, valid with ``tb_row_valid``
+
+A two-piece job has tiles of 512 steps and a single-piece job tiles of 1,024, so the tiled and grouped
+decisions, the checkpoint entries and the first row of each recomputed tile all follow the job's model.
+
 ``cln_band_step`` takes the next job's fields on ``arr_load`` and a loaded checkpoint on ``arr_restore``.
 Its band maximum comes from the termination unit, except for the first two steps after a restore, which
 use the values saved with the checkpoint (``bwd_replay``).
@@ -671,7 +710,8 @@ use the values saved with the checkpoint (``bwd_replay``).
      - in
      - the next job starts
    * - ``nj_seq_q``, ``nj_tag_q``, ``nj_qlen_q``, ``nj_tlen_q``, ``nj_width_q``, ``nj_adaptive_q``,
-       ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_smax_q``, ``nj_bound_q``, ``nj_gap_extend_q``
+       ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_two_q``, ``nj_smax_q``, ``nj_bound_q``,
+       ``nj_drop_extend_q``
      - in
      - fields of the next job
    * - ``nj_err_q``, ``nj_rows_got_q[6:0]``, ``nj_syms_got_q[6:0]``
@@ -708,9 +748,9 @@ use the values saved with the checkpoint (``bwd_replay``).
        ``ckpt_move_cur``, ``ckpt_move_next``, ``ckpt_live``, ``ckpt_mat``
      - in
      - fields of the loaded checkpoint
-   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``
+   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_two_q``
      - out
-     - a job is in its forward pass, and it is tiled or grouped
+     - a job is in its forward pass, it is tiled or grouped, and it has two gap pieces
    * - ``cj_step_q[17:0]``, ``cj_qlen_q[15:0]``, ``cj_tlen_q[15:0]``
      - out
      - step, N and M of the running job
@@ -737,7 +777,7 @@ use the values saved with the checkpoint (``bwd_replay``).
        ``band_tok_bound``, ``band_tok_gap_extend``, ``band_tok_mat``
      - out
      - step token to the termination unit
-   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_two``
      - out
      - pointer row flags to the traceback unit
    * - ``ckpt_band[CKPT_W-1:0]``, ``ckpt_late_data[6:0]``
@@ -763,7 +803,8 @@ checkpoint entries of the forward pass saves, because a refill saves its tiles t
    * - ``stop_now``, ``cj_done``
      - in
      - the forward pass stops or ends
-   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_step_q[17:0]``, ``cj_qlen_q``, ``cj_tlen_q``
+   * - ``cj_active_q``, ``cj_tiled_q``, ``cj_grouped_q``, ``cj_two_q``, ``cj_step_q[17:0]``, ``cj_qlen_q``,
+       ``cj_tlen_q``
      - in
      - running job, from ``cln_band_step``
    * - ``row_need``, ``sym_need``
@@ -1155,7 +1196,8 @@ p1 registers of ``cln_term``, as they were inside one module.
      - in
      - clock and asynchronous reset
    * - ``band_info_valid``, ``band_info_seq``, ``band_info_tag``, ``band_info_mode``, ``band_info_cigar``,
-       ``band_info_status``, ``band_info_qlen``, ``band_info_tlen``, ``band_info_zdrop``, ``band_info_min``
+       ``band_info_status``, ``band_info_qlen``, ``band_info_tlen``, ``band_info_zdrop``, ``band_info_min``,
+       ``band_info_two``, ``band_info_edge2``
      - in
      - job record, pushed when the band starts a job
    * - ``p2_valid_q``, ``p2_empty_q``, ``p2_kill_q``, ``p2_first_q``, ``p2_last_q``, ``p2_err_q``
@@ -1191,9 +1233,13 @@ p1 registers of ``cln_term``, as they were inside one module.
      - result handshake, and the result taken
    * - ``term_res_tag``, ``term_res_status``, ``term_res_flags``, ``term_res_score``, ``term_res_qend``,
        ``term_res_tend``, ``term_res_rows``, ``term_res_tiled``, ``term_res_walk``, ``term_res_local``,
-       ``term_res_step``, ``term_res_k``
+       ``term_res_step``, ``term_res_k``, ``term_res_two``, ``term_res_edge2``
      - out
      - result fields, as listed in the section on the traceback unit
+
+The job record carries the gap model to the result as ``term_res_two`` and ``term_res_edge2``. A CIGAR result is tiled when its
+job's last step lies beyond the first tile of that model (N + M above 1,025, or 513 for a two-piece job).
+Z-drop takes its extend from the step token, so it needs no model of its own.
 
 The parameter ``NUM_CELLS`` of ``cln_term_decision`` sets no logic. The bound checker reads it to bound
 ``term_cells``.
@@ -1226,9 +1272,12 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
    * - ``tb_row_move``
      - in
      - the move into this step (step 0 counts as right)
-   * - ``tb_row_ptr[4*NUM_CELLS-1:0]``
+   * - ``tb_row_ptr[8*NUM_CELLS-1:0]``
      - in
-     - cell k in bits [4k + 3 : 4k], as defined in :doc:`algorithm`
+     - cell k in bits [8k + 7 : 8k] as defined in :doc:`algorithm`, a single-piece pointer in the low 4 bits
+   * - ``tb_row_two``
+     - in
+     - the row belongs to a two-piece job, valid with ``tb_row_valid``
    * - ``tb_start_ok``
      - out
      - a CIGAR job may start, because the end of the store that it will take is free
@@ -1256,6 +1305,12 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
    * - ``term_res_local``
      - in
      - the job is local, which sets the pointers of step −1 and reports the start cell
+   * - ``term_res_two``
+     - in
+     - the job uses two-piece gaps
+   * - ``term_res_edge2``
+     - in
+     - O2 < O1 for a two-piece job, so the fixed pointers of step −1 take the second piece
    * - ``tb_busy``
      - out
      - a walk is in progress or a result is held, and counts toward ``eng_busy``
@@ -1278,13 +1333,17 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
      - in
      - a recompute used a symbol with a read-error mark, and the backward pass has ended
 
-The store holds 1,024 rows. Successive CIGAR jobs take its two ends in turn: step t of a job at the low end
-is row t, and at the high end row 1,023 − t. Row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256] at
-64 cells, and word w lies in bank w mod 2 at address ⌊w / 2⌋, so one read of each bank at address a
-returns rows 4a to 4a + 3. Every row writes its word whole, the first row of a word with zeros in the
-other half and the second together with the first, so the last word of a job with an odd number of rows
-carries one row and zeros, and an end is reserved in whole words.
-The move of step t is kept in a 1,024-entry flop array at the row's index.
+The store holds 512 words of 512 bits. Successive CIGAR jobs take its two ends in turn, and both ends are
+counted in words, so jobs of the two models can follow each other in any order. A single-piece job keeps the
+low 4 bits of each cell, 256 bits a row at 64 cells. Step t of such a job at the low end is row t, and at the
+high end row 1,023 − t, and row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256]. A two-piece row is
+a whole word, so step t of a two-piece job is word t at the low end and word 511 − t at the high end. Word w
+lies in bank w mod 2 at address ⌊w / 2⌋, so one read of each bank at address a returns single-piece rows 4a
+to 4a + 3 or two-piece rows 2a and 2a + 1. Every row writes its word whole, the first single-piece row of a
+word with zeros in the other half and the second together with the first, so the last word of a job with
+an odd number of rows carries one row and zeros, and an end is reserved in whole words. The move of step t
+is kept in a 1,024-entry flop array at the row's index, and a two-piece row sets the entries of both halves
+of its word.
 
 A CIGAR job may start at an end only after the walk of the job that last used that end has finished
 (``tb_start_ok``). The array never writes a word that the walker has still to read (``tb_row_stall``).
@@ -1297,25 +1356,42 @@ CIGAR job while the step 0 row of the previous CIGAR job is still on its way, be
 ends on that row. Both outputs are registers.
 
 A word counts as still to be read until the cycle after its read is issued. The stall is computed for the
-row two steps beyond the last row received, which covers the row in flight and the step of the next cycle,
-and for the first four rows of a job that may start at the other end before its first row arrives.
+word of the row two steps beyond the last row received, which covers the row in flight and the step of the
+next cycle, and for the first two words of a job that may start at the other end before its first row
+arrives. The model of a job is known only from its first row, so those two words stand for four
+single-piece rows or two two-piece rows. A job starts only on ``tb_start_ok``, which rises no earlier than
+the first cycle in which the walk at the other end reads, so the registered stall holds before the job's
+first step advances.
 
-The walker keeps four groups of four rows in registers: the group holding its step, the group below, and
-two more fetched ahead. A read of both banks is issued while fewer than four groups are held or in flight,
-and its address counts down from the group of the result cell, so the read never depends on the moves of
-the same cycle. The second move of a cycle is taken from the six cells that the first move can reach. It
-waits a cycle when it would close a second run, so at most one word enters the 4-word output queue per
-cycle. The result of a walk is offered once every
-word has been accepted, and the next result is taken only after that, so the words and result of one job
-never overlap those of the next. A walk of 511 diagonal moves takes 263 cycles from result taken to result
+The walker keeps four groups in registers, each the four single-piece or two two-piece rows of one read:
+the group holding its step, the group below, and two more fetched ahead. A read of both banks is issued
+while fewer than four groups are held or in flight, and its address counts down from the group of the
+result cell, so the read never depends on the moves of the same cycle. The second move of a cycle is taken
+from the six cells that the first move can reach. It waits a cycle when it would close a second run, so at
+most one word enters the 4-word output queue per cycle. The result of a walk is offered once every word has
+been accepted, and the next result is taken only after that, so the words and result of one job never
+overlap those of the next. A walk of 511 diagonal moves takes 263 cycles from result taken to result
 offered.
 
-The walker reads four rows per cycle and retires up to two moves per cycle, a diagonal move spanning two
-rows and a gap move one. It keeps the cell as its row, its band index and its absolute (i, j), and follows
-the band index back through the move bits: a diagonal move from band index k in step t lands on index
-k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on k − 1 + d(t) and a deletion on k + d(t) in step
-t − 1, where d(t) is 1 when the move into step t was down. Cells of steps −1 and −2 have the fixed
-pointers of :doc:`algorithm`.
+A single-piece walk reads four rows per cycle and retires up to two moves per cycle, a diagonal move
+spanning two rows and a gap move one. A two-piece walk reads two rows per cycle. Its second move is taken
+only when it ends no lower than the group below, so it retires two gap moves per cycle, a diagonal and a
+gap move when the walk starts from the upper row of a group, and one diagonal move otherwise. A walk of 255
+two-piece diagonal moves, and one of 509 insertions or deletions, each take 262 cycles from result taken to
+result offered.
+
+The walker has the states H, I1, I2, D1 and D2. A single-piece pointer is read as a two-piece pointer on the
+first piece, so a single-piece walk uses H, I1 and D1 only and keeps its CIGAR and timing. Runs merge on the
+CIGAR operation, so adjacent gaps of the two pieces make one run. The walker keeps the cell as its row, its
+band index and its absolute (i, j), and follows the band index back through the move bits: a diagonal move
+from band index k in step t lands on index k − 1 + d(t) + d(t − 1) in step t − 2, an insertion on
+k − 1 + d(t) and a deletion on k + d(t) in step t − 1, where d(t) is 1 when the move into step t was down.
+Cells of steps −1 and −2 have the fixed pointers of :doc:`algorithm`. For a two-piece job the walker takes
+their piece from ``term_res_edge2``, the second piece when it is set.
+
+A tile fills the store in both models. The walker and the store take the result tile from
+``term_res_step`` bits [16:10] for a single-piece job and bits [16:9] for a two-piece job, and the walk moves
+to the tile below when its step falls below 0.
 
 ``cln_tb`` only connects the store writer ``cln_tb_store`` and the walker ``cln_tb_walk``. The store writer
 takes the pointer rows and holds the two banks, the move flops, the ends of the store and the count of
@@ -1333,7 +1409,7 @@ the bank RAMs.
    * - signal
      - dir
      - meaning
-   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_ptr``
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_ptr``, ``tb_row_two``
      - in
      - pointer rows, as on ``cln_tb``
    * - ``tb_start_ok``, ``tb_row_stall``, ``tb_tile_ok``
@@ -1344,11 +1420,11 @@ the bank RAMs.
      - read both banks at this group address
    * - ``fetch_rows_raw[16*NUM_CELLS-1:0]``
      - out
-     - the four rows of the group read in the cycle before, bank 1 above bank 0
+     - the group read in the cycle before, bank 1 above bank 0
    * - ``fetch_pend_addr_q[7:0]``, ``fetch_moves_raw[3:0]``
      - in, out
-     - group address of that read, and the move bits of its four rows
-   * - ``term_res_rows``, ``term_res_walk``, ``term_res_step[16:0]``
+     - group address of that read, and its four move bits
+   * - ``term_res_rows``, ``term_res_walk``, ``term_res_two``, ``term_res_step[16:0]``
      - in
      - result fields that claim or free an end, and the result tile
    * - ``res_take``, ``res_walk``
@@ -1366,7 +1442,7 @@ the bank RAMs.
    * - ``walk_tiled_q``, ``bwd_open_q``, ``band_bwd_end``
      - in
      - the walk belongs to a tiled job, its backward pass is open, and the pass has ended
-   * - ``wr_tile_q[6:0]``, ``wr_done_q``
+   * - ``wr_tile_q[7:0]``, ``wr_done_q``
      - out
      - tile that the recompute writes, and its last row has arrived
 
@@ -1413,8 +1489,9 @@ the bank RAMs.
 Tiled jobs
 ~~~~~~~~~~
 
-A CIGAR job whose last step is above 1,023 is tiled. Its forward pass runs like a score-only job and
-sends no pointer rows. At the advance into the first step of every tile (steps 0, 1,024, 2,048 and so on)
+A tile is 1,024 steps of a single-piece job or 512 steps of a two-piece job, and a CIGAR job whose last step
+lies beyond tile 0 is tiled. Its forward pass runs like a score-only job and sends no pointer rows. At the
+advance into the first step of every tile (steps 0, 1,024, 2,048 and so on, or 0, 512, 1,024 for two pieces)
 the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
 array. The last field follows one cycle later, and the register is then written to the checkpoint store in
 8 beats, each an eighth of the checkpoint rounded up (638 bits at 64 cells and 170 at 16). The store is one
@@ -1452,11 +1529,16 @@ array. The last field follows one cycle later, and the register is then written 
      - 14
      - the steering-lag pipeline, the second captured one cycle late
 
-A job of more than 32 tiles (N + M above 32,769) saves only every eighth tile, tile 8g in entry g. Before
-the backward pass recomputes the highest tile k of group g that it needs, and k is not 8g itself, it
-refills the group. It restores entry g and runs from step 1,024 · 8g to step 1,024k without rows, saving
-tiles 8g + 1 to k in entries 16 + (k mod 8) as the forward pass does. The tiles of the group are then
-recomputed from those entries as in a shorter job.
+A job of more than 32 tiles (N + M above 32,769, or 16,385 for two pieces) is grouped. A group spans 8,192
+steps in both models, so it holds G = 8 single-piece or 16 two-piece tiles, and a job has at most 16 groups.
+The forward pass saves only the first tile of each group, tile Gg in entry g. Before the backward pass
+recomputes the highest tile k of group g that it needs, and k is not Gg itself, it refills the group. It
+restores entry g and runs from step 8,192g to the first step of tile k without rows, saving tiles Gg + 1 to
+k in entries 16 + (k mod G) as the forward pass does. The tiles of the group are then recomputed from those
+entries as in a shorter job. Group checkpoints take entries 0 to 15 and refills entries 17 to 23, or 17 to
+31 for two pieces, so a refill writes only over the tiles of the group above, which have all been restored.
+The band checker asserts that no save writes over an entry whose tile may still be restored
+(``ckpt_entry_kept``) and that every load finds the step it restores (``ckpt_load_step``).
 
 When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
 taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the
@@ -1469,7 +1551,7 @@ matrix. The shadow start band is not touched, because the band does not preload 
 job is in either pass. The tile is recomputed with steering and without any stop condition, sends no step
 tokens to the termination unit and so counts no cell updates. For the first two steps the band maximum
 comes from the checkpoint, and after that from the maximum tree, which runs on the recomputed steps. The
-tile holding the result ends at the result step and every other tile at its step 1,023.
+tile holding the result ends at the result step and every other tile at its last step.
 
 The staging register keeps the entry that it last wrote or read. A load of that entry is answered in the
 next cycle, and a load of any other entry reads its 8 beats and is answered after 10 cycles. While the band

@@ -9,11 +9,12 @@ import numpy as np
 from driver import (GLOBAL, GO, LOCAL, SEMI, Host, dna_profile, model_align, model_checks, model_profile, model_seq,
                     mutate, qreg, random_dna)
 from env import DEFS, testcase
-from test_coverage_gaps import run_queues
+from test_backpressure import run_queues
 from test_features import EngineWatch, extension_pair, fit, protein_table, run_jobs, run_twins, setup
 from test_park_tiles import EngineLog, TileWatch, check_phase, lite_write, short_job, start_on, until
-from test_review import MODES, ReviewHost, failing_image, traffic_image
-from test_stress import ABORT_BOUND, Traffic, check_pins, everyone, related, reset_queue, wait_for
+from test_profile_commit import MODES, CommitHost
+from test_stress import (ABORT_BOUND, Traffic, check_pins, everyone, failing_image, related, reset_queue,
+                         traffic_image, wait_for)
 
 LATENCY = {"read_latency": 200, "write_latency": 200, "backpressure": 0.1}
 TILE = DEFS.TILE_STEPS_TWO
@@ -241,7 +242,7 @@ def tiled_pair(rng, last, rate=0.04, gaps=3, longest=20):
 
 
 async def start(env, profiles, queues=(0,), **options):
-    host = ReviewHost(env)
+    host = CommitHost(env)
     for slot, profile in profiles.items():
         await host.commit(slot, profile)
     for index in queues:
@@ -416,7 +417,7 @@ async def test_two_piece_reconfiguration(env):
     commits_wanted = 48
     traffic_slots = list(range(DEFS.NUM_SLOTS - 1))
     long_slot = DEFS.NUM_SLOTS - 1
-    host = ReviewHost(env)
+    host = CommitHost(env)
     for slot in traffic_slots:
         await host.commit(slot, two_piece_image(rng) if slot % 2 else traffic_image(rng))
     await host.commit(long_slot, two_piece(dna_profile(), 24, 1))
