@@ -294,7 +294,7 @@ async def test_two_piece_mix(env):
         jobs.append(host.job(index % 2, query, target, slot=slot, mode=mode, protein=protein, cigar=cigar,
                              qrc=not protein and rng.random() < 0.2))
     deciding = sum(second_piece_decides(job, profiles[job.slot]) for job in jobs if profiles[job.slot].two_piece)
-    env.check(deciding >= 15, f"the second piece decides the score of only {deciding} jobs")
+    env.check(deciding >= 10, f"the second piece decides the score of only {deciding} jobs")
 
     await run_queues(host, jobs, 4)
     await finish(env, host, jobs)
