@@ -1,7 +1,7 @@
 module cln_array #(
     parameter NUM_CELLS = 64,
     parameter ROW_W     = 256,
-    parameter CKPT_W    = 76 * 64,
+    parameter CKPT_W    = 96 * 64,
     parameter COPIES    = (NUM_CELLS + 7) / 8
 ) (
     input  wire                    clk,
@@ -26,6 +26,9 @@ module cln_array #(
     input  wire                    arr_load_local,
     input  wire [             7:0] arr_load_gap_open,
     input  wire [             7:0] arr_load_gap_extend,
+    input  wire                    arr_load_gap_two,
+    input  wire [             7:0] arr_load_gap_open2,
+    input  wire [             7:0] arr_load_gap_extend2,
     input  wire [             5:0] arr_load_center,
     input  wire [   NUM_CELLS-1:0] arr_live,
     input  wire [       ROW_W-1:0] arr_row_data,
@@ -38,7 +41,7 @@ module cln_array #(
     output wire [ 9*NUM_CELLS-1:0] arr_h,
     output wire [   NUM_CELLS-1:0] arr_hv,
     output wire [20*NUM_CELLS-1:0] arr_rel,
-    output wire [ 4*NUM_CELLS-1:0] arr_ptr
+    output wire [ 8*NUM_CELLS-1:0] arr_ptr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -48,15 +51,29 @@ module cln_array #(
   localparam REL_W = CLN_CELL_REL_W;
   localparam PE_CKPT_W = CLN_PE_CKPT_W;
   localparam COPY_CELLS = (NUM_CELLS + COPIES - 1) / COPIES;
+  localparam PTR_W = CLN_PTR2_W;
 
   reg        arr_res_tok_q;
 
-  // gap terms of the job being loaded
+  // gap terms of the job being loaded. Every sum of job constants that the cells compare against is formed
+  // here and registered with the load, so the cell loop only adds one constant to two registered operands.
   wire [8:0] load_gap_o = {1'b0, arr_load_gap_open};
   wire [8:0] load_gap_e = {1'b0, arr_load_gap_extend};
   wire [8:0] load_gap_oe = load_gap_o + load_gap_e;
+  wire [8:0] load_gap_o2 = {1'b0, arr_load_gap_open2};
+  wire [8:0] load_gap_e2 = {1'b0, arr_load_gap_extend2};
+  wire [8:0] load_gap_oe2 = load_gap_o2 + load_gap_e2;
+  // each O is at most 510, so the 9-bit compare is exact
+  wire       load_gap_le = load_gap_oe <= load_gap_oe2;
+  wire [8:0] load_gap_k_oo = load_gap_o2 + load_gap_e2 - load_gap_o - load_gap_e;
+  wire [8:0] load_gap_k_oe = load_gap_e2 - load_gap_o - load_gap_e;
+  wire [8:0] load_gap_k_eo = load_gap_o2 + load_gap_e2 - load_gap_e;
+  wire [8:0] load_gap_k_ee = load_gap_e2 - load_gap_e;
   wire [8:0] load_start_gap = 9'd0 - load_gap_oe;
-  wire [8:0] load_start_h = arr_load_local ? 9'd0 : load_start_gap;
+  wire [8:0] load_start_gap2 = 9'd0 - load_gap_oe2;
+  // step -1 holds H = -min(O1, O2) on its two edge cells, -O1 in a single-piece job
+  wire [8:0] load_start_edge = (arr_load_gap_two && !load_gap_le) ? load_start_gap2 : load_start_gap;
+  wire [8:0] load_start_h = arr_load_local ? 9'd0 : load_start_edge;
 
   // residue token
   always @(posedge clk or negedge rst_n) begin
@@ -75,6 +92,16 @@ module cln_array #(
   wire [9*COPIES-1:0] copy_gap_oe;
   wire [9*COPIES-1:0] copy_start_gap;
   wire [9*COPIES-1:0] copy_start_h;
+  wire [  COPIES-1:0] copy_two;
+  wire [9*COPIES-1:0] copy_gap_o2;
+  wire [9*COPIES-1:0] copy_gap_e2;
+  wire [9*COPIES-1:0] copy_gap_oe2;
+  wire [  COPIES-1:0] copy_gap_le;
+  wire [9*COPIES-1:0] copy_gap_k_oo;
+  wire [9*COPIES-1:0] copy_gap_k_oe;
+  wire [9*COPIES-1:0] copy_gap_k_eo;
+  wire [9*COPIES-1:0] copy_gap_k_ee;
+  wire [9*COPIES-1:0] copy_start_gap2;
 
   genvar copy;
   generate
@@ -86,6 +113,16 @@ module cln_array #(
       reg [8:0] gap_oe_q;
       reg [8:0] start_gap_q;
       reg [8:0] start_h_q;
+      reg       two_q;
+      reg [8:0] gap_o2_q;
+      reg [8:0] gap_e2_q;
+      reg [8:0] gap_oe2_q;
+      reg       gap_le_q;
+      reg [8:0] gap_k_oo_q;
+      reg [8:0] gap_k_oe_q;
+      reg [8:0] gap_k_eo_q;
+      reg [8:0] gap_k_ee_q;
+      reg [8:0] start_gap2_q;
 
       // keep stops synthesis from merging the equal copies back into one register
       (* keep *)
@@ -110,6 +147,16 @@ module cln_array #(
           gap_oe_q <= load_gap_oe;
           start_gap_q <= load_start_gap;
           start_h_q <= load_start_h;
+          two_q <= arr_load_gap_two;
+          gap_o2_q <= load_gap_o2;
+          gap_e2_q <= load_gap_e2;
+          gap_oe2_q <= load_gap_oe2;
+          gap_le_q <= load_gap_le;
+          gap_k_oo_q <= load_gap_k_oo;
+          gap_k_oe_q <= load_gap_k_oe;
+          gap_k_eo_q <= load_gap_k_eo;
+          gap_k_ee_q <= load_gap_k_ee;
+          start_gap2_q <= load_start_gap2;
         end
       end
 
@@ -120,6 +167,16 @@ module cln_array #(
       assign copy_gap_oe[9*copy+:9] = gap_oe_q;
       assign copy_start_gap[9*copy+:9] = start_gap_q;
       assign copy_start_h[9*copy+:9] = start_h_q;
+      assign copy_two[copy] = two_q;
+      assign copy_gap_o2[9*copy+:9] = gap_o2_q;
+      assign copy_gap_e2[9*copy+:9] = gap_e2_q;
+      assign copy_gap_oe2[9*copy+:9] = gap_oe2_q;
+      assign copy_gap_le[copy] = gap_le_q;
+      assign copy_gap_k_oo[9*copy+:9] = gap_k_oo_q;
+      assign copy_gap_k_oe[9*copy+:9] = gap_k_oe_q;
+      assign copy_gap_k_eo[9*copy+:9] = gap_k_eo_q;
+      assign copy_gap_k_ee[9*copy+:9] = gap_k_ee_q;
+      assign copy_start_gap2[9*copy+:9] = start_gap2_q;
     end
   endgenerate
 
@@ -133,6 +190,10 @@ module cln_array #(
   wire [   NUM_CELLS-1:0] view_iv;
   wire [ 9*NUM_CELLS-1:0] view_d;
   wire [   NUM_CELLS-1:0] view_dv;
+  wire [ 9*NUM_CELLS-1:0] view_i2;
+  wire [   NUM_CELLS-1:0] view_i2v;
+  wire [ 9*NUM_CELLS-1:0] view_d2;
+  wire [   NUM_CELLS-1:0] view_d2v;
   wire [   NUM_CELLS-1:0] view_small;
   wire [ROW_W*NUM_CELLS-1:0] row_q;
   wire [ 5*NUM_CELLS-1:0] sym_q;
@@ -148,12 +209,16 @@ module cln_array #(
       wire prev_view_hv;
       wire [8:0] prev_view_i;
       wire prev_view_iv;
+      wire [8:0] prev_view_i2;
+      wire prev_view_i2v;
       wire [4:0] prev_sym;
       wire [REL_W-1:0] prev_rel;
       wire [8:0] next_view_h;
       wire next_view_hv;
       wire [8:0] next_view_d;
       wire next_view_dv;
+      wire [8:0] next_view_d2;
+      wire next_view_d2v;
       wire prev_view_small;
       wire next_view_small;
       wire [ROW_W-1:0] next_row;
@@ -165,6 +230,8 @@ module cln_array #(
         assign prev_view_hv    = 1'b0;
         assign prev_view_i     = 9'd0;
         assign prev_view_iv    = 1'b0;
+        assign prev_view_i2    = 9'd0;
+        assign prev_view_i2v   = 1'b0;
         assign prev_view_small = 1'b1;
         assign prev_sym        = arr_sym_data;
         assign prev_rel        = {REL_W{1'b0}};
@@ -173,6 +240,8 @@ module cln_array #(
         assign prev_view_hv    = view_hv[idx-1];
         assign prev_view_i     = view_i[9*(idx-1)+:9];
         assign prev_view_iv    = view_iv[idx-1];
+        assign prev_view_i2    = view_i2[9*(idx-1)+:9];
+        assign prev_view_i2v   = view_i2v[idx-1];
         assign prev_view_small = view_small[idx-1];
         assign prev_sym        = sym_q[5*(idx-1)+:5];
         assign prev_rel        = cell_rel[REL_W*(idx-1)+:REL_W];
@@ -184,6 +253,8 @@ module cln_array #(
         assign next_view_hv    = 1'b0;
         assign next_view_d     = 9'd0;
         assign next_view_dv    = 1'b0;
+        assign next_view_d2    = 9'd0;
+        assign next_view_d2v   = 1'b0;
         assign next_view_small = 1'b1;
         assign next_row        = arr_row_data;
         assign next_rel        = {REL_W{1'b0}};
@@ -192,6 +263,8 @@ module cln_array #(
         assign next_view_hv    = view_hv[idx+1];
         assign next_view_d     = view_d[9*(idx+1)+:9];
         assign next_view_dv    = view_dv[idx+1];
+        assign next_view_d2    = view_d2[9*(idx+1)+:9];
+        assign next_view_d2v   = view_d2v[idx+1];
         assign next_view_small = view_small[idx+1];
         assign next_row        = row_q[ROW_W*(idx+1)+:ROW_W];
         assign next_rel        = cell_rel[REL_W*(idx+1)+:REL_W];
@@ -227,20 +300,34 @@ module cln_array #(
           .pe_gap_o        (copy_gap_o[9*COPY_IDX+:9]),
           .pe_gap_e        (copy_gap_e[9*COPY_IDX+:9]),
           .pe_gap_oe       (copy_gap_oe[9*COPY_IDX+:9]),
+          .pe_two          (copy_two[COPY_IDX]),
+          .pe_gap_o2       (copy_gap_o2[9*COPY_IDX+:9]),
+          .pe_gap_e2       (copy_gap_e2[9*COPY_IDX+:9]),
+          .pe_gap_oe2      (copy_gap_oe2[9*COPY_IDX+:9]),
+          .pe_gap_le       (copy_gap_le[COPY_IDX]),
+          .pe_gap_k_oo     (copy_gap_k_oo[9*COPY_IDX+:9]),
+          .pe_gap_k_oe     (copy_gap_k_oe[9*COPY_IDX+:9]),
+          .pe_gap_k_eo     (copy_gap_k_eo[9*COPY_IDX+:9]),
+          .pe_gap_k_ee     (copy_gap_k_ee[9*COPY_IDX+:9]),
           .pe_live         (arr_live[idx]),
           .pe_load_origin  (CELL_IDX == arr_load_center),
           .pe_start_del    (start_del_q),
           .pe_start_ins    (start_ins_q),
           .pe_start_h      (copy_start_h[9*COPY_IDX+:9]),
           .pe_start_gap    (copy_start_gap[9*COPY_IDX+:9]),
+          .pe_start_gap2   (copy_start_gap2[9*COPY_IDX+:9]),
           .prev_view_h     (prev_view_h),
           .prev_view_hv    (prev_view_hv),
           .prev_view_i     (prev_view_i),
           .prev_view_iv    (prev_view_iv),
+          .prev_view_i2    (prev_view_i2),
+          .prev_view_i2v   (prev_view_i2v),
           .next_view_h     (next_view_h),
           .next_view_hv    (next_view_hv),
           .next_view_d     (next_view_d),
           .next_view_dv    (next_view_dv),
+          .next_view_d2    (next_view_d2),
+          .next_view_d2v   (next_view_d2v),
           .prev_view_small (prev_view_small),
           .next_view_small (next_view_small),
           .next_row        (next_row),
@@ -259,13 +346,17 @@ module cln_array #(
           .view_iv         (view_iv[idx]),
           .view_d          (view_d[9*idx+:9]),
           .view_dv         (view_dv[idx]),
+          .view_i2         (view_i2[9*idx+:9]),
+          .view_i2v        (view_i2v[idx]),
+          .view_d2         (view_d2[9*idx+:9]),
+          .view_d2v        (view_d2v[idx]),
           .view_small      (view_small[idx]),
           .pe_row_q        (row_q[ROW_W*idx+:ROW_W]),
           .pe_sym_q        (sym_q[5*idx+:5]),
           .pe_h_q          (arr_h[9*idx+:9]),
           .pe_hv_q         (arr_hv[idx]),
           .pe_rel_d        (cell_rel[REL_W*idx+:REL_W]),
-          .pe_ptr_q        (arr_ptr[4*idx+:4])
+          .pe_ptr_q        (arr_ptr[PTR_W*idx+:PTR_W])
       );
 
       // the band maximum orders cells of one step by their low residue bits

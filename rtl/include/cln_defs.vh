@@ -72,7 +72,7 @@ localparam CLN_PTR_ROW_IDX_W = 10;
 localparam CLN_STEP_W = 17;
 localparam CLN_CKPT_ENTRIES = 32;
 localparam CLN_CKPT_GROUP = 8;
-localparam CLN_PE_CKPT_W = 76;
+localparam CLN_PE_CKPT_W = 96;
 localparam CLN_CKPT_BEATS = 8;
 
 // two-piece gaps

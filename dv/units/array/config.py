@@ -22,3 +22,5 @@ PARAMETERS = {"NUM_CELLS": 64, "ROW_W": 256}
 DEFINES = {}
 BUILD_ARGS = ["-Irtl/include"]
 TEST_MODULE = "test_array"
+# the tests are dealt to this many simulator processes, capped by dv/run.py -j
+SHARDS = 2
