@@ -874,8 +874,8 @@ async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abo
     watch = watches[engine]
 
     # the refill victim's top tile opens a group, so its walk leads straight into the refill of the group below
-    tiles = {"backward": 6, "refill": 2 * GROUP_TILES + 1}[phase]
-    other = two_piece_tiled_job(host, rng, 0, 3, 0, DEFS.TILE_STEPS)
+    tiles, other_tiles = {"backward": (6, 4), "refill": (2 * GROUP_TILES + 1, 20)}[phase]
+    other = two_piece_tiled_job(host, rng, 0, other_tiles, 0, DEFS.TILE_STEPS)
     victim = two_piece_tiled_job(host, rng, 2, tiles, 1, TILE, isolate=True, room=(400, 20))
     env.check(victim.tiles == tiles, f"the victim spans {victim.tiles} tiles, {tiles} intended")
     victim.accept = (DEFS.ST_ABORTED,)
