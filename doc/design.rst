@@ -607,9 +607,6 @@ termination unit takes one per cycle.
    * - ``band_tok_err``
      - out
      - the band has used a symbol with a read-error mark
-   * - ``band_tok_far``
-     - out
-     - the step lies past the store of one tile
    * - ``band_tok_step[15:0]``, ``band_tok_i0[15:0]``
      - out
      - step number and the query index of the band's cell 0
