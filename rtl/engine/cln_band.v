@@ -250,14 +250,17 @@ module cln_band #(
   // the fixed pointers of step -1 take the second piece when its first symbol costs less
   wire hdr_edge2 = hdr_two && (hdr_gap_second < hdr_gap_first);
   // z-drop of a two-piece job scales the skew by the smaller extend
-  wire [7:0] hdr_drop_extend = (hdr_two && (hdr_gap_extend2 < hdr_gap_extend)) ? hdr_gap_extend2 : hdr_gap_extend;
+  wire hdr_extend2_less = hdr_two && (hdr_gap_extend2 < hdr_gap_extend);
+  wire [7:0] hdr_drop_extend = hdr_extend2_less ? hdr_gap_extend2 : hdr_gap_extend;
   wire job_lane_ok = lane_job_status == CLN_ST_OK;
   wire job_unbuilt = (lane_job_cigar && (CLN_HAS_TRACEBACK == 0)) ||
       (hdr_adaptive && (CLN_HAS_ADAPTIVE == 0));
 
   // a cigar job with steps past tile 0 runs a forward and a backward pass
-  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > (hdr_two ? TILED_SPAN_TWO : TILED_SPAN));
-  // past 32 tiles only the first tile of each group keeps a checkpoint, and the backward pass refills each group
+  wire [16:0] hdr_tiled_span = hdr_two ? TILED_SPAN_TWO : TILED_SPAN;
+  wire hdr_tiled = (CLN_HAS_TRACEBACK != 0) && lane_job_cigar && (hdr_sum > hdr_tiled_span);
+  // past 32 tiles only the first tile of each group keeps a checkpoint, and the backward pass refills
+  // each group
   wire hdr_grouped = hdr_sum > (hdr_two ? GROUPED_SPAN_TWO : GROUPED_SPAN);
 
   assign band_job_ready = !nj_valid_q;

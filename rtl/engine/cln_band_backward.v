@@ -73,6 +73,7 @@ module cln_band_backward #(
   localparam GROUP_TWO_W = $clog2(CLN_GROUP_STEPS / CLN_TILE_STEPS_TWO);
   localparam TILE_W = STEP_W - OFFSET_TWO_W;
   localparam PART_W = GROUP_TWO_W;
+  localparam GROUP_STEP_W = $clog2(CLN_GROUP_STEPS);
   localparam [STEP_W-1:0] TILE_LAST = CLN_TILE_STEPS - 1;
   localparam [STEP_W-1:0] TILE_LAST_TWO = CLN_TILE_STEPS_TWO - 1;
   localparam [TILE_W-1:0] GROUP_MASK = ~((1 << GROUP_W) - 1);
@@ -147,7 +148,8 @@ module cln_band_backward #(
   wire [STEP_W-1:0] bwd_tile_step = step_of(cj_two_q, bwd_tile_q);
   wire [STEP_W-1:0] bwd_tile_end = bwd_tile_step | (cj_two_q ? TILE_LAST_TWO : TILE_LAST);
   wire bwd_res_tile = bwd_tile_q == tile_of(cj_two_q, bwd_res_step_q[STEP_W-1:OFFSET_TWO_W]);
-  wire [STEP_W-1:0] bwd_end_step = bwd_refill_q ? bwd_tile_step : (bwd_res_tile ? bwd_res_step_q : bwd_tile_end);
+  wire [STEP_W-1:0] bwd_run_end = bwd_res_tile ? bwd_res_step_q : bwd_tile_end;
+  wire [STEP_W-1:0] bwd_end_step = bwd_refill_q ? bwd_tile_step : bwd_run_end;
   assign bwd_tile_last = arr_adv && bwd_run && (cj_step_q == bwd_end_step);
   wire tile_refill = cj_grouped_q && (part_of(cj_two_q, bwd_tile_q[PART_W-1:0]) == {PART_W{1'b0}});
 
@@ -224,8 +226,9 @@ module cln_band_backward #(
 
   // checkpoint saves of the forward pass and of a refill
   wire [TILE_W-1:0] step_tile = tile_of(cj_two_q, cj_step_q[STEP_W-1:OFFSET_TWO_W]);
-  wire tile_start = (cj_step_q[OFFSET_TWO_W-1:0] == {OFFSET_TWO_W{1'b0}}) && (cj_two_q || !cj_step_q[OFFSET_TWO_W]);
-  wire group_start = cj_step_q[$clog2(CLN_GROUP_STEPS)-1:0] == {$clog2(CLN_GROUP_STEPS) {1'b0}};
+  wire tile_start = (cj_step_q[OFFSET_TWO_W-1:0] == {OFFSET_TWO_W{1'b0}}) &&
+      (cj_two_q || !cj_step_q[OFFSET_TWO_W]);
+  wire group_start = cj_step_q[GROUP_STEP_W-1:0] == {GROUP_STEP_W{1'b0}};
   wire save_forward = cj_active_q && cj_tiled_q && tile_start && (!cj_grouped_q || group_start);
   wire save_refill = bwd_run && bwd_refill_q && tile_start && !group_start;
   assign ckpt_save = arr_adv && (save_forward || save_refill);
