@@ -1234,9 +1234,9 @@ p1 registers of ``cln_term``, as they were inside one module.
      - out
      - result fields, as listed in the section on the traceback unit
 
-The job record carries the gap model to the result as ``term_res_two`` and ``term_res_edge2``. A CIGAR result is tiled when its
-job's last step lies beyond the first tile of that model (N + M above 1,025, or 513 for a two-piece job).
-Z-drop takes its extend from the step token, so it needs no model of its own.
+The job record carries the gap model to the result as ``term_res_two`` and ``term_res_edge2``. A CIGAR
+result is tiled when its job's last step lies beyond the first tile of that model (N + M above 1,025, or 513
+for a two-piece job). Z-drop takes its extend from the step token, so it needs no model of its own.
 
 The parameter ``NUM_CELLS`` of ``cln_term_decision`` sets no logic. The bound checker reads it to bound
 ``term_cells``.
