@@ -1491,19 +1491,22 @@ lies beyond tile 0 is tiled. Its forward pass runs like a score-only job and sen
 advance into the first step of every tile (steps 0, 1,024, 2,048 and so on, or 0, 512, 1,024 for two pieces)
 the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
 array. The last field follows one cycle later, and the register is then written to the checkpoint store in
-8 beats, each an eighth of the checkpoint rounded up (638 bits at 64 cells and 170 at 16). The store is one
+8 beats, each an eighth of the checkpoint rounded up (798 bits at 64 cells and 210 at 16). The store is one
 ``cln_ram_1p`` of 256 words per engine, 8 words for each of 32 checkpoints. A job of up to 32 tiles keeps tile k in entry k.
 
-.. list-table:: Checkpoint, 5,099 bits at 64 cells
+.. list-table:: Checkpoint, 6,379 bits at 64 cells
    :header-rows: 1
    :widths: 40 15 45
 
    * - field
      - bits
      - contents
-   * - per cell: H, I, D and their valid bits
+   * - per cell: H, I1, D1 and their valid bits
      - 30
      - the step before the tile
+   * - per cell: I2, D2 and their valid bits
+     - 20
+     - the second gap piece of the step before the tile, invalid for a single-piece job
    * - per cell: diagonal term, valid, small flag
      - 11
      - the H of two steps before, with the substitution score of the first step added
