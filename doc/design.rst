@@ -607,9 +607,6 @@ termination unit takes one per cycle.
    * - ``band_tok_err``
      - out
      - the band has used a symbol with a read-error mark
-   * - ``band_tok_far``
-     - out
-     - the step lies past the store of one tile
    * - ``band_tok_step[15:0]``, ``band_tok_i0[15:0]``
      - out
      - step number and the query index of the band's cell 0
@@ -1237,9 +1234,9 @@ p1 registers of ``cln_term``, as they were inside one module.
      - out
      - result fields, as listed in the section on the traceback unit
 
-The job record carries the gap model to the result as ``term_res_two`` and ``term_res_edge2``. A CIGAR result is tiled when its
-job's last step lies beyond the first tile of that model (N + M above 1,025, or 513 for a two-piece job).
-Z-drop takes its extend from the step token, so it needs no model of its own.
+The job record carries the gap model to the result as ``term_res_two`` and ``term_res_edge2``. A CIGAR
+result is tiled when its job's last step lies beyond the first tile of that model (N + M above 1,025, or 513
+for a two-piece job). Z-drop takes its extend from the step token, so it needs no model of its own.
 
 The parameter ``NUM_CELLS`` of ``cln_term_decision`` sets no logic. The bound checker reads it to bound
 ``term_cells``.
@@ -1504,9 +1501,12 @@ array. The last field follows one cycle later, and the register is then written 
    * - field
      - bits
      - contents
-   * - per cell: H, I1, I2, D1, D2 and their valid bits
-     - 50
-     - the step before the tile, with I2 and D2 invalid for a single-piece job
+   * - per cell: H, I1, D1 and their valid bits
+     - 30
+     - the step before the tile
+   * - per cell: I2, D2 and their valid bits
+     - 20
+     - the second gap piece of the step before the tile, invalid for a single-piece job
    * - per cell: diagonal term, valid, small flag
      - 11
      - the H of two steps before, with the substitution score of the first step added
