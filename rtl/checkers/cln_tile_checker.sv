@@ -10,7 +10,7 @@ module cln_tile_checker #(
     input logic [           15:0] band_info_tlen,
     input logic                   band_info_two,
     input logic                   band_tok_valid,
-    input logic [           15:0] band_tok_step,
+    input logic                   band_tok_first,
     input logic                   arr_move_cur,
     input logic [8*NUM_CELLS-1:0] arr_ptr,
     input logic                   tb_row_valid,
@@ -35,6 +35,7 @@ module cln_tile_checker #(
   logic forward_row_q;
   logic forward_move_q;
   int forward_step_q;
+  int forward_next_q;
 
   // tile and step of each recomputed row
   logic recompute_q;
@@ -46,6 +47,7 @@ module cln_tile_checker #(
     if (!rst_n) begin
       forward_tiled_q <= 1'b0;
       forward_row_q <= 1'b0;
+      forward_next_q <= 0;
       job_count_q <= 0;
       recompute_q <= 1'b0;
       recompute_started_q <= 1'b0;
@@ -57,9 +59,13 @@ module cln_tile_checker #(
         recompute_q <= 1'b0;
         job_count_q <= job_count_q + 1;
       end
+      // the token carries 16 bits of the step, and a job can run to step 131,068, so the steps are counted
       forward_row_q  <= band_tok_valid && forward_tiled_q;
-      forward_step_q <= int'(band_tok_step);
+      forward_step_q <= band_tok_first ? 0 : forward_next_q;
       forward_move_q <= arr_move_cur;
+      if (band_tok_valid) begin
+        forward_next_q <= band_tok_first ? 1 : forward_next_q + 1;
+      end
 
       if (tb_bwd_valid && tb_bwd_walk) begin
         recompute_q <= 1'b1;
