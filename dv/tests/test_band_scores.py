@@ -113,3 +113,22 @@ async def test_corner_lengths(env):
                  stats.get("held", 0), stats.get("missed", 0), stats.get("lcs", 0))
     single = [job for job in jobs if len(job.query) == 1 or len(job.target) == 1]
     env.check(stats.get("held", 0) >= len(single), "the band missed the optimal path of a one-symbol job")
+
+
+@testcase(cycles=120_000)
+async def test_long_gap_runs(env):
+    rng = env.rng
+    dna = dna_profile()
+    host = await start(env, {0: dna}, sq_log2=4, cq_log2=4)
+    jobs = []
+    for qlen, tlen in ((1, 5849), (5849, 1), (3, 9000), (9000, 3)):
+        query = random_dna(rng, qlen)
+        target = random_dna(rng, tlen)
+        jobs.append(host.job(0, query, target, mode=GLOBAL, cigar=True))
+    await host.run(jobs, batch=4)
+    await finish(env, host, jobs)
+
+    # every job holds a gap run of more than 4,095 symbols
+    stats = {}
+    for job in jobs:
+        check_invariants(env, job, dna, stats)
