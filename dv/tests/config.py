@@ -30,6 +30,4 @@ KNOWN_FAIL = [
     "test_two_piece_full_length",
     # the unpack context checker's flush_has_job fails at cycle 7,291 and stops the simulator
     "test_two_piece_corners",
-    # a CIGAR run longer than 4,095 is written with its length modulo 4,096, in both gap models
-    "test_two_piece_edge_slides",
 ]

@@ -87,7 +87,8 @@ module cln_tb_walk #(
   localparam SLOTS = 4;
   localparam T_W = ROW_IDX_W + 2;
   localparam POS_W = 17;
-  localparam LEN_W = 12;
+  // a run and the word count can both reach N + M - 1
+  localparam LEN_W = 17;
   localparam CIG_W = 1 + 5 + 32;
   localparam CIG_DEPTH = 4;
   localparam [T_W-1:0] T_ORIGIN = -2;
