@@ -28,6 +28,4 @@ KNOWN_FAIL = [
     # the tile checker's recompute_row_exact fails in the backward pass past step 65,535 and stops the simulator
     "test_two_piece_many_tiles",
     "test_two_piece_full_length",
-    # the unpack context checker's flush_has_job fails at cycle 7,291 and stops the simulator
-    "test_two_piece_corners",
 ]

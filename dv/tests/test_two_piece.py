@@ -790,6 +790,32 @@ async def test_two_piece_corners(env):
     env.log.info("band held the optimal path in %d jobs", stats.get("held", 0))
 
 
+@testcase(cycles=150_000, **LATENCY)
+async def test_two_piece_unwalked_tile_one(env):
+    # local jobs without a positive cell end in tile 1 of the two-piece model but in tile 0 of the single-piece
+    # one, so the band flushes them when it releases their result, each followed by a short job
+    rng = env.rng
+    profiles = {0: two_piece(dna_profile(), 24, 1), 1: two_piece(dna_profile(2, -4, 4, 2, band_width=24), 30, 0)}
+    host = await start(env, profiles, sq_log2=5, cq_log2=5)
+    jobs = []
+    for total in (513, 514, 600, 730, 1000, 1025, 1026):
+        qlen = rng.randint(1, 60)
+        for slot in profiles:
+            jobs.append(host.job(0, [rng.randrange(2) for _ in range(qlen)],
+                                 [rng.randrange(2, 4) for _ in range(total - qlen)], mode=LOCAL, slot=slot,
+                                 cigar=True))
+            query, target = gapped_pair(rng, rng.randint(20, 80))
+            jobs.append(host.job(0, query, target, mode=rng.choice(MODES), slot=slot, cigar=True))
+    await run_jobs(host, jobs, batch=4)
+    await host.check_cells()
+    for job in jobs[::2]:
+        entry = job.entry
+        fields = [entry[name] for name in ("score", "qstart", "qend", "tstart", "tend", "words")]
+        env.check(entry["status"] == DEFS.ST_OK and not any(fields),
+                  f"a local job without a positive cell completed {entry['status']:#x} with {fields}")
+    check_jobs(env, host, jobs)
+
+
 @testcase(cycles=300_000, **LATENCY)
 async def test_two_piece_read_errors(env):
     rng = env.rng
