@@ -28,8 +28,4 @@ KNOWN_FAIL = [
     # the tile checker's recompute_row_exact fails in the backward pass past step 65,535 and stops the simulator
     "test_two_piece_many_tiles",
     "test_two_piece_full_length",
-    # the unpack context checker's flush_has_job fails at cycle 7,291 and stops the simulator
-    "test_two_piece_corners",
-    # a CIGAR run longer than 4,095 is written with its length modulo 4,096, in both gap models
-    "test_two_piece_edge_slides",
 ]
