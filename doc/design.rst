@@ -874,8 +874,8 @@ Lane
 ``cln_unpack`` holds two job contexts, the running job and the job bound behind it. A context takes the
 descriptor at binding, copies the header and the table rows of the pinned copy into its half of a local table,
 and then starts its sequence reads. A context is freed when the band holds the job and its streams and start
-band streams have ended. A CIGAR job with N + M − 1 above 1,024 can still be rewound after that, so its
-context is kept until the band flushes it. The band must therefore flush every such job once when it ends,
+band streams have ended. A tiled CIGAR job (N + M − 1 above 1,024, or above 512 for a two-piece profile)
+can still be rewound after that, so its context is kept until the band flushes it. The band must therefore flush every such job once when it ends,
 whether or not items remain, and it can rewind no other job. With the parameter ``REWIND`` at 0 the lane takes
 no rewind and keeps no context after its streams end.
 

@@ -577,6 +577,23 @@ async def test_two_piece_tiles(env):
     check_jobs(env, host, jobs)
 
 
+@testcase(cycles=100_000, **LATENCY)
+async def test_two_piece_second_tile_result(env):
+    # a 250 x 400 semi-global job whose result lies in tile 1 runs both passes and walks both tiles
+    rng = env.rng
+    profile = two_piece(dna_profile(adaptive=True), 24, 1)
+    host = await start(env, {0: profile}, sq_log2=3, cq_log2=3)
+    query, target = extension_pair(rng, 250, 400, 0.05)
+    job = host.job(0, query, target, mode=SEMI, cigar=True)
+    result = model_align.align(query, target, profile, SEMI, cigar=True)
+    env.check(result.status == DEFS.ST_OK and result.last_step == 648 and result.tiles == 2,
+              f"the model ends the job {result.status_name} at step {result.last_step} in {result.tiles} tiles")
+    await host.submit(job)
+    await finish(env, host, [job])
+    env.check(job.entry["status"] == DEFS.ST_OK, f"the job completed {job.entry['status']:#x}")
+    check_cigar(env, host, job, profile)
+
+
 async def one_long_job(env, length, mode, tiles, groups, profile):
     rng = env.rng
     host = await start(env, {0: profile}, sq_log2=3, cq_log2=3)

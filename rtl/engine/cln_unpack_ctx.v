@@ -161,6 +161,7 @@ module cln_unpack_ctx #(
   localparam [1:0] WIDTH_FOUR = 2'd1;
   localparam [1:0] WIDTH_BYTE = 2'd2;
   localparam [16:0] TILE_SPAN = CLN_TILE_STEPS + 1;
+  localparam [16:0] TILE_SPAN_TWO = CLN_TILE_STEPS_TWO + 1;
   localparam [2:0] SETUP_START = 3'b000;
   localparam [2:0] SETUP_INIT = 3'b011;
   localparam [6:0] CELLS_CNT = NUM_CELLS;
@@ -259,6 +260,8 @@ module cln_unpack_ctx #(
 
       wire accept_this = job_accept && accept_ptr_q == THIS_CTX;
       wire adaptive = ctx_header_q[ctx][CLN_PROF_FLAGS_LSB+CLN_PROF_FLAG_ADAPTIVE];
+      wire two_piece = ctx_header_q[ctx][CLN_PROF_FLAGS_LSB+CLN_PROF_FLAG_TWO_PIECE];
+      wire [16:0] tile_span = two_piece ? TILE_SPAN_TWO : TILE_SPAN;
       wire unsupported = (ctx_protein_q[ctx] && !HAS_PROTEIN) || (ctx_cigar_q[ctx] && !HAS_TRACEBACK) ||
                          (adaptive && !HAS_ADAPTIVE);
       wire [1:0] q_shift = WIDTH_BYTE - ctx_q_width[ctx];
@@ -361,7 +364,7 @@ module cln_unpack_ctx #(
         ctx_q_count_q[ctx] <= ctx_qlen_q[ctx] - ctx_q_first_q[ctx];
         ctx_t_count_q[ctx] <= ctx_tlen_q[ctx] - ctx_t_first_q[ctx];
         ctx_tiled_q[ctx] <= ctx_cigar_q[ctx] && HAS_TRACEBACK && HAS_REWIND &&
-            {1'b0, ctx_qlen_q[ctx]} + {1'b0, ctx_tlen_q[ctx]} > TILE_SPAN;
+            {1'b0, ctx_qlen_q[ctx]} + {1'b0, ctx_tlen_q[ctx]} > tile_span;
         ctx_q_byte_q[ctx] <= ctx_q_field_q[ctx] >> q_shift;
         ctx_t_byte_q[ctx] <= ctx_t_field_q[ctx] >> t_shift;
         ctx_q_first_byte_q[ctx] <= ctx_q_first_field_q[ctx] >> q_shift;
