@@ -87,7 +87,7 @@ module cln_tb_walk #(
   localparam SLOTS = 4;
   localparam T_W = ROW_IDX_W + 2;
   localparam POS_W = 17;
-  localparam LEN_W = 12;
+  localparam LEN_W = CLN_STEP_W;
   localparam CIG_W = 1 + 5 + 32;
   localparam CIG_DEPTH = 4;
   localparam [T_W-1:0] T_ORIGIN = -2;

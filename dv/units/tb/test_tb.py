@@ -999,3 +999,17 @@ async def test_tiles_both_models(dut):
             jobs.append(random_job(rng, tag, 1000, score_only_rate=0.0))
     await bench.run(jobs)
     dut._log.info(f"{len(jobs)} jobs, {bench.stall_cycles} stalled steps")
+
+
+@cocotb.test()
+async def test_two_piece_long_cigar(dut):
+    """A tiled two-piece walk of more than 4,096 CIGAR words, with runs longer than 4,095."""
+    bench = await start_bench(dut, 34, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    runs = with_pieces(rng, runs_for(rng, "choppy", 14000))
+    runs += [(OP_M, 2100, 0), (OP_D, 4200, 2), (OP_M, 1, 0), (OP_I, 4300, 1), (OP_M, 1, 0)]
+    job = Job(rng, 1, runs, two=True, edge2=rng.random() < 0.5, tiled=True)
+    assert len(job.runs) > 4096, f"only {len(job.runs)} runs"
+    assert max(length for _, length in job.runs) > 4095, "no run longer than 4,095"
+    await bench.run([job])
+    dut._log.info(f"{len(job.runs)} words over {job.last // TILE_STEPS_TWO + 1} tiles")
