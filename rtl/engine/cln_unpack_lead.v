@@ -1,5 +1,6 @@
 module cln_unpack_lead #(
-    parameter ROW_W = 256
+    parameter NUM_CELLS = 64,
+    parameter ROW_W     = 256
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -307,7 +308,9 @@ module cln_unpack_lead #(
   wire [4:0] ts_sym_data;
   wire ts_sym_error;
 
-  cln_unpack_start u_qstart (
+  cln_unpack_start #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_qstart (
       .clk            (clk),
       .rst_n          (rst_n),
       .read_load      (qr_load),
@@ -344,7 +347,9 @@ module cln_unpack_lead #(
       .start_done     (qs_unit_done)
   );
 
-  cln_unpack_start u_tstart (
+  cln_unpack_start #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_tstart (
       .clk            (clk),
       .rst_n          (rst_n),
       .read_load      (tr_load),

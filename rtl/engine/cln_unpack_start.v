@@ -1,4 +1,6 @@
-module cln_unpack_start (
+module cln_unpack_start #(
+    parameter NUM_CELLS = 64
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         read_load,
@@ -26,7 +28,10 @@ module cln_unpack_start (
     input  wire         job_drop,
     input  wire         fetch_wr_valid,
     input  wire         fetch_wr_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a window of fewer than 4 beats takes the low bit of the beat number only
     input  wire [  1:0] fetch_wr_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [255:0] fetch_wr_data,
     input  wire         fetch_wr_error,
     input  wire         fetch_wr_last,
@@ -39,6 +44,15 @@ module cln_unpack_start (
 );
 
   localparam [1:0] WIDTH_BYTE = 2'd2;
+
+  // window size
+  // A read holds the start band and the lead items, at most NUM_CELLS + 8 items as cln_unpack_ctx counts
+  // them, and an item takes at most one byte. The read starts at byte 0 of its first beat, so it needs
+  // ceil((NUM_CELLS + 8) / 32) beats of 32 bytes: 3 at 64 cells, in a slot of 4 beats, and 1 up to 24 cells.
+  localparam START_ITEMS = NUM_CELLS + 8;
+  localparam START_BEATS = (START_ITEMS + 31) / 32;
+  localparam WIN_BEATS = (START_BEATS <= 1) ? 1 : (START_BEATS <= 2) ? 2 : 4;
+  localparam WIN_SEL_W = (WIN_BEATS <= 2) ? 1 : 2;
 
   // a job's read is issued ahead of its extraction, so each side works out the span on its own
 
@@ -161,8 +175,11 @@ module cln_unpack_start (
   end
 
   wire [6:0] ex_first_field = ex_reverse_q ? ex_span_field_q : {5'd0, ex_off_q};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a window of fewer than 4 beats takes the low bit of the beat number only
   wire [1:0] ex_first_beat = ex_reverse_q ? ex_span_byte[6:5] : 2'd0;
   wire [1:0] ex_last_beat = ex_reverse_q ? 2'd0 : ex_span_byte[6:5];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign start_done = !(|ex_setup_q) && win_done;
 
@@ -174,8 +191,8 @@ module cln_unpack_start (
   cln_unpack_window #(
       .SLOTS      (2),
       .SLOT_W     (1),
-      .CHUNK_BEATS(4),
-      .BEAT_SEL_W (2)
+      .CHUNK_BEATS(WIN_BEATS),
+      .BEAT_SEL_W (WIN_SEL_W)
   ) u_win (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -184,14 +201,14 @@ module cln_unpack_start (
       .fetch_alloc    (start_req_take),
       .fetch_wr_valid (fetch_wr_valid),
       .fetch_wr_slot  (fetch_wr_slot),
-      .fetch_wr_beat  (fetch_wr_beat),
+      .fetch_wr_beat  (fetch_wr_beat[WIN_SEL_W-1:0]),
       .fetch_wr_data  (fetch_wr_data),
       .fetch_wr_error (fetch_wr_error),
       .fetch_wr_last  (fetch_wr_last),
       .win_clear      (1'b0),
       .job_start      (win_start),
-      .job_first_beat ({10'd0, ex_first_beat}),
-      .job_last_beat  ({10'd0, ex_last_beat}),
+      .job_first_beat ({{(12 - WIN_SEL_W) {1'b0}}, ex_first_beat[WIN_SEL_W-1:0]}),
+      .job_last_beat  ({{(12 - WIN_SEL_W) {1'b0}}, ex_last_beat[WIN_SEL_W-1:0]}),
       .job_first_field(ex_first_field),
       .job_count      ({9'd0, ex_count_q}),
       .job_width      (ex_width_q),

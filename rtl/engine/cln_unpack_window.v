@@ -11,7 +11,10 @@ module cln_unpack_window #(
     input  wire                  fetch_alloc,
     input  wire                  fetch_wr_valid,
     input  wire [    SLOT_W-1:0] fetch_wr_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a window of one beat per slot addresses its beats by the slot alone
     input  wire [BEAT_SEL_W-1:0] fetch_wr_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [         255:0] fetch_wr_data,
     input  wire                  fetch_wr_error,
     input  wire                  fetch_wr_last,
@@ -40,7 +43,9 @@ module cln_unpack_window #(
   `include "cln_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam WIN_ADDR_W = SLOT_W + BEAT_SEL_W;
+  // a slot of one beat is addressed by the slot alone
+  localparam ONE_BEAT = CHUNK_BEATS == 1;
+  localparam WIN_ADDR_W = ONE_BEAT ? SLOT_W : SLOT_W + BEAT_SEL_W;
   localparam BEAT_W = CLN_AXI_DATA_W;
   localparam ENTRY_W = BEAT_W + 1;
   localparam BEAT_DEPTH = 2;
@@ -189,7 +194,19 @@ module cln_unpack_window #(
   end
 
   // window ram
-  wire [ENTRY_W-1:0] ram_rd_data;
+  wire [   ENTRY_W-1:0] ram_rd_data;
+  wire [WIN_ADDR_W-1:0] ram_wr_addr;
+  wire [WIN_ADDR_W-1:0] ram_rd_addr;
+
+  generate
+    if (ONE_BEAT) begin : g_one_beat
+      assign ram_wr_addr = fetch_wr_slot;
+      assign ram_rd_addr = read_ptr_q;
+    end else begin : g_beats
+      assign ram_wr_addr = {fetch_wr_slot, fetch_wr_beat};
+      assign ram_rd_addr = {read_ptr_q, rd_beat_q};
+    end
+  endgenerate
 
   cln_ram_1r1w #(
       .DATA_W(ENTRY_W),
@@ -198,10 +215,10 @@ module cln_unpack_window #(
   ) u_ram (
       .clk    (clk),
       .wr_en  (fetch_wr_valid),
-      .wr_addr({fetch_wr_slot, fetch_wr_beat}),
+      .wr_addr(ram_wr_addr),
       .wr_data({fetch_wr_error, fetch_wr_data}),
       .rd_en  (rd_fire),
-      .rd_addr({read_ptr_q, rd_beat_q}),
+      .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
   );
 
