@@ -19,12 +19,6 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
     "test_job_switch_after_stop",
-    # an engine hangs on a two-piece CIGAR job whose last step lies in tile 1 (steps 512 to 1,023)
-    "test_two_piece_mix",
-    "test_two_piece_tiles",
-    "test_two_piece_range_limit",
-    "test_two_piece_read_errors",
-    "test_throughput_two_piece",
     # the tile checker's recompute_row_exact fails in the backward pass past step 65,535 and stops the simulator
     "test_two_piece_many_tiles",
     "test_two_piece_full_length",
