@@ -83,6 +83,18 @@ which addresses a write may touch. The cycle figures that the tests measure (``t
 ``test_throughput``, the abort and park figures) come from the timing of the front end and not from the
 storage.
 
+Two-piece gaps
+~~~~~~~~~~~~~~
+
+The tests of ``test_two_piece.py`` mix single-piece and two-piece profiles at a read and write latency of
+200 cycles with 10% backpressure. Besides the model's expected completion and CIGAR buffer, each job is
+checked by the file's own scoring, written from the algorithm document apart from the model: a CIGAR
+rescorer that charges a run of g gap symbols min(o1 + g·e1, o2 + g·e2), a five-state banded recurrence and
+an unbanded two-piece dynamic program, which is also compared with the model's ``gotoh``. The model's own
+self-tests compare its band with ``gotoh`` and check every difference that the recurrence compares against
+±255, also for profiles exactly at the range limit. The array and traceback testbenches carry independent
+two-piece references of their own (``test_two_piece_*`` in ``dv/units/array`` and ``dv/units/tb``).
+
 Formal proofs
 -------------
 

@@ -5,9 +5,10 @@ evaluate one anti-diagonal of the band per cycle at 480 MHz, a peak of 122.9 bil
 Jobs arrive through eight submission rings in host memory and leave as entries in eight completion rings. The
 block is written in Verilog-2005 with SystemVerilog checkers.
 
-This is release 1.0, and its `VERSION` register reads 0x00010000. Every unit and feature of the
-requirements below is built and runs at the top level. The targets that are met and missed are listed under
-measured results, and what is left is listed under known issues.
+This is release 1.0 with the two-piece gap model added, and its `VERSION` register still reads 0x00010000,
+because the closing runs of that model (its mutant rows, synthesis and layout) are still to come. Every unit
+and feature of release 1.0 is built and runs at the top level. The targets that are met and missed are listed
+under measured results, and what is left is listed under known issues.
 
 ```
             s_axil (AXI4-Lite)             m_axi AR/R                 m_axi AW/W/B
@@ -43,6 +44,11 @@ measured results, and what is left is listed under known issues.
   own and preloaded while the current job runs.
 - Global, semi-global extension and local modes with Z-drop, the minimum score and early rejection over two
   consecutive steps.
+- Two-piece affine gaps, chosen per profile: a gap of length g costs min(o1 + g·e1, o2 + g·e2). Each cell
+  keeps two insertion and two deletion states as 9-bit residues and picks H from five candidates with the
+  same loop depth, a two-piece cell writes 8-bit pointers, and its jobs use tiles of 512 steps with groups of
+  8,192 steps beyond 32 tiles. Profiles without the flag give the results of release 1.0, and jobs of both
+  models follow each other on one engine in any order.
 - CIGAR output at any length: a two-ended pointer store of two 1R1W banks per engine, a walker that
   retires up to two moves per cycle while the array computes the next job, the start cell of local jobs,
   and CIGAR words written to the end of the result buffer with the overflow and write-error statuses of
