@@ -19,7 +19,4 @@ BUILD_ARGS = ["--no-public-flat-rw", str(Path(__file__).resolve().parent / "cln_
 # specified features that the design does not carry yet
 KNOWN_FAIL = [
     "test_job_switch_after_stop",
-    # the tile checker's recompute_row_exact fails in the backward pass past step 65,535 and stops the simulator
-    "test_two_piece_many_tiles",
-    "test_two_piece_full_length",
 ]
