@@ -158,6 +158,16 @@ Synthesis and layout section of [doc/verification.rst](doc/verification.rst).
 Each line is a target that is missed, a test that fails, a check that is not met or a weakness that is
 known. None of them corrupts data or hangs the block, as far as the tests and proofs listed here show.
 
+- The two-piece gap model is built and tested at the top level, but its closing runs are not done: no mutant
+  rows have been drawn over its changed lines, `make synth` has not been run on the full top with it, and
+  the units it changes (cell, array, band, termination, traceback and profile store) have not been laid out
+  with it, so whether the wider cell loop closes at 480 MHz is not shown by the project's flow. An
+  unplaced synthesis of a 4-cell array outside the flow gave the same loop depth as release 1.0 (23 cells)
+  and +578 ps of slack with an ideal clock. `VERSION` therefore still reads 1.0.
+- The forward pass of a tiled two-piece job does not keep the pointer rows of the tile that holds the result
+  cell, so a job of two tiles recomputes both.
+- The equivalence proof of m18 now takes about 1,270 s of its 1,800 s limit on a loaded machine (`make
+  mutants`), because the cell carries the second gap piece.
 - `make pnr` has not produced a routed engine at 480 MHz. The release RTL was laid out with the constraints
   that take the measured neighbour latency of 455 ps. Setup was met after detailed placement (+29.89 ps at
   WC), and after clock tree synthesis setup was met at WC (+9.73 ps, minimum period 2,070.27 ps) and hold
