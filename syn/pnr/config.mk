@@ -1,14 +1,72 @@
 export PLATFORM = asap7
-export DESIGN_NAME = cln_engine
-export DESIGN_NICKNAME = cln_engine
 
 CLN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+# unit under layout
+# The whole engine (about 209,000 cells at 16 cells) does not finish detailed routing within a few hours, so
+# the engine is laid out unit by unit, each unit as the design's top. CLN_UNIT is one of the units below or
+# cln_engine. CLN_CELLS is the engine's NUM_CELLS whose unit parameters are used; each unit has the size it
+# is laid out at by default (see PNR_CELLS_<unit>).
+CLN_UNIT ?= cln_engine
+CLN_UNITS := cln_unpack cln_band cln_array cln_term cln_ckpt cln_tb
+
+# the size each unit is laid out at by default: 16 cells, except where a unit at 16 cells does not fit about two
+# hours of flow or the memory left to a layout run (see the README's layout results)
+PNR_CELLS_cln_engine ?= 16
+PNR_CELLS_cln_unpack ?= 16
+PNR_CELLS_cln_band ?= 16
+PNR_CELLS_cln_array ?= 4
+PNR_CELLS_cln_term ?= 16
+PNR_CELLS_cln_ckpt ?= 16
+PNR_CELLS_cln_tb ?= 16
+$(if $(filter $(CLN_UNIT),cln_engine $(CLN_UNITS)),,$(error CLN_UNIT=$(CLN_UNIT) is not cln_engine or one of $(CLN_UNITS)))
+CLN_CELLS ?= $(PNR_CELLS_$(CLN_UNIT))
+
+export DESIGN_NAME = $(CLN_UNIT)
+export DESIGN_NICKNAME = cln_engine
+# one run folder per unit and size, so units and sizes run side by side without sharing results or logs
+export FLOW_VARIANT = $(CLN_UNIT)_$(CLN_CELLS)
+
+# unit parameters, as cln_engine sets them at CLN_CELLS
+# They are read from the sources, so that they follow the shared definitions and the engine: each value is
+# the localparam or instance parameter of that name, with NUM_CELLS put in for the engine's parameter.
+CLN_DEFS := $(CLN_ROOT)/rtl/include/cln_defs.vh
+CLN_ENGINE_V := $(CLN_ROOT)/rtl/engine/cln_engine.v
+cln_localparam = $(strip $(shell sed -n 's/^ *localparam *$(1) *= *\([^;]*\);.*/\1/p' $(2) | head -n 1))
+cln_instparam = $(strip $(shell sed -n 's/^ *\.$(1) *( *\([0-9]*\) *).*/\1/p' $(CLN_ENGINE_V) | head -n 1))
+cln_eval = $(strip $(shell echo $$(($(subst NUM_CELLS,$(CLN_CELLS),$(1))))))
+
+# the flow builds the default configuration, with protein, so a row has CLN_PROT_SYMS entries
+CLN_PE_CKPT_W := $(call cln_localparam,CLN_PE_CKPT_W,$(CLN_DEFS))
+CLN_STEP_COPY_CELLS := $(call cln_localparam,CLN_STEP_COPY_CELLS,$(CLN_DEFS))
+CLN_ROW_W := $(call cln_eval,$(call cln_localparam,CLN_PROT_SYMS,$(CLN_DEFS)) * \
+                             $(call cln_localparam,CLN_SUB_W,$(CLN_DEFS)))
+CLN_RES_DEPTH := $(call cln_localparam,RES_DEPTH,$(CLN_ENGINE_V))
+CLN_REWIND := $(call cln_instparam,REWIND)
+CLN_LATE_W := $(call cln_instparam,LATE_W)
+CLN_COPIES := $(call cln_eval,(NUM_CELLS + $(CLN_STEP_COPY_CELLS) - 1) / $(CLN_STEP_COPY_CELLS))
+CLN_CELLS_CKPT_W := $(call cln_eval,$(CLN_PE_CKPT_W) * NUM_CELLS)
+CLN_BAND_CKPT_W := $(call cln_eval,$(call cln_localparam,BAND_CKPT_W,$(CLN_ENGINE_V)))
+CLN_CKPT_W := $(call cln_eval,$(CLN_CELLS_CKPT_W) + $(CLN_BAND_CKPT_W))
+
+$(foreach v,CLN_PE_CKPT_W CLN_STEP_COPY_CELLS CLN_ROW_W CLN_RES_DEPTH CLN_REWIND CLN_LATE_W CLN_COPIES \
+    CLN_CELLS_CKPT_W CLN_BAND_CKPT_W CLN_CKPT_W,$(if $($(v)),,$(error $(v) could not be read from the sources)))
+
+CLN_PARAMS_cln_engine = NUM_CELLS $(CLN_CELLS)
+CLN_PARAMS_cln_unpack = NUM_CELLS $(CLN_CELLS) ROW_W $(CLN_ROW_W) REWIND $(CLN_REWIND)
+CLN_PARAMS_cln_band = NUM_CELLS $(CLN_CELLS) ROW_W $(CLN_ROW_W) RES_DEPTH $(CLN_RES_DEPTH) \
+                      CKPT_W $(CLN_BAND_CKPT_W) COPIES $(CLN_COPIES)
+CLN_PARAMS_cln_array = NUM_CELLS $(CLN_CELLS) ROW_W $(CLN_ROW_W) CKPT_W $(CLN_CELLS_CKPT_W) \
+                       COPIES $(CLN_COPIES)
+CLN_PARAMS_cln_term = NUM_CELLS $(CLN_CELLS) RES_DEPTH $(CLN_RES_DEPTH)
+CLN_PARAMS_cln_ckpt = DATA_W $(CLN_CKPT_W) LATE_W $(CLN_LATE_W)
+CLN_PARAMS_cln_tb = NUM_CELLS $(CLN_CELLS)
 
 # sources
 export VERILOG_FILES = $(sort $(wildcard $(CLN_ROOT)/rtl/common/*.v)) \
                        $(sort $(wildcard $(CLN_ROOT)/rtl/engine/*.v))
 export VERILOG_INCLUDE_DIRS = $(CLN_ROOT)/rtl/include
-export VERILOG_TOP_PARAMS = NUM_CELLS 16
+export VERILOG_TOP_PARAMS = $(CLN_PARAMS_$(CLN_UNIT))
 export VERILOG_DEFINES = -D CLN_ASAP7_MACROS
 export SDC_FILE = $(CLN_ROOT)/syn/pnr/constraint.sdc
 
@@ -35,6 +93,13 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# hold repair margin
+# The checkpoint store's RAM macro takes its write data and address straight from flip-flops, with a 50 ps hold
+# time. Hold repair after clock tree synthesis and global routing sees estimated parasitics, and on the routed
+# clock tree those inputs lost 3.7 ps at the BC corner (31 endpoints), so cln_ckpt repairs hold to a margin.
+PNR_HOLD_MARGIN_cln_ckpt ?= 10
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(CLN_UNIT)),0)
 
 # floorplan
 export CORE_UTILIZATION = 40

@@ -1,4 +1,4 @@
-current_design cln_engine
+current_design $::env(DESIGN_NAME)
 
 set clk_name clk
 set clk_period 2080
@@ -6,21 +6,32 @@ set clk_period 2080
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
 # neighbour registers
-# The engine's ports face registers of the top on the same clock tree. Their clock arrives with an
-# insertion delay close to the engine's own, so the ports are timed against a virtual clock whose source
+# A unit's ports face registers of the engine or the top on the same clock tree. Their clock arrives with an
+# insertion delay close to the unit's own, so the ports are timed against a virtual clock whose source
 # latency stands for that shared delay. The value is the shortest insertion delay that clock tree synthesis
-# gave the engine's registers at the BC corner (455 ps, against 455 to 660 ps at BC and 628 to 917 ps at
-# WC), so a neighbour is never assumed to launch later than the earliest register here.
+# gives the unit's own registers at the BC corner, so a neighbour is never assumed to launch later than the
+# earliest register of the unit. Each unit has its own tree, so each unit has its own value, measured on the
+# unit's layout at the size it is laid out at (syn/pnr/config.mk) by the CTS stage of `make pnr-unit`.
+set neighbour_latencies {
+  cln_engine 455
+  cln_unpack 269
+  cln_band 78
+  cln_array 126
+  cln_term 115
+  cln_ckpt 125
+  cln_tb 172
+}
 set neighbour_name clk_neighbour
-set neighbour_latency 455
+set neighbour_latency [dict get $neighbour_latencies $::env(DESIGN_NAME)]
 create_clock -name $neighbour_name -period $clk_period
 set_clock_latency -source $neighbour_latency [get_clocks $neighbour_name]
 
-# before the tree is built the engine's registers see the same delay, so both ends start alike
+# before the tree is built the unit's registers see the same delay, so both ends start alike, and the
+# value changes no path before clock tree synthesis
 set_clock_latency $neighbour_latency [get_clocks $clk_name]
 
 # io budgets
-# a neighbour leaves 30% of the period to the engine on each side
+# a neighbour leaves 30% of the period to the unit on each side
 set io_max_delay [expr {0.30 * $clk_period}]
 # fastest clock-to-output of an ASAP7 flip-flop at the BC corner, with no logic behind it
 set in_min_delay 15

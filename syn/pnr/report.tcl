@@ -1,4 +1,5 @@
-# reads the finished engine layout and fails on a missing file, a missing corner or an unmet figure
+# reads a finished unit layout and fails on a missing file, a missing corner or an unmet figure; the cell count,
+# area, clock insertion delays and hold buffers are printed for the results and never fail
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set failures 0
@@ -24,6 +25,29 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef [need $results/6_final.spef]
+
+# size, clock tree and hold buffers
+set block [ord::get_db_block]
+set cells 0
+set std_cells 0
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    continue
+  }
+  incr cells
+  if {[string match "hold*" [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts "cells $cells (without fillers and tap cells)"
+puts "hold buffers $hold_buffers"
+report_design_area
+foreach name [sta::scenes] {
+  puts "clock latency at $name"
+  report_clock_latency -clocks [get_clocks clk] -scenes $name -digits 1
+}
 
 # slack per corner
 set corners [sta::scenes]
