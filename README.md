@@ -96,8 +96,9 @@ start (the core count by default).
 | `make gls` | synthesis of `cln_top` at one engine of 64 cells to ASAP7 cells and a netlist simulation of the reset and `test_latency` |
 | `make synth` | synthesis of the full `cln_top` on ASAP7 and its timing before placement |
 | `make synth-engine` | synthesis of one engine of 16 cells in the layout flow |
-| `make pnr` | layout of one engine of 16 cells on ASAP7, followed by `make pnr-report` |
-| `make pnr-report` | worst setup and hold slack per corner, routing violations and unrouted nets of the last layout, failing on a miss |
+| `make pnr` | layout of the engine unit by unit on ASAP7 (`cln_unpack`, `cln_band`, `cln_array`, `cln_term`, `cln_ckpt` and `cln_tb`, each as the design's top), followed by `make pnr-report` |
+| `make pnr-unit UNIT=cln_tb` | layout of one unit, at the size that `syn/pnr/config.mk` gives it or at `CELLS` |
+| `make pnr-report` | cells, area, clock insertion delays, hold buffers, worst setup and hold slack per corner, routing violations and unrouted nets of every unit, failing on a miss or a missing layout |
 
 `build/venv/bin/python dv/run.py --list` lists the simulation suites. One suite or test runs on its own with
 `build/venv/bin/python dv/run.py tests --testcase test_latency -j 2`. How the suites, proofs and mutants are
@@ -138,17 +139,37 @@ default build (four engines of 64 cells). The layout figures follow under Layout
 
 ## Layout
 
-`make pnr` lays out one engine of 16 cells on ASAP7 at a clock period of 2,080 ps, and `make synth` times the
-whole top (four engines of 64 cells) before placement at the same period in the slow corner. Every slack
-below has a target of 0 ps or more.
+The whole engine of 16 cells (about 209,000 cells after synthesis) never finished detailed routing in the
+runs listed at the end of this section, so `make pnr` lays the engine out unit by unit, each unit as the
+design's top with the parameters that `cln_engine` gives it at 16 cells, from one config (`syn/pnr/config.mk`)
+and one constraint file (`syn/pnr/constraint.sdc`). Every port of a unit is timed with maximum and minimum
+delays against a virtual clock that stands for the neighbouring registers, whose source latency is the
+unit's own clock insertion delay at the BC corner (given per unit in the constraint file). The clock period
+is 2,080 ps and every slack has a target of 0 ps or more. The figures below are from `make pnr-unit` and
+`make pnr-report` on the RTL of release 1.0 with the checkpoint staging register sized from the checkpoint
+width, before the two-piece gap model and before the lane's start band windows were sized from the cell
+count. The array is laid out at 4 cells. At 8 cells its synthesis took 10 minutes 39 seconds, and its layout
+was not run.
+
+| unit (cells) | size | setup WC, BC | hold WC, BC | DRC, unrouted | hold buffers, insertion delay | detailed route |
+| --- | --- | --- | --- | --- | --- | --- |
+| `cln_band` (16) | 8,780 cells, 1,040 µm² | +199.57, +543.90 ps | +15.30, +32.61 ps | 0, 0 | 109, 62 to 76 ps (BC), 114 to 133 ps (WC) | 1 h 15 min, 2.8 GB |
+| `cln_term` (16) | 15,134 cells, 2,221 µm² | +285.56, +766.89 ps | +38.04, +21.03 ps | 0, 0 | 369, 86 to 104 ps (BC), 151 to 180 ps (WC) | 1 h 57 min, 4.9 GB |
+| `cln_ckpt` (16) | 10,862 cells, 4,165 µm² | +723.93, +1,008.11 ps | +31.74, −3.73 ps | 0, 0 | 690 | 2 h 20 min, 5.5 GB |
+| `cln_tb` (16) | 18,610 cells after synthesis | | | | | still running at landing, global route 20 min, 0.8 GB |
+| `cln_array` (4) | | | | | | still running at landing, global route 18 min, 1.0 GB |
+| `cln_unpack` (16) | 63,292 cells after synthesis | | | | 11,505 hold buffers at clock tree synthesis | not reached, clock tree synthesis 23 min, 1.1 GB |
+
+Every other stage of these runs took under 25 minutes and 1.3 GB. The unit clock trees have insertion delays
+of 62 to 180 ps, against 455 to 917 ps on the whole engine, and the band, termination and checkpoint units
+needed 109 to 690 hold buffers, against about 15,000 on the whole engine.
+
+Earlier runs of the whole engine and of the full top:
 
 | run | result | by |
 | --- | --- | --- |
-| release RTL, neighbour latency 455 ps | setup +29.89 ps (WC) after detailed placement and +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation (BC and WC) after 14,897 hold buffers, setup +0.87 ps after global routing (minimum period 2,079.13 ps) with one hold violation counted, detailed routing not finished at the release | `make pnr`, placement, CTS and global route stages |
-| RTL with the step-control copies and the registered park, before the lane's stop of killed jobs and the module splits, neighbour latency 80 ps | setup +34.26 ps (WC) after detailed placement (minimum period 2,006.3 ps), then clock tree synthesis gave insertion delays of 455 to 660 ps (BC) and 628 to 917 ps (WC), hold repair inserted 32,672 buffers, and the detailed placement inside clock tree synthesis failed (DPL-0036) | `make pnr`, placement and CTS stages |
-| RTL with the multi-tile traceback unit, before the step-control copies and the registered park | setup -311.15 ps (WC) after detailed placement (input `disp_park` through the band into a cell register, since registered), +12.82 ps and 0 ps total negative slack after clock tree synthesis (period 2,067.2 ps), hold repaired with 3,590 buffers for 943 endpoints (worst -170.6 ps before, at register file write data), setup +0.54 ps and 0 ps total negative slack after global routing (period 2,079.5 ps) | `make pnr`, placement, CTS and global route stages |
-| RTL without the traceback unit | setup +14.5 ps (WC) and hold +0.02 ps (BC) after clock tree synthesis | `make pnr`, CTS stage |
-| full top (four engines of 64 cells) | 2,332,292 instances, 410,482 µm² before placement with 217 macros (12 `fakeram7_256x256`, 16 `fakeram7_64x256`, 132 `fakeregfile_128x64` and 57 `fakeregfile_64x64`), setup +88.5 ps (WC) with none of 310,942 endpoints failing when the reset release is left out, and -65,059.6 ps on the reset release paths, one unbuffered net of 11,999 loads (known issue) | `make synth` |
+| whole engine of 16 cells, release RTL, neighbour latency 455 ps | setup +29.89 ps (WC) after detailed placement and +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation (BC and WC) after 14,897 hold buffers, setup +0.87 ps after global routing (minimum period 2,079.13 ps) with one hold violation counted, detailed routing not finished in two runs | `make pnr-unit UNIT=cln_engine`, placement, CTS and global route stages |
+| full top (four engines of 64 cells), release RTL | 2,332,292 instances, 410,482 µm² before placement with 217 macros, setup +88.5 ps (WC) with none of 310,942 endpoints failing when the reset release is left out, and -65,059.6 ps on the reset release paths, one unbuffered net of 11,999 loads (known issue) | `make synth` |
 
 The layout flow and the worst path between each pair of units of the synthesized top are described in the
 Synthesis and layout section of [doc/verification.rst](doc/verification.rst).
@@ -168,17 +189,11 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   cell, so a job of two tiles recomputes both.
 - The equivalence proof of m18 now takes about 1,270 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
-- `make pnr` has not produced a routed engine at 480 MHz. The release RTL was laid out with the constraints
-  that take the measured neighbour latency of 455 ps. Setup was met after detailed placement (+29.89 ps at
-  WC), and after clock tree synthesis setup was met at WC (+9.73 ps, minimum period 2,070.27 ps) and hold
-  at both corners, with 14,897 hold buffers and no violation left. After global routing setup was still met
-  at WC (+0.87 ps, minimum period 2,079.13 ps), and the flow's report counted one hold violation, which was
-  not looked into. Detailed routing was still running when this release was committed, so the routed
-  figures are missing. A second run of the same RTL with four threads gave the same figures through global
-  routing (+9.73 ps after clock tree synthesis, 14,897 hold buffers, +0.87 ps after global routing), and its
-  detailed routing was still in pin access, 20 minutes after it started, when the figures above were
-  written. The run before it, on older RTL with a neighbour latency of 80 ps, failed in the detailed
-  placement inside clock tree synthesis (DPL-0036) after 32,672 hold buffers.
+- `make pnr` has not yet produced every unit of the engine. `cln_band` and `cln_term` are routed with every
+  figure met. `cln_ckpt` is routed with no violation and every setup slack met, but misses hold at BC by
+  3.73 ps after one run. `cln_tb` and `cln_array` (at 4 cells) were still in detailed routing at landing,
+  and `cln_unpack` stopped after clock tree synthesis, which inserted 11,505 hold buffers with a neighbour
+  latency of 100 ps. The whole engine, laid out twice on the release RTL, never finished detailed routing.
 - `.ci/run` took 33 minutes 6 seconds on 8 cores in the last run (`make ci`), against the aim of 30 minutes,
   with a layout run on the same machine. Its longest path is m39 of the mutant table on the default top,
   whose test runs 1,500,000 cycles until its watchdog ends it, after the default top's own build.
