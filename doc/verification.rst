@@ -1586,12 +1586,16 @@ run. A machine of 2 cores needs at least 75 minutes for the same processor time,
 Synthesis and layout
 --------------------
 
-``make pnr`` and ``make synth-engine`` take one engine of 16 cells through the OpenROAD flow on ASAP7
-(``syn/pnr/``). Its constraints time every port for setup and hold against a virtual clock that stands for
-the neighbouring registers of the top on the same clock tree, with their insertion delay as its source
-latency. ``make pnr`` ends with ``make pnr-report`` (``syn/pnr/report.tcl``), which prints the worst setup and
-hold slack per corner, the router's violations and the unrouted nets, and fails on a miss or a missing
-report.
+``make pnr`` takes the units of one engine through the OpenROAD flow on ASAP7 (``syn/pnr/``), each as the
+design's top: ``cln_unpack``, ``cln_band``, ``cln_array``, ``cln_term``, ``cln_ckpt`` and ``cln_tb``.
+``syn/pnr/config.mk`` reads each unit's parameters from ``cln_engine`` and the shared definitions at the
+unit's layout size (16 cells, 4 for the array) and gives every unit and size its own flow variant, so units
+run side by side. ``make pnr-unit UNIT=<unit>`` runs one unit, and ``UNIT=cln_engine`` the whole engine, as
+``make synth-engine`` synthesizes it. The constraints time every port for setup and hold against a virtual
+clock that stands for the neighbouring registers on the same clock tree, with the unit's own shortest BC
+insertion delay as its source latency. ``make pnr`` ends with ``make pnr-report`` (``syn/pnr/report.tcl``),
+which prints for every unit its cells, area, clock insertion delays, hold buffers, worst setup and hold
+slack per corner, the router's violations and the unrouted nets, and fails on a miss or a missing report.
 
 ``make synth`` takes the whole ``cln_top`` through the flow's synthesis (``syn/synth/``) and then times the
 netlist before placement at 2,080 ps in the slow corner, writing ``1_3_timing.rpt`` and
