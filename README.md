@@ -115,7 +115,7 @@ default build (four engines of 64 cells). The layout figures follow under Layout
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 87.8% (15,001,600 cell updates in 66,768 cycles) | `make test` (`test_throughput`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
-| traceback walker rate on two-piece jobs, result taken to result offered, a diagonal run of 255 moves and an insertion or deletion run of 509 | at least 1 move per cycle | 0.97 and 1.94 moves per cycle | `make test` (`tb.test_two_piece_rate`) |
+| traceback walker rate on two-piece jobs, result taken to result offered, a diagonal run of 255 moves and an insertion or deletion run of 509 | 1 move per cycle, 2 for gap moves | 0.97 moves per cycle (255 moves in 262 cycles, of which 7 start and end the walk, as for single-piece walks) and 1.94 | `make test` (`tb.test_two_piece_rate`) |
 | backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,351 cycles over 53 tiles (1,202 to 8,888, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
