@@ -53,7 +53,7 @@ module cln_array #(
   localparam COPY_CELLS = (NUM_CELLS + COPIES - 1) / COPIES;
   localparam PTR_W = CLN_PTR2_W;
 
-  reg        arr_res_tok_q;
+  reg arr_res_tok_q;
 
   // gap terms of the job being loaded. Every sum of job constants that the cells compare against is formed
   // here and registered with the load, so the cell loop only adds one constant to two registered operands.
@@ -64,7 +64,7 @@ module cln_array #(
   wire [8:0] load_gap_e2 = {1'b0, arr_load_gap_extend2};
   wire [8:0] load_gap_oe2 = load_gap_o2 + load_gap_e2;
   // each O is at most 510, so the 9-bit compare is exact
-  wire       load_gap_le = load_gap_oe <= load_gap_oe2;
+  wire load_gap_le = load_gap_oe <= load_gap_oe2;
   wire [8:0] load_gap_k_oo = load_gap_o2 + load_gap_e2 - load_gap_o - load_gap_e;
   wire [8:0] load_gap_k_oe = load_gap_e2 - load_gap_o - load_gap_e;
   wire [8:0] load_gap_k_eo = load_gap_o2 + load_gap_e2 - load_gap_e;

@@ -251,23 +251,52 @@ module cln_pe #(
   wire ge_diag_del = del_open ? !diag_do_diff[8] : !diag_de_diff[8];
   wire ge_diag_del2 = del2_open ? !diag_d2o_diff[8] : !diag_d2e_diff[8];
   wire ge_ins_ins2 = ge_arms(
-      ins_open, ins2_open, pe_gap_le, !ins_ins2_oe_diff[8], !ins_ins2_eo_diff[8], !ins_ins2_ee_diff[8]
+      ins_open,
+      ins2_open,
+      pe_gap_le,
+      !ins_ins2_oe_diff[8],
+      !ins_ins2_eo_diff[8],
+      !ins_ins2_ee_diff[8]
   );
   wire ge_ins_del = ge_arms(
-      ins_open, del_open, !ins_del_oo_diff[8], !ins_del_oe_diff[8], !ins_del_eo_diff[8], !ins_del_ee_diff[8]
+      ins_open,
+      del_open,
+      !ins_del_oo_diff[8],
+      !ins_del_oe_diff[8],
+      !ins_del_eo_diff[8],
+      !ins_del_ee_diff[8]
   );
   wire ge_ins_del2 = ge_arms(
-      ins_open, del2_open, !ins_del2_oo_diff[8], !ins_del2_oe_diff[8], !ins_del2_eo_diff[8], !ins_del2_ee_diff[8]
+      ins_open,
+      del2_open,
+      !ins_del2_oo_diff[8],
+      !ins_del2_oe_diff[8],
+      !ins_del2_eo_diff[8],
+      !ins_del2_ee_diff[8]
   );
   wire ge_ins2_del = ge_arms(
-      ins2_open, del_open, !ins2_del_oo_diff[8], !ins2_del_oe_diff[8], !ins2_del_eo_diff[8], !ins2_del_ee_diff[8]
+      ins2_open,
+      del_open,
+      !ins2_del_oo_diff[8],
+      !ins2_del_oe_diff[8],
+      !ins2_del_eo_diff[8],
+      !ins2_del_ee_diff[8]
   );
   wire ge_ins2_del2 = ge_arms(
-      ins2_open, del2_open, !ins_del_oo_diff[8], !ins2_del2_oe_diff[8], !ins2_del2_eo_diff[8],
+      ins2_open,
+      del2_open,
+      !ins_del_oo_diff[8],
+      !ins2_del2_oe_diff[8],
+      !ins2_del2_eo_diff[8],
       !ins2_del2_ee_diff[8]
   );
   wire ge_del_del2 = ge_arms(
-      del_open, del2_open, pe_gap_le, !del_del2_oe_diff[8], !del_del2_eo_diff[8], !del_del2_ee_diff[8]
+      del_open,
+      del2_open,
+      pe_gap_le,
+      !del_del2_oe_diff[8],
+      !del_del2_eo_diff[8],
+      !del_del2_ee_diff[8]
   );
 
   // h source, candidates in tie order diagonal, I1, I2, D1, D2. An earlier candidate beats a later one when
@@ -314,11 +343,25 @@ module cln_pe #(
   wire terms_small = (!pe_diag_v_q || pe_diag_small_q) && (!(ins_v || ins2_v) || up_small) &&
       (!(del_v || del2_v) || left_small);
   wire ins_low = (!up_hv || not_above_zero(ins_open_h)) && (!up_iv || not_above_zero(ins_ext_h));
-  wire del_low = (!left_hv || not_above_zero(del_open_h)) && (!left_dv || not_above_zero(del_ext_h));
-  wire ins2_low = (!up_hv || not_above_zero(ins2_open_h)) && (!up_i2v || not_above_zero(ins2_ext_h));
-  wire del2_low = (!left_hv || not_above_zero(del2_open_h)) && (!left_d2v || not_above_zero(del2_ext_h));
-  wire terms_low = (!pe_diag_v_q || not_above_zero(pe_diag_q)) && (!ins_v || ins_low) && (!del_v || del_low) &&
-      (!ins2_v || ins2_low) && (!del2_v || del2_low);
+  wire del_low = (!left_hv || not_above_zero(
+      del_open_h
+  )) && (!left_dv || not_above_zero(
+      del_ext_h
+  ));
+  wire ins2_low = (!up_hv || not_above_zero(
+      ins2_open_h
+  )) && (!up_i2v || not_above_zero(
+      ins2_ext_h
+  ));
+  wire del2_low = (!left_hv || not_above_zero(
+      del2_open_h
+  )) && (!left_d2v || not_above_zero(
+      del2_ext_h
+  ));
+  wire terms_low = (!pe_diag_v_q || not_above_zero(
+      pe_diag_q
+  )) && (!ins_v || ins_low) && (!del_v || del_low) && (!ins2_v || ins2_low) &&
+      (!del2_v || del2_low);
   wire floor_zero = pe_local && terms_small && terms_low;
   wire [8:0] h_new = floor_zero ? 9'd0 : best_h;
   wire hv_new = pe_live && (best_v || floor_zero);
@@ -328,7 +371,9 @@ module cln_pe #(
   wire [2:0] src_two = floor_zero ? CLN_SRC2_ZERO : (take_diag ? CLN_SRC2_DIAG : (take_ins ? CLN_SRC2_INS1 :
       (take_ins2 ? CLN_SRC2_INS2 : (take_del ? CLN_SRC2_DEL1 : CLN_SRC2_DEL2))));
   wire [7:0] ptr_one = {4'd0, ins_v && ins_open, del_v && del_open, src_one};
-  wire [7:0] ptr_two = {1'b0, del2_v && del2_open, del_v && del_open, ins2_v && ins2_open, ins_v && ins_open, src_two};
+  wire [7:0] ptr_two = {
+    1'b0, del2_v && del2_open, del_v && del_open, ins2_v && ins2_open, ins_v && ins_open, src_two
+  };
   wire [7:0] ptr_new = pe_two ? ptr_two : ptr_one;
 
   // loop registers
