@@ -214,18 +214,31 @@ A longer CIGAR job runs in two passes.
   minimum score, and so fixes the result cell, score, spans, status and flags. Before the first step of
   every tile it saves a checkpoint, which is the complete state that the cells and the band controller
   carry from one step to the next: both H vectors that the next two steps read, the I and D vectors, the
-  live bits, the wide residues, the band position and every move already decided.
-* The backward pass takes the tiles from the one that holds the result cell down to tile 0. For each it
-  restores the tile's checkpoint, recomputes the tile with steering and without any stop condition, and
-  writes its pointer rows. The walk crosses into the tile below once its rows are written. Because a
-  restore is exact, every recomputed row equals the row of a single pass, and the CIGAR is that of a
-  single pass. The walk ends at the origin or, in local mode, at a zero-floor cell, and tiles below that
-  cell are not recomputed.
+  live bits, the wide residues, the band position and every move already decided. It also writes the
+  pointer row of every step as a single pass does, and the rows of each tile take the place of those of
+  the tile before. When the pass ends, the store therefore holds the rows of its last tile, the tile of
+  the last step it took.
+* The backward pass takes the tiles from the one that holds the result cell down to tile 0. When the
+  result cell lies in the last tile of the forward pass, that tile is kept: the walk starts on its rows at
+  once, and the backward pass begins with the tile below. Every other tile is recomputed. For each the
+  backward pass restores the tile's checkpoint, recomputes the tile with steering and without any stop
+  condition, and writes its pointer rows. The walk crosses into the tile below once its rows are written.
+  Because a restore is exact, every recomputed row equals the row of a single pass, and the CIGAR is that
+  of a single pass. The walk ends at the origin or, in local mode, at a zero-floor cell, and tiles below
+  that cell are not recomputed.
+
+A global job ends at its last step, which holds its result cell, so its last tile is always kept and a job
+of two tiles recomputes only tile 0. A semi-global or local job keeps the last tile when its best cell lies
+in it. A job that Z-drop stops keeps the tile of the step where it stopped when its best cell lies in that
+tile, and one that stops within tile 0 recomputes nothing. A job that is not walked (a status other than
+``OK``, or a local score of 0) recomputes nothing, as before.
 
 A job has at most T = ⌈(N + M − 1) / 1,024⌉ tiles. The checkpoint store holds 32 checkpoints. When T is at
 most 32 the forward pass saves a checkpoint for every tile. Otherwise it saves one for every eighth tile,
 and the backward pass takes each group of eight tiles last to first, recomputes the group from its
-checkpoint to save the checkpoints of its tiles, and then recomputes and walks those tiles.
+checkpoint to save the checkpoints of its tiles, and then recomputes and walks those tiles. A kept tile
+belongs to the last group that the forward pass entered, and the backward pass starts with the tile below
+it, in the group below when the kept tile is the first of its group.
 
 Z-drop and early rejection are decided in the forward pass only. A recompute never changes a result.
 
@@ -340,7 +353,9 @@ A two-piece pointer row is 512 bits, twice a single-piece row, so the pointer st
 two-piece job and its tiles are 512 steps. Tile k holds steps 512k to 512k + 511, and a two-piece job has at
 most T = ⌈(N + M − 1) / 512⌉ tiles, up to 256. A CIGAR job whose last step is at most 511 runs once.
 
-When T is at most 32 the forward pass saves a checkpoint for every tile, as for single-piece jobs. Beyond
+The forward pass writes the rows of every two-piece tile and keeps the last one by the same rule as a
+single-piece job. When T is at most 32 the forward pass saves a checkpoint for every tile, as for
+single-piece jobs. Beyond
 32 tiles a group spans 8,192 steps in both models, that is eight single-piece tiles or sixteen two-piece
 tiles. The forward pass saves a checkpoint for the first tile of every group, at most 16, and the backward
 pass refills the up to 15 other checkpoints of a group before it recomputes and walks its tiles, so at most

@@ -753,7 +753,7 @@ use the values saved with the checkpoint (``bwd_replay``).
      - step, N and M of the running job
    * - ``tb_pend_q``
      - out
-     - a single-pass CIGAR job has started and its step 0 row has not been sent
+     - a CIGAR job has started and its step 0 row has not been sent
    * - ``cj_done``, ``stop_now``
      - out
      - the last step advances, and the job stops on a termination stop or a kill
@@ -816,9 +816,13 @@ checkpoint entries of the forward pass saves, because a refill saves its tiles t
    * - ``band_rewind_qrow[15:0]``, ``band_rewind_tsym[15:0]``
      - out
      - first row and symbol of the tile's start band
-   * - ``tb_tile_ok``, ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step[16:0]``, ``tb_bwd_stop``
+   * - ``tb_tile_ok``, ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_keep``, ``tb_bwd_step[16:0]``,
+       ``tb_bwd_stop``
      - in
      - from the traceback unit, as listed in its section
+   * - ``band_keep_valid``, ``band_keep_tile[7:0]``
+     - out
+     - the forward pass has taken a step, and the tile of its last step, whose rows the store holds
    * - ``band_bwd_err``, ``band_bwd_end``
      - out
      - a recompute used a symbol with a read-error mark, and the backward pass has ended
@@ -1250,8 +1254,8 @@ walked first. Its words leave on the CIGAR stream last run first, one word per r
 its last word with the word count and, for a local job, the start cell. Every other result passes
 unchanged. The words of one job are never interleaved with those of another job of the same engine.
 
-The array sends the pointer row of every step of a single-pass CIGAR job, and of every recomputed step of a
-tiled job, one cycle after the step's advance. The forward pass of a tiled job sends no rows.
+The array sends the pointer row of every step of a CIGAR job one cycle after the step's advance, in a single
+pass, in the forward pass of a tiled job and in every recompute. A group refill sends no rows.
 
 .. list-table::
    :header-rows: 1
@@ -1316,10 +1320,16 @@ tiled job, one cycle after the step's advance. The forward pass of a tiled job s
      - the row is the last one of a recomputed tile
    * - ``term_res_tiled``
      - in
-     - the result belongs to a tiled job, which holds no end of the store
+     - the result belongs to a tiled job
+   * - ``band_keep_valid``, ``band_keep_tile[7:0]``
+     - in
+     - the tile of the last step of the forward pass, valid once the pass has taken a step
    * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step[16:0]``
      - out
      - the result of a tiled job was taken, whether it is walked, and its result step
+   * - ``tb_bwd_keep``
+     - out
+     - valid with ``tb_bwd_valid``, the walk starts on the kept tile, so the backward pass begins below it
    * - ``tb_bwd_stop``
      - out
      - the walk of a tiled job has ended while its backward pass runs, so the pass stops
@@ -1341,6 +1351,11 @@ word with zeros in the other half and the second together with the first, so the
 an odd number of rows carries one row and zeros, and an end is reserved in whole words. The move of step t
 is kept in a 1,024-entry flop array at the row's index, and a two-piece row sets the entries of both halves
 of its word.
+
+The forward pass of a tiled job writes at one end like a single-pass job. A row that is not a first row and
+follows a full tile (1,024 single-piece or 512 two-piece rows) is written as step 0 of the same end, so
+step t lies at the index of t modulo the tile size and the rows of each tile take the place of those of the
+tile before. A recomputed tile starts with a first row and so never runs past its tile.
 
 A CIGAR job may start at an end only after the walk of the job that last used that end has finished
 (``tb_start_ok``). The array never writes a word that the walker has still to read (``tb_row_stall``).
@@ -1424,9 +1439,9 @@ the bank RAMs.
    * - ``term_res_rows``, ``term_res_walk``, ``term_res_two``, ``term_res_step[16:0]``
      - in
      - result fields that claim or free an end, and the result tile
-   * - ``res_take``, ``res_walk``
+   * - ``res_take``, ``res_walk``, ``res_keep``
      - in
-     - a result is taken, and it is walked
+     - a result is taken, it is walked, and its walk starts on the kept tile
    * - ``walk_run``, ``walk_done``, ``walk_abort``, ``walk_cut``, ``fetch_cross``
      - in
      - walk events that free the end being read
@@ -1465,18 +1480,21 @@ the bank RAMs.
    * - ``fetch_rows_raw``, ``fetch_moves_raw``
      - in
      - rows and move bits of the group read in the cycle before
-   * - ``res_take``, ``res_walk``, ``walk_run``, ``walk_done``, ``walk_abort``, ``walk_cut``,
+   * - ``res_take``, ``res_walk``, ``res_keep``, ``walk_run``, ``walk_done``, ``walk_abort``, ``walk_cut``,
        ``walk_reading``, ``walk_end_q``, ``need_word``, ``fetch_cross``
      - out
      - walk state for the store writer
+   * - ``band_keep_valid``, ``band_keep_tile``
+     - in
+     - as on ``cln_tb``
    * - ``next_end_q``, ``result_end_q``, ``wr_tile_q``, ``wr_done_q``
      - in
      - store state for the start of a walk and the tile check of its reads
    * - ``walk_tiled_q``, ``bwd_open_q``
      - out
      - the walk belongs to a tiled job, and its backward pass is open
-   * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step``, ``tb_bwd_stop``, ``band_bwd_err``,
-       ``band_bwd_end``
+   * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_keep``, ``tb_bwd_step``, ``tb_bwd_stop``,
+       ``band_bwd_err``, ``band_bwd_end``
      - out, in
      - backward-pass signals, as on ``cln_tb``
    * - ``eng_cig_*``, ``wr_cig_ready``, ``eng_res_*``, ``wr_res_ready``
@@ -1487,7 +1505,8 @@ Tiled jobs
 ~~~~~~~~~~
 
 A tile is 1,024 steps of a single-piece job or 512 steps of a two-piece job, and a CIGAR job whose last step
-lies beyond tile 0 is tiled. Its forward pass runs like a score-only job and sends no pointer rows. At the
+lies beyond tile 0 is tiled. Its forward pass runs like a score-only job, except that it writes its pointer
+rows, as described under the kept tile below. At the
 advance into the first step of every tile (steps 0, 1,024, 2,048 and so on, or 0, 512, 1,024 for two pieces)
 the band writes the state before that step into a staging register in ``cln_ckpt``, without holding the
 array. The last field follows one cycle later, and the register is then written to the checkpoint store in
@@ -1540,11 +1559,41 @@ entries as in a shorter job. Group checkpoints take entries 0 to 15 and refills 
 The band checker asserts that no save writes over an entry whose tile may still be restored
 (``ckpt_entry_kept``) and that every load finds the step it restores (``ckpt_load_step``).
 
+The forward pass starts like a single-pass CIGAR job, on ``tb_start_ok`` and after the step 0 row of the
+CIGAR job before, and sends the pointer row of every step, so it stalls on ``tb_row_stall`` like a single
+pass. Its first row takes the next end of the store, and the rows of each later tile are written over those
+of the tile before at the same end. Because a tile fills the store, the walk of the job before at the other
+end has read all of its words before the forward pass completes tile 0. The band registers the tile of
+every step that the forward pass takes (``band_keep_tile``, valid with ``band_keep_valid`` from the first
+step), so when the pass ends it names the tile whose rows the store holds. Both are held until the next
+job starts.
+
+The walker keeps that tile when it takes a walked result of a tiled job whose result step lies in
+``band_keep_tile``, and reports it with ``tb_bwd_keep``. It starts the walk at the end of the forward pass,
+as for a single-pass result, counts the tile as written and marks its end as one that holds tiles, so the
+end is freed by the same events as the ends of recomputed tiles. The backward pass starts at the tile below,
+or ends at once when the kept tile is tile 0. A walked result in another tile, and a result that is not
+walked, free the end of the forward pass when they are taken. Every tiled result carries
+``term_res_rows`` like a single-pass result, so the end of the next result stays in step with the first
+rows.
+
+A kept tile hands over to the tile below as a recomputed result tile does. The first recomputed tile takes
+the other end, and ``tb_row_stall`` checks its first two words and then its rows in flight against the walk
+of the kept tile. When the kept tile is the first tile of its group, the tile below lies in the group below,
+and the backward pass refills that group before it recomputes the tile.
+
+A forward pass that Z-drop stops keeps the tile of its last step by the same rule. A job that is aborted,
+killed by a queue reset, rejected, below the minimum score or ended by a read error in its forward pass is
+not walked and frees its end when its result is taken. A park hands back only a job that has not started,
+so it never meets a forward pass. A kill or a read error after the result is taken ends the walk and the
+backward pass as below. A build without traceback runs no CIGAR job, so it has no tiled job and no kept
+tile.
+
 When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
 taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the
-tiles from the one holding the result cell down to tile 0. For each tile the band waits for
-``tb_tile_ok``, loads the checkpoint through the staging register, restores the cells and its own
-registers in one cycle, and rewinds the lane to the first query row and target symbol of the tile's start
+tiles from the one holding the result cell, or from the tile below a kept tile, down to tile 0. For each
+tile the band waits for ``tb_tile_ok``, loads the checkpoint through the staging register, restores the
+cells and its own registers in one cycle, and rewinds the lane to the first query row and target symbol of the tile's start
 band. The start band is then filled through the cells' normal row and symbol shift, one row
 and one symbol per cycle for 64 cycles, taking a stream item only where its row or column lies inside the
 matrix. The shadow start band is not touched, because the band does not preload the next job while a tiled
@@ -1571,10 +1620,10 @@ band lies in one chunk of each stream and about 1,340 cycles when it spans two.
 Tile 0 restores the state before step 0, including the cells' step-0 view of steps −1 and −2, so every
 tile is recomputed the same way.
 
-Successive tiles take alternate ends of the pointer store, the result tile at the end that a single-pass
-job would take next. The walker starts reading a tile once its last row has arrived, and when it has
-fetched group 0 of a tile above tile 0 it moves to the top group of the tile below at the other end and
-frees the end it leaves. Its registered window keeps the rows and moves of both sides of the boundary, so
+Successive tiles take alternate ends of the pointer store. A kept tile stays at the end of the forward pass,
+and a recomputed result tile takes the next end, the one that the forward pass left. The walker starts
+reading a tile once its last row has arrived, and when it has fetched group 0 of a tile above tile 0 it
+moves to the top group of the tile below at the other end and frees the end it leaves. Its registered window keeps the rows and moves of both sides of the boundary, so
 a diagonal move across the boundary needs nothing of the tile above once it has been read. The recompute
 of tile k − 1 runs while tile k is walked and stalls only on words of tile k that the walker has still to
 read. Runs merge across tile boundaries as within a tile. The walk ends at the origin or at a zero-floor
@@ -1586,12 +1635,12 @@ then completes with ``SEQ_READ_ERR``, flags, score, spans and words 0. The ends 
 once the walk and the backward pass have both ended.
 
 The next CIGAR job can start once the backward pass has ended, while the walker still reads tile 0, and
-writes its rows at the other end. The walker counts a tile as written only from the rows of the backward
-pass, and the end of the walk frees only the ends that hold tiles, so the next job's rows and end are
+writes its rows at the other end. The walker counts a tile as written only when it is kept or from the rows
+of the backward pass, and the end of the walk frees only the ends that hold tiles, so the next job's rows and end are
 left alone.
 
-A tiled job that follows can run its whole forward pass while that walk is still held, because it writes
-no rows. The band then holds it until the unit takes its result, which happens only after the walk ahead
+A tiled job that follows starts like a single-pass job, at the end that the walk of tile 0 does not hold,
+and can run its whole forward pass while that walk is still held. The band then holds it until the unit takes its result, which happens only after the walk ahead
 has ended. A walk that ends after its own backward pass raises no ``tb_bwd_stop``, because the band would
 take it as the stop of the job that it holds.
 
