@@ -1436,7 +1436,7 @@ the bank RAMs.
    * - ``fetch_pend_addr_q[7:0]``, ``fetch_moves_raw[3:0]``
      - in, out
      - group address of that read, and its four move bits
-   * - ``term_res_rows``, ``term_res_walk``, ``term_res_two``, ``term_res_step[16:0]``
+   * - ``term_res_rows``, ``term_res_walk``, ``term_res_tiled``, ``term_res_two``, ``term_res_step[16:0]``
      - in
      - result fields that claim or free an end, and the result tile
    * - ``res_take``, ``res_walk``, ``res_keep``

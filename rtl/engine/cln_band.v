@@ -112,10 +112,13 @@ module cln_band #(
     input  wire                 tb_tile_ok,
     input  wire                 tb_bwd_valid,
     input  wire                 tb_bwd_walk,
+    input  wire                 tb_bwd_keep,
     input  wire [         16:0] tb_bwd_step,
     input  wire                 tb_bwd_stop,
     output wire                 band_bwd_err,
     output wire                 band_bwd_end,
+    output wire                 band_keep_valid,
+    output wire [          7:0] band_keep_tile,
     output wire                 ckpt_save,
     output wire [          4:0] ckpt_save_idx,
     output wire [   CKPT_W-1:0] ckpt_band,
@@ -276,7 +279,7 @@ module cln_band #(
   wire loop_free = bwd_idle && !(cj_active_q && cj_tiled_q) && (!cj_active_q || cj_done || stop_now);
   wire nj_ready = nj_geo_q && (nj_rows_got_q == nj_rows_need_q) && (nj_syms_got_q == nj_syms_need_q);
   // a cigar job waits for its end of the store, and for the first row of the cigar job before it
-  wire store_ok = !nj_cigar_q || nj_tiled_q || (tb_start_ok && !tb_pend_q);
+  wire store_ok = !nj_cigar_q || (tb_start_ok && !tb_pend_q);
   wire load_gate = !disp_park && !nj_kill_q && !nj_refuse_q && nj_ready && credit_ok && loop_free && store_ok;
   wire start_run = nj_valid_q && load_gate;
   wire start_empty = nj_kept && nj_refuse_q && credit_ok && !cj_active_q && bwd_idle;
@@ -572,10 +575,13 @@ module cln_band #(
       .tb_tile_ok       (tb_tile_ok),
       .tb_bwd_valid     (tb_bwd_valid),
       .tb_bwd_walk      (tb_bwd_walk),
+      .tb_bwd_keep      (tb_bwd_keep),
       .tb_bwd_step      (tb_bwd_step),
       .tb_bwd_stop      (tb_bwd_stop),
       .band_bwd_err     (band_bwd_err),
       .band_bwd_end     (band_bwd_end),
+      .band_keep_valid  (band_keep_valid),
+      .band_keep_tile   (band_keep_tile),
       .bwd_idle         (bwd_idle),
       .bwd_run          (bwd_run),
       .bwd_stop_q       (bwd_stop_q),

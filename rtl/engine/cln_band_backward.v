@@ -28,10 +28,13 @@ module cln_band_backward #(
     input  wire              tb_tile_ok,
     input  wire              tb_bwd_valid,
     input  wire              tb_bwd_walk,
+    input  wire              tb_bwd_keep,
     input  wire [      16:0] tb_bwd_step,
     input  wire              tb_bwd_stop,
     output reg               band_bwd_err,
     output reg               band_bwd_end,
+    output reg               band_keep_valid,
+    output reg  [       7:0] band_keep_tile,
     output wire              bwd_idle,
     output wire              bwd_run,
     output reg               bwd_stop_q,
@@ -242,10 +245,32 @@ module cln_band_backward #(
     end
   end
 
+  // tile of the last forward step, whose rows the store holds when the pass ends
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_keep_valid <= 1'b0;
+    end else if (arr_load) begin
+      band_keep_valid <= 1'b0;
+    end else if (arr_adv && cj_active_q && cj_tiled_q) begin
+      band_keep_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arr_adv && cj_active_q) begin
+      band_keep_tile <= step_tile[7:0];
+    end
+  end
+
   // backward pass, tiles from the result down, each restored, refetched, filled and recomputed
   wire fill_err = arr_fill && ((fill_row_in && lane_qrow_error) || (fill_sym_in && lane_tsym_error));
   wire run_err = arr_adv && bwd_run && ((row_need && lane_qrow_error) || (sym_need && lane_tsym_error));
   wire bwd_err = fill_err || run_err;
+
+  // a kept tile is walked from the forward pass's rows, so the recompute starts at the tile below
+  wire [TILE_W-1:0] res_tile = tile_of(cj_two_q, {1'b0, tb_bwd_step[16:OFFSET_TWO_W]});
+  wire [TILE_W-1:0] first_tile = tb_bwd_keep ? res_tile - 1'b1 : res_tile;
+  wire bwd_recompute = tb_bwd_walk && !(tb_bwd_keep && (res_tile == {TILE_W{1'b0}}));
 
   assign ckpt_load = (bwd_state_q == BWD_LOAD) && !bwd_stop_q && tb_tile_ok && !ckpt_busy;
   assign ckpt_load_idx = ckpt_entry(cj_grouped_q, cj_two_q, load_tile);
@@ -291,7 +316,7 @@ module cln_band_backward #(
         end
         BWD_HOLD: begin
           if (tb_bwd_valid) begin
-            bwd_state_q <= tb_bwd_walk ? BWD_LOAD : BWD_END;
+            bwd_state_q <= bwd_recompute ? BWD_LOAD : BWD_END;
           end
         end
         BWD_LOAD: begin
@@ -332,13 +357,11 @@ module cln_band_backward #(
     end
   end
 
-  wire [TILE_W-1:0] res_tile = tile_of(cj_two_q, {1'b0, tb_bwd_step[16:OFFSET_TWO_W]});
-
   always @(posedge clk) begin
     if ((bwd_state_q == BWD_HOLD) && tb_bwd_valid) begin
-      bwd_tile_q <= res_tile;
+      bwd_tile_q <= first_tile;
       bwd_res_step_q <= {1'b0, tb_bwd_step};
-      bwd_refill_q <= cj_grouped_q && (part_of(cj_two_q, res_tile[PART_W-1:0]) != {PART_W{1'b0}});
+      bwd_refill_q <= cj_grouped_q && (part_of(cj_two_q, first_tile[PART_W-1:0]) != {PART_W{1'b0}});
     end else if (bwd_tile_last && bwd_refill_q) begin
       bwd_refill_q <= 1'b0;
     end else if (bwd_tile_last) begin

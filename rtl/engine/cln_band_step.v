@@ -149,8 +149,8 @@ module cln_band_step #(
 
   assign cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
-  // pointer rows go to the store from a single pass and from every recompute
-  wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && cj_cigar_q && !cj_tiled_q);
+  // pointer rows go to the store from every pass of a cigar job except a group refill
+  wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && cj_cigar_q);
   wire row_hold = cj_rows && tb_row_stall;
 
   wire adv_gate = !stop_now && item_ok && !row_hold;
@@ -395,8 +395,10 @@ module cln_band_step #(
   end
 
   // pointer rows, aligned with the array's pointer registers
+  // the forward pass keeps its end of the store across its tiles, so only its step 0 is a first row
   wire tile_start = (cj_step_q[CLN_PTR_ROW_IDX_W-2:0] == {(CLN_PTR_ROW_IDX_W - 1) {1'b0}}) &&
       (cj_two_q || !cj_step_q[CLN_PTR_ROW_IDX_W-1]);
+  wire row_first = cj_active_q ? (cj_step_q == {STEP_W{1'b0}}) : tile_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,9 +408,9 @@ module cln_band_step #(
       tb_pend_q <= 1'b0;
     end else begin
       tb_row_valid <= arr_adv && cj_rows;
-      tb_row_first <= arr_adv && cj_rows && tile_start;
+      tb_row_first <= arr_adv && cj_rows && row_first;
       tb_row_last  <= bwd_tile_last && !bwd_refill_q;
-      if (arr_load && nj_cigar_q && !nj_tiled_q) begin
+      if (arr_load && nj_cigar_q) begin
         tb_pend_q <= 1'b1;
       end else if (tb_row_first || (kill_now && (cj_step_q == {STEP_W{1'b0}}))) begin
         tb_pend_q <= 1'b0;

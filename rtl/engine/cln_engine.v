@@ -191,6 +191,8 @@ module cln_engine #(
   wire                    term_res_edge2;
   wire                    band_bwd_err;
   wire                    band_bwd_end;
+  wire                    band_keep_valid;
+  wire [             7:0] band_keep_tile;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    ckpt_load_done;
   wire                    ckpt_busy;
@@ -198,6 +200,7 @@ module cln_engine #(
   wire                    tb_tile_ok;
   wire                    tb_bwd_valid;
   wire                    tb_bwd_walk;
+  wire                    tb_bwd_keep;
   wire [            16:0] tb_bwd_step;
   wire                    tb_bwd_stop;
 
@@ -458,10 +461,13 @@ module cln_engine #(
       .tb_tile_ok          (tb_tile_ok),
       .tb_bwd_valid        (tb_bwd_valid),
       .tb_bwd_walk         (tb_bwd_walk),
+      .tb_bwd_keep         (tb_bwd_keep),
       .tb_bwd_step         (tb_bwd_step),
       .tb_bwd_stop         (tb_bwd_stop),
       .band_bwd_err        (band_bwd_err),
       .band_bwd_end        (band_bwd_end),
+      .band_keep_valid     (band_keep_valid),
+      .band_keep_tile      (band_keep_tile),
       .ckpt_save           (ckpt_save),
       .ckpt_save_idx       (ckpt_save_idx),
       .ckpt_band           (ckpt_band),
@@ -621,10 +627,13 @@ module cln_engine #(
           .tb_tile_ok     (tb_tile_ok),
           .tb_bwd_valid   (tb_bwd_valid),
           .tb_bwd_walk    (tb_bwd_walk),
+          .tb_bwd_keep    (tb_bwd_keep),
           .tb_bwd_step    (tb_bwd_step),
           .tb_bwd_stop    (tb_bwd_stop),
           .band_bwd_err   (band_bwd_err),
           .band_bwd_end   (band_bwd_end),
+          .band_keep_valid(band_keep_valid),
+          .band_keep_tile (band_keep_tile),
           .term_res_valid (term_res_valid),
           .tb_res_ready   (tb_res_ready),
           .term_res_tag   (term_res_tag),
@@ -668,6 +677,7 @@ module cln_engine #(
       assign tb_tile_ok = 1'b0;
       assign tb_bwd_valid = 1'b0;
       assign tb_bwd_walk = 1'b0;
+      assign tb_bwd_keep = 1'b0;
       assign tb_bwd_step = 17'd0;
       assign tb_bwd_stop = 1'b0;
       assign tb_start_ok = 1'b1;

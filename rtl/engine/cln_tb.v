@@ -15,10 +15,13 @@ module cln_tb #(
     output wire                   tb_tile_ok,
     output wire                   tb_bwd_valid,
     output wire                   tb_bwd_walk,
+    output wire                   tb_bwd_keep,
     output wire [           16:0] tb_bwd_step,
     output wire                   tb_bwd_stop,
     input  wire                   band_bwd_err,
     input  wire                   band_bwd_end,
+    input  wire                   band_keep_valid,
+    input  wire [            7:0] band_keep_tile,
     input  wire                   term_res_valid,
     output wire                   tb_res_ready,
     input  wire [            4:0] term_res_tag,
@@ -61,6 +64,7 @@ module cln_tb #(
   wire [             3:0] fetch_moves_raw;
   wire                    res_take;
   wire                    res_walk;
+  wire                    res_keep;
   wire                    walk_run;
   wire                    walk_done;
   wire                    walk_abort;
@@ -97,10 +101,12 @@ module cln_tb #(
       .fetch_moves_raw  (fetch_moves_raw),
       .term_res_rows    (term_res_rows),
       .term_res_walk    (term_res_walk),
+      .term_res_tiled   (term_res_tiled),
       .term_res_two     (term_res_two),
       .term_res_step    (term_res_step),
       .res_take         (res_take),
       .res_walk         (res_walk),
+      .res_keep         (res_keep),
       .walk_run         (walk_run),
       .walk_done        (walk_done),
       .walk_abort       (walk_abort),
@@ -147,6 +153,7 @@ module cln_tb #(
       .fetch_moves_raw  (fetch_moves_raw),
       .res_take         (res_take),
       .res_walk         (res_walk),
+      .res_keep         (res_keep),
       .walk_run         (walk_run),
       .walk_done        (walk_done),
       .walk_abort       (walk_abort),
@@ -162,7 +169,10 @@ module cln_tb #(
       .wr_tile_q        (wr_tile_q),
       .wr_done_q        (wr_done_q),
       .tb_bwd_valid     (tb_bwd_valid),
+      .band_keep_valid  (band_keep_valid),
+      .band_keep_tile   (band_keep_tile),
       .tb_bwd_walk      (tb_bwd_walk),
+      .tb_bwd_keep      (tb_bwd_keep),
       .tb_bwd_step      (tb_bwd_step),
       .tb_bwd_stop      (tb_bwd_stop),
       .band_bwd_err     (band_bwd_err),

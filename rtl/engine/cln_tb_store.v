@@ -25,6 +25,7 @@ module cln_tb_store #(
     // results and walks
     input  wire        term_res_rows,
     input  wire        term_res_walk,
+    input  wire        term_res_tiled,
     input  wire        term_res_two,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tile of the result step is used here
@@ -32,6 +33,7 @@ module cln_tb_store #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        res_take,
     input  wire        res_walk,
+    input  wire        res_keep,
     input  wire        walk_run,
     input  wire        walk_done,
     input  wire        walk_abort,
@@ -78,8 +80,10 @@ module cln_tb_store #(
   reg wr_started_q;
 
   // row intake
+  // the forward pass of a tiled job writes each tile over the one before at the same end
+  wire store_full = store_two_q ? store_step_q[TWO_IDX_W] : store_step_q[ROW_IDX_W];
   wire row_end = tb_row_first ? next_end_q : store_end_q;
-  wire [ROW_IDX_W:0] row_step = tb_row_first ? {(ROW_IDX_W + 1) {1'b0}} : store_step_q;
+  wire [ROW_IDX_W:0] row_step = (tb_row_first || store_full) ? {(ROW_IDX_W + 1) {1'b0}} : store_step_q;
   wire [ROW_IDX_W-1:0] row_index = row_end ? ~row_step[ROW_IDX_W-1:0] : row_step[ROW_IDX_W-1:0];
   wire [WORD_IDX_W-1:0] row_two_word = row_end ? ~row_step[TWO_IDX_W-1:0] : row_step[TWO_IDX_W-1:0];
   wire [WORD_IDX_W-1:0] row_word_idx = tb_row_two ? row_two_word : row_index[ROW_IDX_W-1:1];
@@ -159,7 +163,8 @@ module cln_tb_store #(
   assign fetch_rows_raw  = {bank_rd_data[1], bank_rd_data[0]};
   assign fetch_moves_raw = store_move_q[{fetch_pend_addr_q, 2'b00}+:4];
 
-  wire res_free = res_take && term_res_rows && !term_res_walk;
+  // an end is freed with its result unless the walk reads it, from a single pass or a kept tile
+  wire res_free = res_take && term_res_rows && !(term_res_walk && (!term_res_tiled || res_keep));
 
   // ends of the store
   reg [1:0] end_busy_new;
@@ -177,6 +182,9 @@ module cln_tb_store #(
     end
     if (res_free) begin
       end_busy_new[result_end_q] = 1'b0;
+    end
+    if (res_keep) begin
+      end_tiled_new[result_end_q] = 1'b1;
     end
     if (walk_cut && walk_run) begin
       end_busy_new[walk_end_q] = 1'b0;
@@ -259,8 +267,8 @@ module cln_tb_store #(
       wr_done_q <= 1'b0;
     end else begin
       if (res_walk) begin
-        wr_started_q <= 1'b0;
-        wr_done_q <= 1'b0;
+        wr_started_q <= res_keep;
+        wr_done_q <= res_keep;
       end
       if (tb_row_valid && tb_row_first && bwd_open_q) begin
         wr_started_q <= 1'b1;

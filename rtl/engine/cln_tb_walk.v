@@ -33,6 +33,7 @@ module cln_tb_walk #(
     // walk state seen by the store
     output wire       res_take,
     output wire       res_walk,
+    output wire       res_keep,
     output wire       walk_run,
     output wire       walk_done,
     output wire       walk_abort,
@@ -49,8 +50,11 @@ module cln_tb_walk #(
     output reg         bwd_open_q,
     input  wire [ 7:0] wr_tile_q,
     input  wire        wr_done_q,
+    input  wire        band_keep_valid,
+    input  wire [ 7:0] band_keep_tile,
     output reg         tb_bwd_valid,
     output reg         tb_bwd_walk,
+    output reg         tb_bwd_keep,
     output reg  [16:0] tb_bwd_step,
     output reg         tb_bwd_stop,
     input  wire        band_bwd_err,
@@ -453,6 +457,9 @@ module cln_tb_walk #(
   assign res_walk = res_take && term_res_walk;
   wire res_pass = res_take && !term_res_walk;
   wire res_tiled = res_take && term_res_tiled;
+  // the store still holds the rows of the forward pass's last tile, so a walk from that tile starts there
+  wire [TILE_W-1:0] res_tile = term_res_two ? term_res_step[16:TWO_IDX_W] : {1'b0, term_res_step[16:ROW_IDX_W]};
+  assign res_keep = res_walk && term_res_tiled && band_keep_valid && (res_tile == band_keep_tile);
   assign tb_res_ready = (walk_state_q == WALK_IDLE) && !eng_res_valid;
   wire out_load = (walk_state_q == WALK_DRAIN) && (cig_count == 0) && !eng_res_valid;
 
@@ -473,7 +480,7 @@ module cln_tb_walk #(
         WALK_IDLE: begin
           if (res_walk) begin
             walk_state_q <= WALK_RUN;
-            walk_end_q <= term_res_tiled ? next_end_q : result_end_q;
+            walk_end_q <= (term_res_tiled && !res_keep) ? next_end_q : result_end_q;
             fetch_more_q <= 1'b1;
             slot_valid_q <= {SLOTS{1'b0}};
             run_len_q <= {LEN_W{1'b0}};
@@ -525,8 +532,6 @@ module cln_tb_walk #(
   end
 
   // walk position
-  wire [TILE_W-1:0] res_tile = term_res_two ? term_res_step[16:TWO_IDX_W] : {1'b0, term_res_step[16:ROW_IDX_W]};
-
   always @(posedge clk) begin
     if (fetch_issue) begin
       fetch_group_q <= fetch_group_q - 1'b1;
@@ -644,10 +649,12 @@ module cln_tb_walk #(
       bwd_open_q   <= 1'b0;
       tb_bwd_valid <= 1'b0;
       tb_bwd_walk  <= 1'b0;
+      tb_bwd_keep  <= 1'b0;
       tb_bwd_stop  <= 1'b0;
     end else begin
       tb_bwd_valid <= res_tiled;
       tb_bwd_walk  <= res_walk;
+      tb_bwd_keep  <= res_keep;
       tb_bwd_stop  <= bwd_stop_new;
       if (res_walk) begin
         walk_tiled_q <= term_res_tiled;

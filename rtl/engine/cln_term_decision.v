@@ -332,6 +332,7 @@ module cln_term_decision #(
   reg [        4:0] p4_tag_q;
   reg [        1:0] p4_mode_q;
   reg               p4_cigar_q;
+  reg               p4_rows_q;
   reg [  IDX_W-1:0] p4_best_k_q;
   reg [  IDX_W-1:0] p4_row_k_q;
   reg [  IDX_W-1:0] p4_end_k_q;
@@ -371,6 +372,7 @@ module cln_term_decision #(
     p4_tag_q <= p3_tag;
     p4_mode_q <= p3_mode;
     p4_cigar_q <= p3_cigar;
+    p4_rows_q <= p3_cigar;
     p4_best_k_q <= p3_best_k_q;
     p4_row_k_q <= p3_row_k_q;
     p4_end_k_q <= p3_end_k_q;
@@ -393,9 +395,9 @@ module cln_term_decision #(
     p4_row_v_q <= p3_row_v_q;
     p4_row_h_q <= p3_row_h_q;
     p4_row_j_q <= p3_row_j_q;
-    // a job killed before its step 0 sent no pointer row
+    // a job killed before its step 0 sent no pointer row, and a tiled one still ends its backward pass
     if (p3_kill_q && p3_first_q) begin
-      p4_cigar_q <= 1'b0;
+      p4_rows_q <= 1'b0;
     end
   end
 
@@ -467,7 +469,8 @@ module cln_term_decision #(
   // the walk starts from the result cell of an alignment that has one
   wire [16:0] job_span = {1'b0, p4_qlen_q} + {1'b0, p4_tlen_q};
   wire res_tiled = p4_cigar_q && !p4_empty_q && (job_span > (p4_two_q ? TILED_SPAN_TWO : TILED_SPAN));
-  wire res_rows = p4_cigar_q && !p4_empty_q && !res_tiled;
+  // the forward pass of a tiled job writes its rows at an end like a single pass
+  wire res_rows = p4_rows_q && !p4_empty_q;
   wire res_walk = p4_cigar_q && !p4_empty_q && (res_status == CLN_ST_OK) && ((p4_mode_q != CLN_MODE_LOCAL) ||
       (res_score != {SCORE_W{1'b0}}));
   wire [16:0] res_step = {1'b0, res_qend} + {1'b0, res_tend} - 17'd2;
