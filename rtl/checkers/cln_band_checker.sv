@@ -52,7 +52,12 @@ module cln_band_checker #(
     input logic [                    2:0] bwd_state_q,
     input logic                           tb_bwd_valid,
     input logic                           tb_bwd_walk,
+    input logic                           tb_bwd_keep,
     input logic [                   16:0] tb_bwd_step,
+    input logic                           band_keep_valid,
+    input logic [                    7:0] band_keep_tile,
+    input logic                           cj_tiled_q,
+    input logic                           cj_two_q,
     input logic                           ckpt_save,
     input logic [                    4:0] ckpt_save_idx,
     input logic                           ckpt_load,
@@ -122,7 +127,7 @@ module cln_band_checker #(
   // pointer store
   cigar_start_on_free_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_run && nj_cigar_q && !nj_tiled_q |-> tb_start_ok && !tb_pend_q);
+      start_run && nj_cigar_q |-> tb_start_ok && !tb_pend_q);
 
   // descriptor checks
   // a descriptor of query or target length 0 completes with BAD_LENGTH and never reaches an engine
@@ -151,6 +156,14 @@ module cln_band_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_walk |->
       forward_taken_q && {1'b0, tb_bwd_step} <= forward_last_q);
+
+  // a kept tile is the tile of the last forward step, which holds the result step
+  kept_tile_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_keep |->
+      tb_bwd_walk && band_keep_valid && cj_tiled_q &&
+      (cj_two_q ? tb_bwd_step[16:9] : {1'b0, tb_bwd_step[16:10]}) == band_keep_tile &&
+      band_keep_tile == (cj_two_q ? forward_last_q[16:9] : {1'b0, forward_last_q[16:10]}));
 
   // checkpoint entries, with the step each one holds, and the lowest tile that the backward pass has
   // restored. Every tile below it may still be restored, from its own entry or through a group refill.
@@ -195,6 +208,13 @@ module cln_band_checker #(
       ckpt_load |-> entry_live_q[ckpt_load_idx] && entry_step_q[ckpt_load_idx] == load_step);
 
   // test plan covers
+  tile_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_keep);
+
+  tile_kept_above_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_keep && band_keep_tile != 8'd0);
+
   start_held_by_store :
   cover property (@(posedge clk) disable iff (!rst_n)
       nj_valid_q && !nj_refuse_q && nj_cigar_q && nj_ready && credit_ok && loop_free && !tb_start_ok);

@@ -29,6 +29,7 @@ bind cln_tb cln_tb_checker #(
     .end_busy_q  (u_store.end_busy_q),
     .walk_tag_q  (u_walk.walk_tag_q),
     .walk_two_q  (u_walk.walk_two_q),
+    .fetch_tile_ok(u_walk.fetch_tile_ok),
     .walk_st_q   (u_walk.walk_st_q),
     .slot_valid_q(u_walk.slot_valid_q),
     .fetch_pend_q(u_walk.fetch_pend_q),

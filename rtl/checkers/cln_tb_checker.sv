@@ -36,7 +36,11 @@ module cln_tb_checker #(
     input logic [ 8:0] row_word_idx,
     input logic        store_two_q,
     input logic        next_end_q,
+    input logic        result_end_q,
     input logic [ 1:0] end_busy_q,
+    input logic        term_res_rows,
+    input logic        res_keep,
+    input logic        fetch_tile_ok,
     input logic        walk_reading,
     input logic        walk_end_q,
     input logic [ 8:0] need_word,
@@ -138,6 +142,16 @@ module cln_tb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tb_row_valid && walk_reading && (row_end != walk_end_q) |->
       (12'(row_word_step) + 12'(need_word)) < 12'd511);
+
+  // and lands at the end that the walk reads only while the walk waits for the tile being written there,
+  // so neither a single pass nor a kept or recomputed tile loses a row that its walk still reads
+  no_row_on_walk_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid && walk_reading && (row_end == walk_end_q) |-> !fetch_tile_ok);
+
+  // a kept tile is walked at the end where the forward pass left it
+  kept_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n) res_keep |-> term_res_rows && end_busy_q[result_end_q]);
 
   row_word_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)

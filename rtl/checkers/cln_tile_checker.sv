@@ -18,6 +18,7 @@ module cln_tile_checker #(
     input logic                   tb_row_move,
     input logic                   tb_bwd_valid,
     input logic                   tb_bwd_walk,
+    input logic                   tb_bwd_keep,
     input logic [           16:0] tb_bwd_step
 );
 
@@ -67,9 +68,10 @@ module cln_tile_checker #(
         forward_next_q <= band_tok_first ? 1 : forward_next_q + 1;
       end
 
+      // a kept tile counts as the first tile, so the first recomputed row belongs to the tile below
       if (tb_bwd_valid && tb_bwd_walk) begin
         recompute_q <= 1'b1;
-        recompute_started_q <= 1'b0;
+        recompute_started_q <= tb_bwd_keep;
         recompute_tile_q <= int'(tb_bwd_step) / tile_steps_q;
       end
       if (tb_row_valid && recompute_q) begin
