@@ -1162,7 +1162,11 @@ with the tags that the engine holds kept for all 32 tags. ``cln_prof_checker`` h
 commit rules. ``cln_tile_checker`` is bound to every engine, keeps the pointer row and move of every forward
 step of a tiled job and compares each recomputed row with it (``recompute_row_exact``). It counts the rows it
 has compared in ``rows_compared_q``, which ``test_recompute_rows`` reads to show that the comparison ran on
-every row up to each result cell. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
+every recomputed row, up to each result cell or below the kept tile. The rows of a kept tile are the forward
+rows themselves. ``cln_tb_checker`` asserts that a row lands at the end that a walk reads only while the walk
+waits for the tile being written there (``no_row_on_walk_end``) and that a kept tile is walked at an end
+that still holds it (``kept_end_held``), and ``cln_band_checker`` that the kept tile is the tile of the last
+forward step and holds the result step (``kept_tile_is_last``). ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
 register with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::

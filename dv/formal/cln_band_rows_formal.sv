@@ -41,6 +41,7 @@ module cln_band_rows_formal #(
     input logic tb_tile_ok,
     input logic tb_bwd_valid,
     input logic tb_bwd_walk,
+    input logic tb_bwd_keep,
     input logic [16:0] tb_bwd_step,
     input logic tb_bwd_stop,
     input logic ckpt_load_done,
@@ -120,6 +121,8 @@ module cln_band_rows_formal #(
   logic tb_row_two;
   logic band_bwd_err;
   logic band_bwd_end;
+  logic band_keep_valid;
+  logic [7:0] band_keep_tile;
   logic ckpt_save;
   logic [4:0] ckpt_save_idx;
   logic [CKPT_W-1:0] ckpt_band;
@@ -243,10 +246,13 @@ module cln_band_rows_formal #(
       .tb_tile_ok(tb_tile_ok),
       .tb_bwd_valid(tb_bwd_valid),
       .tb_bwd_walk(tb_bwd_walk),
+      .tb_bwd_keep(tb_bwd_keep),
       .tb_bwd_step(tb_bwd_step),
       .tb_bwd_stop(tb_bwd_stop),
       .band_bwd_err(band_bwd_err),
       .band_bwd_end(band_bwd_end),
+      .band_keep_valid(band_keep_valid),
+      .band_keep_tile(band_keep_tile),
       .ckpt_save(ckpt_save),
       .ckpt_save_idx(ckpt_save_idx),
       .ckpt_band(ckpt_band),
@@ -460,6 +466,11 @@ module cln_band_rows_formal #(
       assume (!(bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_walk) ||
               (fwd_adv_q && {1'b0, tb_bwd_step} <= fwd_step_q));
 
+      // checked by kept_tile_is_last of the band checker
+      assume (!(bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_keep) ||
+              (tb_bwd_walk && band_keep_valid && {1'b0, band_keep_tile} == fwd_tile &&
+               (two ? tb_bwd_step[16:9] : {1'b0, tb_bwd_step[16:10]}) == band_keep_tile));
+
       // job fields
       if (u_band.nj_valid_q && !u_band.nj_refuse_q) begin
         assert (u_band.nj_width_q >= 7'd1 && 32'(u_band.nj_width_q) <= NUM_CELLS);
@@ -576,6 +587,7 @@ module cln_band_rows_formal #(
       cover (arr_restore && !load_i0[POS_W-1]);
       cover (u_band.u_backward.bwd_run && arr_adv && u_band.u_step.move_after == 1'b1);
       cover (arr_adv && u_band.cj_active_q && u_band.u_step.cj_next_i0_q == qlen_pos - 1'b1);
+      cover (bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_keep);
     end
   end
 

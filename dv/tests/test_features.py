@@ -430,7 +430,11 @@ async def test_recompute_rows(env):
         result = model_result(profiles[job.slot], job)
         env.check(result.status == DEFS.ST_OK and result.tiles > 1,
                   f"a {len(job.query)}x{len(job.target)} job completes {result.status_name} in {result.tiles} tiles")
-        rows += result.qend + result.tend - 1
+        # the last tile of the forward pass is walked from its own rows when it holds the result cell, and only
+        # the tiles below it are recomputed
+        step = result.qend + result.tend - 2
+        tile = step // 1024
+        rows += tile * 1024 if tile == result.last_step // 1024 else step + 1
     before = compared_rows(env)
     await run_jobs(host, jobs, batch=4)
     compared = compared_rows(env) - before

@@ -438,7 +438,8 @@ class Bench:
         for name in ("tb_row_valid", "tb_row_first", "tb_row_last", "tb_row_move", "tb_row_ptr", "term_res_valid",
                      "term_res_tag", "term_res_status", "term_res_flags", "term_res_score", "term_res_qend",
                      "term_res_tend", "term_res_rows", "term_res_tiled", "term_res_walk", "term_res_local",
-                     "term_res_step", "term_res_k", "term_res_two", "term_res_edge2", "tb_row_two", "band_bwd_err", "band_bwd_end", "wr_cig_ready", "wr_res_ready"):
+                     "term_res_step", "term_res_k", "term_res_two", "term_res_edge2", "tb_row_two", "band_bwd_err", "band_bwd_end",
+                     "band_keep_valid", "band_keep_tile", "wr_cig_ready", "wr_res_ready"):
             getattr(dut, name).value = 0
         dut.eng_tag_kill.value = 0
         dut.rst_n.value = 0
