@@ -216,29 +216,32 @@ A longer CIGAR job runs in two passes.
   carry from one step to the next: both H vectors that the next two steps read, the I and D vectors, the
   live bits, the wide residues, the band position and every move already decided. It also writes the
   pointer row of every step as a single pass does, and the rows of each tile take the place of those of
-  the tile before. When the pass ends, the store therefore holds the rows of its last tile, the tile of
-  the last step it took.
+  the tile before. A semi-global job writes no rows after the tile in which its last query row enters
+  the band, that is after the tile of the first step whose band holds a matrix cell of row N − 1. When
+  the pass ends, the store holds the rows of the last tile that it wrote, the kept tile.
 * The backward pass takes the tiles from the one that holds the result cell down to tile 0. When the
-  result cell lies in the last tile of the forward pass, that tile is kept: the walk starts on its rows at
-  once, and the backward pass begins with the tile below. Every other tile is recomputed. For each the
-  backward pass restores the tile's checkpoint, recomputes the tile with steering and without any stop
-  condition, and writes its pointer rows. The walk crosses into the tile below once its rows are written.
+  result cell lies in the kept tile, the walk starts on its rows at once, and the backward pass begins
+  with the tile below. Every other tile is recomputed. For each the backward pass restores the tile's
+  checkpoint, recomputes the tile with steering and without any stop condition, and writes its pointer
+  rows. The walk crosses into the tile below once its rows are written.
   Because a restore is exact, every recomputed row equals the row of a single pass, and the CIGAR is that
   of a single pass. The walk ends at the origin or, in local mode, at a zero-floor cell, and tiles below
   that cell are not recomputed.
 
-A global job ends at its last step, which holds its result cell, so its last tile is always kept and a job
-of two tiles recomputes only tile 0. A semi-global or local job keeps the last tile when its best cell lies
-in it. A job that Z-drop stops keeps the tile of the step where it stopped when its best cell lies in that
-tile, and one that stops within tile 0 recomputes nothing. A job that is not walked (a status other than
-``OK``, or a local score of 0) recomputes nothing, as before.
+A global job ends at its last step, which holds its result cell, so its result lies in the kept tile and a
+job of two tiles recomputes only tile 0. The result of a semi-global job lies on row N − 1, at or after the
+step where that row enters the band, and most often close to it, so the tile of that step is kept. A local
+job keeps the tile of its last step. Every job that Z-drop stops before it reaches the kept tile of its
+mode keeps the tile of the step where it stopped, and one that stops within tile 0 recomputes nothing. A
+result outside the kept tile is recomputed from its own tile as before, and a job that is not walked (a
+status other than ``OK``, or a local score of 0) recomputes nothing.
 
 A job has at most T = ⌈(N + M − 1) / 1,024⌉ tiles. The checkpoint store holds 32 checkpoints. When T is at
 most 32 the forward pass saves a checkpoint for every tile. Otherwise it saves one for every eighth tile,
 and the backward pass takes each group of eight tiles last to first, recomputes the group from its
-checkpoint to save the checkpoints of its tiles, and then recomputes and walks those tiles. A kept tile
-belongs to the last group that the forward pass entered, and the backward pass starts with the tile below
-it, in the group below when the kept tile is the first of its group.
+checkpoint to save the checkpoints of its tiles, and then recomputes and walks those tiles. When the result
+lies in the kept tile, the backward pass starts with the tile below it, in the group below when the kept
+tile is the first of its group.
 
 Z-drop and early rejection are decided in the forward pass only. A recompute never changes a result.
 

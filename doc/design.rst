@@ -707,8 +707,8 @@ use the values saved with the checkpoint (``bwd_replay``).
      - in
      - the next job starts
    * - ``nj_seq_q``, ``nj_tag_q``, ``nj_qlen_q``, ``nj_tlen_q``, ``nj_width_q``, ``nj_adaptive_q``,
-       ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_two_q``, ``nj_smax_q``, ``nj_bound_q``,
-       ``nj_drop_extend_q``
+       ``nj_mode_q``, ``nj_cigar_q``, ``nj_tiled_q``, ``nj_grouped_q``, ``nj_two_q``, ``nj_smax_q``,
+       ``nj_bound_q``, ``nj_drop_extend_q``
      - in
      - fields of the next job
    * - ``nj_err_q``, ``nj_rows_got_q[6:0]``, ``nj_syms_got_q[6:0]``
@@ -754,6 +754,9 @@ use the values saved with the checkpoint (``bwd_replay``).
    * - ``tb_pend_q``
      - out
      - a CIGAR job has started and its step 0 row has not been sent
+   * - ``fwd_rows_q``
+     - out
+     - the forward pass of a CIGAR job sends the row of its next step
    * - ``cj_done``, ``stop_now``
      - out
      - the last step advances, and the job stops on a termination stop or a kill
@@ -804,6 +807,9 @@ checkpoint entries of the forward pass saves, because a refill saves its tiles t
        ``cj_tlen_q``
      - in
      - running job, from ``cln_band_step``
+   * - ``fwd_rows_q``
+     - in
+     - the forward pass sends the row of its next step, from ``cln_band_step``
    * - ``row_need``, ``sym_need``
      - in
      - the step takes a query-profile row or a target symbol
@@ -1564,9 +1570,14 @@ CIGAR job before, and sends the pointer row of every step, so it stalls on ``tb_
 pass. Its first row takes the next end of the store, and the rows of each later tile are written over those
 of the tile before at the same end. Because a tile fills the store, the walk of the job before at the other
 end has read all of its words before the forward pass completes tile 0. The band registers the tile of
-every step that the forward pass takes (``band_keep_tile``, valid with ``band_keep_valid`` from the first
+every forward step that sends a row (``band_keep_tile``, valid with ``band_keep_valid`` from the first
 step), so when the pass ends it names the tile whose rows the store holds. Both are held until the next
 job starts.
+
+A semi-global job sends no rows after the tile in which the last query row enters the band. The band marks
+the row from the first step token with ``band_tok_row`` set and, at the advance of the last step of that
+tile, clears the row enable of the forward pass (``fwd_rows_q``) for the rest of the pass. Global and local
+jobs send the rows of every forward step.
 
 The walker keeps that tile when it takes a walked result of a tiled job whose result step lies in
 ``band_keep_tile``, and reports it with ``tb_bwd_keep``. It starts the walk at the end of the forward pass,
@@ -1584,7 +1595,9 @@ and the backward pass refills that group before it recomputes the tile.
 
 A forward pass that Z-drop stops keeps the tile of its last step by the same rule. A job that is aborted,
 killed by a queue reset, rejected, below the minimum score or ended by a read error in its forward pass is
-not walked and frees its end when its result is taken. A park hands back only a job that has not started,
+not walked and frees its end when its result is taken. A job killed before its step 0 has sent no row, so
+its result carries no ``term_res_rows``, and a tiled one still carries ``term_res_tiled``, which releases
+the band from its hold. A park hands back only a job that has not started,
 so it never meets a forward pass. A kill or a read error after the result is taken ends the walk and the
 backward pass as below. A build without traceback runs no CIGAR job, so it has no tiled job and no kept
 tile.
