@@ -195,6 +195,7 @@ module cln_band #(
   wire [15:0] cj_qlen_q;
   wire [15:0] cj_tlen_q;
   wire tb_pend_q;
+  wire fwd_rows_q;
   wire cj_done;
   wire cj_items_left;
   wire stop_now;
@@ -463,6 +464,7 @@ module cln_band #(
       .nj_tlen_q          (nj_tlen_q),
       .nj_width_q         (nj_width_q),
       .nj_adaptive_q      (nj_adaptive_q),
+      .nj_mode_q          (nj_mode_q),
       .nj_cigar_q         (nj_cigar_q),
       .nj_tiled_q         (nj_tiled_q),
       .nj_grouped_q       (nj_grouped_q),
@@ -511,6 +513,7 @@ module cln_band #(
       .cj_qlen_q          (cj_qlen_q),
       .cj_tlen_q          (cj_tlen_q),
       .tb_pend_q          (tb_pend_q),
+      .fwd_rows_q         (fwd_rows_q),
       .cj_done            (cj_done),
       .cj_items_left      (cj_items_left),
       .stop_now           (stop_now),
@@ -556,6 +559,7 @@ module cln_band #(
       .stop_now         (stop_now),
       .cj_done          (cj_done),
       .cj_active_q      (cj_active_q),
+      .fwd_rows_q       (fwd_rows_q),
       .cj_tiled_q       (cj_tiled_q),
       .cj_grouped_q     (cj_grouped_q),
       .cj_two_q         (cj_two_q),

@@ -9,6 +9,7 @@ module cln_band_backward #(
     input  wire              stop_now,
     input  wire              cj_done,
     input  wire              cj_active_q,
+    input  wire              fwd_rows_q,
     input  wire              cj_tiled_q,
     input  wire              cj_grouped_q,
     input  wire              cj_two_q,
@@ -245,19 +246,21 @@ module cln_band_backward #(
     end
   end
 
-  // tile of the last forward step, whose rows the store holds when the pass ends
+  // tile of the last forward step that wrote a row, whose rows the store holds when the pass ends
+  wire keep_step = arr_adv && cj_active_q && fwd_rows_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_keep_valid <= 1'b0;
     end else if (arr_load) begin
       band_keep_valid <= 1'b0;
-    end else if (arr_adv && cj_active_q && cj_tiled_q) begin
+    end else if (keep_step && cj_tiled_q) begin
       band_keep_valid <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (arr_adv && cj_active_q) begin
+    if (keep_step) begin
       band_keep_tile <= step_tile[7:0];
     end
   end

@@ -12,6 +12,7 @@ module cln_band_step #(
     input  wire [         15:0] nj_tlen_q,
     input  wire [          6:0] nj_width_q,
     input  wire                 nj_adaptive_q,
+    input  wire [          1:0] nj_mode_q,
     input  wire                 nj_cigar_q,
     input  wire                 nj_tiled_q,
     input  wire                 nj_grouped_q,
@@ -60,6 +61,7 @@ module cln_band_step #(
     output reg  [         15:0] cj_qlen_q,
     output reg  [         15:0] cj_tlen_q,
     output reg                  tb_pend_q,
+    output reg                  fwd_rows_q,
     output wire                 cj_done,
     output wire                 cj_items_left,
     output wire                 stop_now,
@@ -109,7 +111,8 @@ module cln_band_step #(
   reg [4:0] cj_tag_q;
   reg [CELL_W-1:0] cj_width_q;
   reg cj_adaptive_q;
-  reg cj_cigar_q;
+  reg cj_semi_q;
+  reg fwd_row_seen_q;
   reg [STEP_W-1:0] cj_last_q;
   reg [POS_W-1:0] cj_i0_q;
   reg [POS_W-1:0] cj_next_i0_q;
@@ -150,7 +153,7 @@ module cln_band_step #(
   assign cj_items_left = (cj_rows_left_q != 17'd0) || (cj_syms_left_q != 17'd0);
 
   // pointer rows go to the store from every pass of a cigar job except a group refill
-  wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && cj_cigar_q);
+  wire cj_rows = (bwd_run && !bwd_refill_q) || (cj_active_q && fwd_rows_q);
   wire row_hold = cj_rows && tb_row_stall;
 
   wire adv_gate = !stop_now && item_ok && !row_hold;
@@ -363,7 +366,7 @@ module cln_band_step #(
       cj_tlen_q <= nj_tlen_q;
       cj_width_q <= nj_width_q;
       cj_adaptive_q <= nj_adaptive_q;
-      cj_cigar_q <= nj_cigar_q;
+      cj_semi_q <= nj_mode_q == CLN_MODE_SEMI;
       cj_tiled_q <= nj_tiled_q;
       cj_grouped_q <= nj_grouped_q;
       cj_two_q <= nj_two_q;
@@ -422,6 +425,27 @@ module cln_band_step #(
     if (arr_adv) begin
       tb_row_move <= arr_move_cur;
       tb_row_two  <= cj_two_q;
+    end
+  end
+
+  // A semi-global result lies on the last query row, so the forward pass writes no rows after the tile in
+  // which that row enters the band, and the store keeps that tile for the walk.
+  wire tile_end = (cj_step_q[CLN_PTR_ROW_IDX_W-2:0] == {(CLN_PTR_ROW_IDX_W - 1) {1'b1}}) &&
+      (cj_two_q || cj_step_q[CLN_PTR_ROW_IDX_W-1]);
+  wire row_seen = fwd_row_seen_q || band_tok_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_rows_q <= 1'b0;
+      fwd_row_seen_q <= 1'b0;
+    end else if (arr_load) begin
+      fwd_rows_q <= nj_cigar_q;
+      fwd_row_seen_q <= 1'b0;
+    end else if (arr_adv && cj_active_q) begin
+      fwd_row_seen_q <= row_seen;
+      if (cj_semi_q && row_seen && tile_end) begin
+        fwd_rows_q <= 1'b0;
+      end
     end
   end
 
