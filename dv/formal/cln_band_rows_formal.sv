@@ -468,7 +468,7 @@ module cln_band_rows_formal #(
 
       // checked by kept_tile_is_last of the band checker
       assume (!(bwd_state == BWD_HOLD && tb_bwd_valid && tb_bwd_keep) ||
-              (tb_bwd_walk && band_keep_valid && {1'b0, band_keep_tile} == fwd_tile &&
+              (tb_bwd_walk && band_keep_valid &&
                (two ? tb_bwd_step[16:9] : {1'b0, tb_bwd_step[16:10]}) == band_keep_tile));
 
       // job fields

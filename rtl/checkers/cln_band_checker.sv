@@ -58,6 +58,8 @@ module cln_band_checker #(
     input logic [                    7:0] band_keep_tile,
     input logic                           cj_tiled_q,
     input logic                           cj_two_q,
+    input logic [                    1:0] nj_mode_q,
+    input logic                           band_tok_row,
     input logic                           ckpt_save,
     input logic [                    4:0] ckpt_save_idx,
     input logic                           ckpt_load,
@@ -157,13 +159,44 @@ module cln_band_checker #(
       bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_walk |->
       forward_taken_q && {1'b0, tb_bwd_step} <= forward_last_q);
 
-  // a kept tile is the tile of the last forward step, which holds the result step
+  // first forward step whose band holds a matrix cell of the last query row, in a semi-global job
+  logic forward_semi_q;
+  logic forward_row_q;
+  logic [17:0] forward_row_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_semi_q <= 1'b0;
+      forward_row_q  <= 1'b0;
+    end else if (arr_load) begin
+      forward_semi_q <= nj_mode_q == 2'd1;
+      forward_row_q  <= 1'b0;
+    end else if (arr_adv && cj_active_q && band_tok_row && !forward_row_q) begin
+      forward_row_q <= 1'b1;
+      forward_row_step_q <= cj_step_q;
+    end
+  end
+
+  function automatic logic [7:0] tile_of(input logic two, input logic [17:0] step);
+    return two ? step[16:9] : {1'b0, step[16:10]};
+  endfunction
+
+  // the kept tile is the last tile of the forward pass, or the tile in which a semi-global job's last query
+  // row enters the band when that comes earlier, and it holds the result step
+  logic [7:0] kept_tile;
+  assign kept_tile = (forward_semi_q && forward_row_q &&
+                      tile_of(cj_two_q, forward_row_step_q) < tile_of(cj_two_q, forward_last_q)) ?
+      tile_of(cj_two_q, forward_row_step_q) : tile_of(cj_two_q, forward_last_q);
+
   kept_tile_is_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_keep |->
-      tb_bwd_walk && band_keep_valid && cj_tiled_q &&
-      (cj_two_q ? tb_bwd_step[16:9] : {1'b0, tb_bwd_step[16:10]}) == band_keep_tile &&
-      band_keep_tile == (cj_two_q ? forward_last_q[16:9] : {1'b0, forward_last_q[16:10]}));
+      tb_bwd_walk && band_keep_valid && cj_tiled_q && tile_of(cj_two_q, {1'b0, tb_bwd_step}) == band_keep_tile &&
+      band_keep_tile == kept_tile);
+
+  kept_tile_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bwd_state_q == BWD_HOLD && band_keep_valid |-> band_keep_tile == kept_tile);
 
   // checkpoint entries, with the step each one holds, and the lowest tile that the backward pass has
   // restored. Every tile below it may still be restored, from its own entry or through a group refill.
@@ -214,6 +247,11 @@ module cln_band_checker #(
   tile_kept_above_zero :
   cover property (@(posedge clk) disable iff (!rst_n)
       bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_keep && band_keep_tile != 8'd0);
+
+  semi_tile_kept_early :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bwd_state_q == BWD_HOLD && tb_bwd_valid && tb_bwd_keep && forward_semi_q &&
+      band_keep_tile != tile_of(cj_two_q, forward_last_q));
 
   start_held_by_store :
   cover property (@(posedge clk) disable iff (!rst_n)
