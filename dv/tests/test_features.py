@@ -405,6 +405,23 @@ async def watch_backward(env, engine, spans, tile_ends):
             tile_end = None
 
 
+def kept_tile(profile, job, result):
+    # the tile whose forward rows the store keeps, the last one of the forward pass or, for a semi-global job,
+    # the tile in which the last query row enters the band when that comes earlier
+    size = 512 if profile.two_piece else 1024
+    last = result.last_step // size
+    if job.mode != SEMI:
+        return last
+    trace = model_align.align(job.query, job.target, profile, job.mode, protein=job.protein, num_cells=64,
+                              trace=True).trace
+    row = len(job.query) - 1
+    for entry in trace:
+        index = row - entry["i0"]
+        if entry["step"] >= 0 and 0 <= index < len(entry["matrix"]) and entry["matrix"][index]:
+            return min(entry["step"] // size, last)
+    return last
+
+
 def compared_rows(env):
     return sum(int(env.dut.g_engine[engine].u_engine.u_tile_checker.rows_compared_q.value)
                for engine in range(env.num_engines))
@@ -430,11 +447,11 @@ async def test_recompute_rows(env):
         result = model_result(profiles[job.slot], job)
         env.check(result.status == DEFS.ST_OK and result.tiles > 1,
                   f"a {len(job.query)}x{len(job.target)} job completes {result.status_name} in {result.tiles} tiles")
-        # the last tile of the forward pass is walked from its own rows when it holds the result cell, and only
-        # the tiles below it are recomputed
+        # a kept tile that holds the result cell is walked from its forward rows, and only the tiles below it are
+        # recomputed
         step = result.qend + result.tend - 2
         tile = step // 1024
-        rows += tile * 1024 if tile == result.last_step // 1024 else step + 1
+        rows += tile * 1024 if tile == kept_tile(profiles[job.slot], job, result) else step + 1
     before = compared_rows(env)
     await run_jobs(host, jobs, batch=4)
     compared = compared_rows(env) - before

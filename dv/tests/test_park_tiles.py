@@ -222,9 +222,10 @@ async def test_park_backward_pass(env):
     watch = TileWatch(env, engine)
     figures = []
 
-    # in the recompute of the top tile, while the tile below is recomputed, in the recompute of tile 0, and in
-    # the group refill after the top tile of a job beyond the checkpoint store
-    for size, tile_ends, wait in ((3, 0, (50, 400)), (3, 1, (50, 400)), (3, 2, (50, 400)), (33, 1, (1500, 3000))):
+    # the top tile of a global job is kept, so the backward pass starts below it: in the recompute of the tile
+    # below the kept tile, in the recompute of a middle tile and of tile 0, and in the group refill that comes
+    # first in a job beyond the checkpoint store whose kept tile opens a group
+    for size, tile_ends, wait in ((3, 0, (50, 400)), (4, 1, (50, 400)), (4, 2, (50, 400)), (33, 0, (1500, 3000))):
         job = tiled_job(host, rng, 0, size)
         env.check(job.tiles == size, f"the tiled job spans {job.tiles} tiles, {size} intended")
         state = {}
@@ -315,11 +316,11 @@ def phase_triggers(env, watch, delay=0):
         await until(env, lambda: watch.after(watch.items, last) is not None, "the first recomputed item")
         await env.cycles(rng.randint(100, 600))
 
+    # the kept top tile opens a group, so the backward pass starts with the refill of the group below
     async def refill(first):
         await until(env, lambda: watch.after(watch.lasts, first) is not None, "the last forward step")
         last = watch.after(watch.lasts, first)
-        await until(env, lambda: watch.after(watch.tile_ends, last) is not None, "the end of the top tile",
-                    limit=200_000)
+        await until(env, lambda: watch.after(watch.items, last) is not None, "the first refill item")
         await env.cycles(rng.randint(1500, 3000))
 
     return {"forward": forward, "rewind": rewind, "backward": backward, "refill": refill}
@@ -336,7 +337,7 @@ def check_phase(env, watch, engine, phase, first, request):
     seen = {"forward": last is None,
             "rewind": last is not None and not items,
             "backward": last is not None and bool(items) and not tiles and not ended,
-            "refill": len(tiles) == 1 and not ended}[phase]
+            "refill": bool(items) and not tiles and not ended}[phase]
     env.check(seen, f"the request at cycle {request} missed the {phase} phase (last forward step {last}, "
               f"{len(items)} items and {len(tiles)} tile ends after it)")
     if phase in ("backward", "refill"):

@@ -461,7 +461,8 @@ async def test_two_piece_reconfiguration(env):
                 continue
             if rng.random() < 0.25:
                 result = await host.tracked_commit(long_slot, two_piece_image(rng))
-                if long_job.entry is None:
+                # the pin drops once the completion is written, which the host reads only later
+                if long_job.entry_cycle is None:
                     env.check(result == "BUSY", f"commit to slot {long_slot}, whose shadow copy the long job pins, "
                               f"ended {result}")
                     state["pinned_busy"] += 1
@@ -899,11 +900,11 @@ def kill_triggers(env, watch):
         await until(env, lambda: watch.after(watch.items, last) is not None, "the first recomputed item")
         await env.cycles(rng.randint(50, 250))
 
+    # the kept top tile opens a group, so the backward pass starts with the refill of the group below
     async def refill(first):
         await until(env, lambda: watch.after(watch.lasts, first) is not None, "the last forward step")
         last = watch.after(watch.lasts, first)
-        await until(env, lambda: watch.after(watch.tile_ends, last) is not None, "the end of the top tile",
-                    limit=200_000)
+        await until(env, lambda: watch.after(watch.items, last) is not None, "the first refill item")
         await env.cycles(rng.randint(1500, 3000))
 
     return {"backward": backward, "refill": refill}
@@ -916,7 +917,8 @@ async def kill_round(env, host, log, lite, traffic, watches, engines, phase, abo
     engine, other_engine = engines
     watch = watches[engine]
 
-    # the refill victim's top tile opens a group, so its walk leads straight into the refill of the group below
+    # the refill victim's kept top tile opens a group, so its backward pass starts with the refill of the group
+    # below
     tiles, other_tiles = {"backward": (6, 4), "refill": (2 * GROUP_TILES + 1, 20)}[phase]
     other = two_piece_tiled_job(host, rng, 0, other_tiles, 0, DEFS.TILE_STEPS)
     victim = two_piece_tiled_job(host, rng, 2, tiles, 1, TILE, isolate=True, room=(400, 20))
