@@ -1593,14 +1593,13 @@ the other end, and ``tb_row_stall`` checks its first two words and then its rows
 of the kept tile. When the kept tile is the first tile of its group, the tile below lies in the group below,
 and the backward pass refills that group before it recomputes the tile.
 
-A forward pass that Z-drop stops keeps the tile of its last step by the same rule. A job that is aborted,
-killed by a queue reset, rejected, below the minimum score or ended by a read error in its forward pass is
-not walked and frees its end when its result is taken. A job killed before its step 0 has sent no row, so
-its result carries no ``term_res_rows``, and a tiled one still carries ``term_res_tiled``, which releases
-the band from its hold. A park hands back only a job that has not started,
-so it never meets a forward pass. A kill or a read error after the result is taken ends the walk and the
-backward pass as below. A build without traceback runs no CIGAR job, so it has no tiled job and no kept
-tile.
+A forward pass that Z-drop stops keeps the last tile that it wrote, by the same rule. A job that is
+aborted, killed by a queue reset, rejected, below the minimum score or ended by a read error in its forward
+pass is not walked and frees its end when its result is taken. A job killed before its step 0 has sent no
+row, so its result carries no ``term_res_rows``, and a tiled one still carries ``term_res_tiled``, which
+releases the band from its hold. A park hands back only a job that has not started, so it never meets a
+forward pass. A kill or a read error after the result is taken ends the walk and the backward pass as
+below. A build without traceback runs no CIGAR job, so it has no tiled job and no kept tile.
 
 When the forward pass ends, the band holds the job and starts no other job until the traceback unit has
 taken its result. A result that is not walked ends the job at once. Otherwise the backward pass takes the
