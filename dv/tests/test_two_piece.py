@@ -442,6 +442,9 @@ async def test_two_piece_reconfiguration(env):
         long_job = None
         while state["issued"] < commits_wanted:
             if long_job is None or long_job.entry is not None:
+                # the host can read a completion before the write response that drops its pin, so the next long
+                # job is submitted only once the last one's pin is gone and the pins seen below are its own
+                await host.poll(DEFS.REG_PROF_PINS + 4 * long_slot, lambda value: value == 0)
                 query, target = gapped_pair(rng, 1200, gaps=6)
                 long_job = host.job(rng.randrange(DEFS.NUM_QUEUES), query, target, slot=long_slot,
                                     cigar=rng.random() < 0.5)
