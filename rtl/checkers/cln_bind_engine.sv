@@ -23,9 +23,7 @@ bind cln_tb cln_tb_checker #(
 ) u_checker (
     .*,
     .row_end     (u_store.row_end),
-    .row_step    (u_store.row_step),
     .row_word_idx(u_store.row_word_idx),
-    .store_two_q (u_store.store_two_q),
     .end_busy_q  (u_store.end_busy_q),
     .walk_tag_q  (u_walk.walk_tag_q),
     .walk_two_q  (u_walk.walk_two_q),

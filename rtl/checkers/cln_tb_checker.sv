@@ -32,9 +32,7 @@ module cln_tb_checker #(
     input logic [15:0] eng_res_tend,
     input logic [31:0] eng_res_words,
     input logic        row_end,
-    input logic [10:0] row_step,
     input logic [ 8:0] row_word_idx,
-    input logic        store_two_q,
     input logic        next_end_q,
     input logic        result_end_q,
     input logic [ 1:0] end_busy_q,
@@ -120,6 +118,22 @@ module cln_tb_checker #(
   no_row_after_stall :
   assert property (@(posedge clk) disable iff (!rst_n) tb_row_stall |=> !tb_row_valid);
 
+  // rows since the end's first row or since a tile filled the end, counted apart from the store
+  logic        store_two_q;
+  logic [10:0] rows_q;
+  logic [10:0] row_step;
+  assign row_step = (tb_row_first || rows_q == (store_two_q ? 11'd512 : 11'd1024)) ? 11'd0 : rows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_two_q <= 1'b0;
+      rows_q      <= 11'd0;
+    end else if (tb_row_valid) begin
+      store_two_q <= tb_row_two;
+      rows_q      <= row_step + 11'd1;
+    end
+  end
+
   row_in_store :
   assert property (@(posedge clk) disable iff (!rst_n)
       tb_row_valid |-> row_step < (tb_row_two ? 11'd512 : 11'd1024));
@@ -137,6 +151,10 @@ module cln_tb_checker #(
   // of the two jobs
   logic [10:0] row_word_step;
   assign row_word_step = tb_row_two ? row_step : {1'b0, row_step[10:1]};
+
+  row_word_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_row_valid |-> row_word_idx == (row_end ? ~row_word_step[8:0] : row_word_step[8:0]));
 
   no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,22 +73,22 @@ module cln_tb_store #(
 
   // store writes
   reg store_end_q;
-  reg store_two_q;
-  reg [ROW_IDX_W:0] store_step_q;
+  reg [WORD_IDX_W:0] store_word_q;
+  reg store_pair_q;
   reg [ROW_W-1:0] store_prev_q;
   reg [CLN_PTR_ROWS-1:0] store_move_q;
   reg wr_started_q;
 
   // row intake
-  // the forward pass of a tiled job writes each tile over the one before at the same end
-  wire store_full = store_two_q ? store_step_q[TWO_IDX_W] : store_step_q[ROW_IDX_W];
+  // Rows are counted in words, a two-piece row per word and a single-piece pair per word, so the model bit
+  // stays out of the write address. A full count means a tile has filled every word, and the forward pass
+  // of a tiled job then writes the next tile over it from the end's first word.
   wire row_end = tb_row_first ? next_end_q : store_end_q;
-  wire [ROW_IDX_W:0] row_step = (tb_row_first || store_full) ? {(ROW_IDX_W + 1) {1'b0}} : store_step_q;
-  wire [ROW_IDX_W-1:0] row_index = row_end ? ~row_step[ROW_IDX_W-1:0] : row_step[ROW_IDX_W-1:0];
-  wire [WORD_IDX_W-1:0] row_two_word = row_end ? ~row_step[TWO_IDX_W-1:0] : row_step[TWO_IDX_W-1:0];
-  wire [WORD_IDX_W-1:0] row_word_idx = tb_row_two ? row_two_word : row_index[ROW_IDX_W-1:1];
-  wire row_pair = row_step[0];
-  wire row_half = row_index[0];
+  wire row_restart = tb_row_first || store_word_q[WORD_IDX_W];
+  wire [WORD_IDX_W-1:0] row_word_step = row_restart ? {WORD_IDX_W{1'b0}} : store_word_q[WORD_IDX_W-1:0];
+  wire row_pair = !tb_row_first && store_pair_q;
+  wire [WORD_IDX_W-1:0] row_word_idx = row_end ? ~row_word_step : row_word_step;
+  wire row_half = row_end ^ row_pair;
 
   // a single-piece row keeps the low nibble of every cell
   reg [ROW_W-1:0] row_narrow;
@@ -107,18 +107,19 @@ module cln_tb_store #(
 
   wire next_end_new = (tb_row_valid && tb_row_first) ? !next_end_q : next_end_q;
   wire store_end_new = tb_row_valid ? row_end : store_end_q;
-  wire store_two_new = tb_row_valid ? tb_row_two : store_two_q;
-  wire [ROW_IDX_W:0] store_step_new = tb_row_valid ? row_step + 1'b1 : store_step_q;
+  wire [WORD_IDX_W:0] store_word_new = tb_row_valid ?
+      {1'b0, row_word_step} + {{WORD_IDX_W{1'b0}}, tb_row_two || row_pair} : store_word_q;
+  wire store_pair_new = tb_row_valid ? !tb_row_two && !row_pair : store_pair_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_end_q  <= 1'b0;
-      store_two_q  <= 1'b0;
-      store_step_q <= {(ROW_IDX_W + 1) {1'b0}};
+      store_word_q <= {(WORD_IDX_W + 1) {1'b0}};
+      store_pair_q <= 1'b0;
     end else begin
       store_end_q  <= store_end_new;
-      store_two_q  <= store_two_new;
-      store_step_q <= store_step_new;
+      store_word_q <= store_word_new;
+      store_pair_q <= store_pair_new;
     end
   end
 
@@ -220,7 +221,7 @@ module cln_tb_store #(
 
   // two rows beyond the last received can still be written before a stall takes hold, and a job about
   // to start is kept out of its first two words, which its rows cannot pass before the stall holds
-  wire [ROW_IDX_W:0] guard_base = store_two_new ? store_step_new : {1'b0, store_step_new[ROW_IDX_W:1]};
+  wire [ROW_IDX_W:0] guard_base = {1'b0, store_word_new};
   wire [ROW_IDX_W:0] guard_word = guard_base + {{ROW_IDX_W{1'b0}}, 1'b1};
   wire [ROW_IDX_W:0] start_word = {{(ROW_IDX_W - 1) {1'b0}}, 2'd1};
   // inside a backward pass the rows in flight belong to the tile being written, and the next first row
