@@ -157,13 +157,20 @@ was not run.
 | `cln_band` (16) | 8,780 cells, 1,040 µm² | +199.57, +543.90 ps | +15.30, +32.61 ps | 0, 0 | 109, 62 to 76 ps (BC), 114 to 133 ps (WC) | 1 h 15 min, 2.8 GB |
 | `cln_term` (16) | 15,134 cells, 2,221 µm² | +285.56, +766.89 ps | +38.04, +21.03 ps | 0, 0 | 369, 86 to 104 ps (BC), 151 to 180 ps (WC) | 1 h 57 min, 4.9 GB |
 | `cln_ckpt` (16) | 10,862 cells, 4,165 µm² | +723.93, +1,008.11 ps | +31.74, −3.73 ps | 0, 0 | 690 | 2 h 20 min, 5.5 GB |
-| `cln_tb` (16) | 18,610 cells after synthesis | | | | | still running at landing, global route 20 min, 0.8 GB |
-| `cln_array` (4) | | | | | | still running at landing, global route 18 min, 1.0 GB |
+| `cln_tb` (16) | 18,926 cells, 4,743 µm² | +90.74, +946.53 ps | +54.86, +9.27 ps | 0, 0 | 473, 125 to 175 ps (BC), 200 to 251 ps (WC) | 1 h 35 min, 7.1 GB |
+| `cln_array` (4) | 23,355 cells, 2,968 µm² | +120.65, +721.91 ps | +27.63, +18.80 ps | 0, 0 | 869, 93 to 116 ps (BC), 161 to 197 ps (WC) | 1 h 43 min, 7.7 GB |
 | `cln_unpack` (16) | 63,292 cells after synthesis | | | | 11,505 hold buffers at clock tree synthesis | not reached, clock tree synthesis 23 min, 1.1 GB |
 
 Every other stage of these runs took under 25 minutes and 1.3 GB. The unit clock trees have insertion delays
-of 62 to 180 ps, against 455 to 917 ps on the whole engine, and the band, termination and checkpoint units
-needed 109 to 690 hold buffers, against about 15,000 on the whole engine.
+of 62 to 251 ps, against 455 to 917 ps on the whole engine, and the routed units needed 109 to 869 hold
+buffers, against about 15,000 on the whole engine.
+
+Each unit's neighbour latency in the constraint file is the shortest insertion delay that the CTS stage
+gave. After routing, the shortest delay is lower on most units. Timed again with the routed value as the
+neighbour latency, the array (92.9 ps) misses hold at WC by 5.47 ps and the band (61.8 ps) by 0.90 ps, and
+the termination unit (86.2 ps) and traceback unit (124.9 ps) still meet every slack. These four figures come
+from a one-off timing run of the routed databases with only that latency changed, which is not part of
+`make pnr-report`.
 
 Earlier runs of the whole engine and of the full top:
 
@@ -190,11 +197,14 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   cell, so a job of two tiles recomputes both.
 - The equivalence proof of m18 now takes about 1,270 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
-- `make pnr` has not yet produced every unit of the engine. `cln_band` and `cln_term` are routed with every
-  figure met. `cln_ckpt` is routed with no violation and every setup slack met, but misses hold at BC by
-  3.73 ps after one run. `cln_tb` and `cln_array` (at 4 cells) were still in detailed routing at landing,
-  and `cln_unpack` stopped after clock tree synthesis, which inserted 11,505 hold buffers with a neighbour
-  latency of 100 ps. The whole engine, laid out twice on the release RTL, never finished detailed routing.
+- `make pnr` has not yet produced every unit of the engine. `cln_band`, `cln_term`, `cln_tb` and
+  `cln_array` (at 4 cells) are routed with every figure met. `cln_ckpt` is routed with no violation and
+  every setup slack met, but misses hold at BC by 3.73 ps after one run. `cln_unpack` stopped after clock
+  tree synthesis, which inserted 11,505 hold buffers with a neighbour latency of 100 ps. The whole engine,
+  laid out twice on the release RTL, never finished detailed routing.
+- Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
+  out shorter. With the routed value, the array misses hold at WC by 5.47 ps and the band by 0.90 ps (see
+  Layout), so the hold margin of their input ports rests on the CTS estimate.
 - `.ci/run` took 33 minutes 6 seconds on 8 cores in the last run (`make ci`), against the aim of 30 minutes,
   with a layout run on the same machine. Its longest path is m39 of the mutant table on the default top,
   whose test runs 1,500,000 cycles until its watchdog ends it, after the default top's own build.
