@@ -304,8 +304,12 @@ async def test_two_piece_mix(env):
         done = [job for job in jobs if profiles[job.slot].two_piece == two]
         for mode in MODES:
             for cigar in (False, True):
-                env.check(any(job.mode == mode and job.cigar == cigar for job in done),
-                          f"no {label} job of mode {mode} with cigar {int(cigar)}")
+                for protein in (False, True):
+                    env.check(any(job.mode == mode and job.cigar == cigar and job.protein == protein for job in done),
+                              f"no {label} {'protein' if protein else 'DNA'} job of mode {mode} with cigar "
+                              f"{int(cigar)}")
+        used = {job.entry["engine"] for job in done}
+        env.check(used == set(range(env.num_engines)), f"{label} jobs ran on engines {sorted(used)}")
     stats = check_jobs(env, host, jobs)
     env.check(stats.get("held", 0) >= 20, f"the band held the optimal path in only {stats.get('held', 0)} jobs")
     env.log.info("second piece decides %d of %d two-piece jobs", deciding,
