@@ -10,7 +10,8 @@ from driver import (GLOBAL, GO, LOCAL, SEMI, Host, dna_profile, model_align, mod
                     mutate, qreg, random_dna)
 from env import DEFS, testcase
 from test_backpressure import run_queues
-from test_features import EngineWatch, extension_pair, fit, protein_table, run_jobs, run_twins, setup
+from test_features import (EngineWatch, extension_pair, fit, protein_table, run_jobs, run_twins, setup,
+                           watch_backward)
 from test_park_tiles import EngineLog, TileWatch, check_phase, lite_write, short_job, start_on, until
 from test_profile_commit import MODES, CommitHost
 from test_stress import (ABORT_BOUND, Traffic, check_pins, everyone, failing_image, related, reset_queue,
@@ -632,6 +633,44 @@ async def test_two_piece_many_tiles(env):
 async def test_two_piece_full_length(env):
     # the longest job, 131,069 steps in 256 tiles and 16 groups
     await one_long_job(env, DEFS.MAX_LEN, SEMI, 256, 16, two_piece(dna_profile(), 24, 1))
+
+
+@testcase(cycles=200_000, read_latency=100, write_latency=100, backpressure=0.1)
+async def test_two_piece_backward_rate(env):
+    # cycles from the last row of one recomputed tile of 512 steps to the last row of the tile below
+    rng = env.rng
+    profiles = {0: two_piece(dna_profile(), 24, 1), 1: two_piece(dna_profile(adaptive=True), 24, 1)}
+    host = await start(env, profiles, sq_log2=4, cq_log2=4)
+    jobs = []
+    for index, length in enumerate((1500, 1500, 1500, 1500, 2500, 3000, 4000)):
+        query, target = gapped_pair(rng, length, rate=0.04, gaps=6, longest=20)
+        query, target = fit(rng, query, length), fit(rng, target, length)
+        job = host.job(0, query, target, slot=index % 2, cigar=True)
+        result = model_align.align(query, target, profiles[job.slot], GLOBAL, cigar=True)
+        job.tiles = -(-(2 * length - 1) // TILE)
+        env.check(result.status == DEFS.ST_OK and (result.tiles, result.groups) == (job.tiles, 0),
+                  f"a {length}x{length} job completes {result.status_name} in {result.tiles} tiles and "
+                  f"{result.groups} groups, intended {job.tiles} and 0")
+        jobs.append(job)
+
+    passes = {engine: [] for engine in range(env.num_engines)}
+    intervals = []
+    for engine in passes:
+        env.start_task(watch_backward(env, engine, passes[engine], intervals))
+    first = env.cycle
+    await run_twins(host, jobs, batch=4)
+    await host.check_cells()
+    check_jobs(env, host, jobs)
+
+    spans = sorted(span for seen in passes.values() for span in seen)
+    env.check(len(spans) == len(jobs), f"{len(spans)} backward passes for {len(jobs)} tiled jobs")
+    env.check(intervals, "no recomputed tile was seen to follow another")
+    tiles = sum(job.tiles for job in jobs)
+    engines = sorted({job.entry["engine"] for job in jobs})
+    env.log.info("backward pass: %d cycles for %d tiles on engines %s, %.0f cycles per tile, %d cycles in all",
+                 sum(spans), tiles, engines, sum(spans) / tiles, env.cycle - first)
+    print(f"BACKWARD_TWO_PIECE median={statistics.median(intervals):g} min={min(intervals)} "
+          f"max={max(intervals)} tiles={len(intervals)}")
 
 
 def limit_profiles(rng):
