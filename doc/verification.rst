@@ -95,6 +95,15 @@ self-tests compare its band with ``gotoh`` and check every difference that the r
 ±255, also for profiles exactly at the range limit. The array and traceback testbenches carry independent
 two-piece references of their own (``test_two_piece_*`` in ``dv/units/array`` and ``dv/units/tb``).
 
+The banded recurrence and the unbanded program run on jobs of up to 1,400 steps, and on every sixth job of
+``test_two_piece_reconfiguration``. The jobs of 40, 139 and 256 tiles are checked against a form of the
+banded recurrence that computes each step as one vector. The 40-tile job is also checked against the
+unbanded optimum, which is left out above 1.2 × 10^8 cells because of its run time.
+``test_two_piece_backward_rate`` measures the backward pass per two-piece tile in the same way as
+``test_tiled_cigar``, from the band's tile and pass end signals that ``dv/tests/cln_top.vlt`` makes
+visible. The test fails only on a result that differs from the model, because no target is set for the
+figure.
+
 Formal proofs
 -------------
 

@@ -23,6 +23,10 @@ GROUP_TILES = DEFS.GROUP_STEPS // DEFS.TILE_STEPS_TWO
 NEG = float("-inf")
 # the dictionary band below costs about 10 us a cell, so only jobs up to this many steps are recomputed
 BAND_CHECK_STEPS = 1400
+# the unbanded optimum and the model's gotoh take about 100 ns a cell together, so a long job is held to its
+# band recurrence alone above this many cells
+UNBANDED_CELLS = 120_000_000
+ABSENT = -(1 << 50)
 ZDROP = 1 << DEFS.FLAG_ZDROP
 CLIPPED = 1 << DEFS.FLAG_CLIPPED
 
@@ -149,6 +153,76 @@ def banded(query, target, profile, mode, tops):
     return max([0] + [value for (i, j), value in h.items() if i >= 0 and j >= 0])
 
 
+def banded_vector(query, target, profile, mode, tops):
+    # the recurrence of banded() with the cells of a step as one vector, for jobs of many tiles. Every step is
+    # kept in an array padded by the band width on both sides, so a neighbour step is a slice at the top offset.
+    n, m, w = len(query), len(target), profile.band_width
+    query = np.asarray(query, dtype=np.intp)
+    target = np.asarray(target, dtype=np.intp)
+    table = np.asarray(profile.table, dtype=np.int64)
+    costs = [(gap_open + gap_extend, gap_extend) for gap_open, gap_extend in pieces(profile)]
+    local = mode == LOCAL
+    cells = np.arange(w)
+
+    def padded(values=None):
+        out = np.full(3 * w, ABSENT, dtype=np.int64)
+        if values is not None:
+            out[w:2 * w] = values
+        return out
+
+    def shifted(values, offset):
+        if abs(offset) > w:
+            return np.full(w, ABSENT, dtype=np.int64)
+        return values[w + offset:2 * w + offset]
+
+    origin = padded()
+    origin[w + w // 2] = 0
+    older = (tops[-1] - 1, origin)
+    before = (tops[-1] - 2, padded())
+    gaps = [(padded(), padded()) for _ in costs]
+    best = 0 if local else None
+    for step in range(-1, n + m - 1):
+        top = tops[step]
+        i = top + cells
+        j = step - i
+        dead = ~((i >= -1) & (i < n) & (j >= -1) & (j < m))
+        base, above = older
+        up = shifted(above, top - 1 - base)
+        left = shifted(above, top - base)
+
+        # matrix cells are the band indices lo to hi - 1
+        value = np.full(w, ABSENT, dtype=np.int64)
+        lo = max(0, -top, step - top - m + 1)
+        hi = min(w, n - top, step - top + 1)
+        if lo < hi:
+            diagonal = shifted(before[1], top - 1 - before[0])
+            value[lo:hi] = diagonal[lo:hi] + table[query[i[lo:hi]], target[j[lo:hi]]]
+
+        fresh = []
+        for (first, extend), (inserts, deletes) in zip(costs, gaps):
+            insert = np.maximum(up - first, shifted(inserts, top - 1 - base) - extend)
+            delete = np.maximum(left - first, shifted(deletes, top - base) - extend)
+            insert[dead | (insert < ABSENT // 2)] = ABSENT
+            delete[dead | (delete < ABSENT // 2)] = ABSENT
+            value = np.maximum(value, np.maximum(insert, delete))
+            fresh.append((padded(insert), padded(delete)))
+        if local:
+            value = np.maximum(value, 0)
+        value[dead | (value < ABSENT // 2)] = ABSENT
+        gaps = fresh
+        before, older = older, (top, padded(value))
+
+        if lo < hi and mode == SEMI and lo <= n - 1 - top < hi and value[n - 1 - top] > ABSENT:
+            found = int(value[n - 1 - top])
+            best = found if best is None else max(best, found)
+        elif lo < hi and local:
+            best = max(best, int(value[lo:hi].max()))
+    if mode == GLOBAL:
+        index = n - 1 - older[0]
+        found = int(older[1][w + index]) if 0 <= index < w else ABSENT
+        return None if found == ABSENT else found
+    return best
+
 def buffer_cigar(host, job):
     entry = job.entry
     room = job.rsize // 4
@@ -201,6 +275,35 @@ def check_band(env, job, profile, stats, limit=BAND_CHECK_STEPS):
     key = "held" if value == best else "missed"
     stats[key] = stats.get(key, 0) + 1
     return value == best
+
+
+def band_tops(job, profile):
+    # the top row of every step of the model's band, from step -1 to the last step
+    result = model_align.align(job.query, job.target, profile, job.mode, protein=job.protein, trace=True)
+    return {step["step"]: step["i0"] for step in result.trace}
+
+
+def check_long_band(env, job, profile, tops=None):
+    # the band recurrence of a job of many tiles, and the unbanded bound where it is affordable
+    entry = job.entry
+    n, m = len(job.query), len(job.target)
+    label = f"{n}x{m} mode {job.mode} slot {job.slot}"
+    env.check(entry["status"] == DEFS.ST_OK and not entry["flags"] and not (job.mode != GLOBAL and profile.zdrop),
+              f"{label} completed {entry['status']:#x} with flags {entry['flags']:#x}, so its band cannot be "
+              "recomputed")
+    began = time.time()
+    tops = band_tops(job, profile) if tops is None else tops
+    env.check(max(tops) == n + m - 2, f"{label} ends at step {max(tops)} in the model")
+    value = banded_vector(job.query, job.target, profile, job.mode, tops)
+    env.check(value == entry["score"], f"{label} scored {entry['score']}, the band recurrence gives {value}")
+    best = None
+    if n * m <= UNBANDED_CELLS:
+        best = unbanded(job.query, job.target, profile, job.mode)
+        modelled = model_checks.gotoh(job.query, job.target, profile, job.mode)[0]
+        env.check(best == modelled, f"{label} unbanded optimum {best}, the model's gotoh gives {modelled}")
+        env.check(value <= best, f"{label} band score {value} above the unbanded optimum {best}")
+    env.log.info("%s: band recurrence %d, unbanded optimum %s, %.0f s", label, value,
+                 "not computed" if best is None else best, time.time() - began)
 
 
 def check_jobs(env, host, jobs, limit=BAND_CHECK_STEPS):
@@ -575,11 +678,13 @@ async def test_two_piece_tiles(env):
 
     # 40 tiles in three groups of 16
     last = 40 * TILE - 100
-    jobs.append(tile_job(env, host, rng, profiles[0], last, GLOBAL, slot=0, groups=3))
+    grouped = tile_job(env, host, rng, profiles[0], last, GLOBAL, slot=0, groups=3)
+    jobs.append(grouped)
 
     await run_twins(host, jobs, batch=4)
     await host.check_cells()
     check_jobs(env, host, jobs)
+    check_long_band(env, grouped, profiles[0])
 
 
 @testcase(cycles=100_000, **LATENCY)
@@ -607,7 +712,9 @@ async def one_long_job(env, length, mode, tiles, groups, profile):
     target = fit(rng, target, length)
     job = host.job(0, query, target, mode=mode, cigar=True)
     began = time.time()
-    result = model_align.align(query, target, profile, mode, cigar=True)
+    result = model_align.align(query, target, profile, mode, cigar=True, trace=True)
+    tops = {step["step"]: step["i0"] for step in result.trace}
+    result.trace = None
     env.log.info("model: %d steps, %d tiles, %d groups, %d CIGAR runs in %.0f s", result.last_step + 1,
                  result.tiles, result.groups, len(result.cigar), time.time() - began)
     env.check(result.status == DEFS.ST_OK and (result.tiles, result.groups) == (tiles, groups),
@@ -621,6 +728,7 @@ async def one_long_job(env, length, mode, tiles, groups, profile):
     check_cigar(env, host, job, profile)
     print(f"TWO_PIECE_LONG {length}x{length} tiles={result.tiles} steps={result.last_step + 1} "
           f"cycles={job.entry_cycle - first} wall={time.time() - began:.0f}s")
+    check_long_band(env, job, profile, tops)
 
 
 @testcase(cycles=600_000, **LATENCY)
