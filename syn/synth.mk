@@ -14,5 +14,7 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(MAKE) synth-timing
 
+# The timing reads the WC libraries alone, because it reports setup at WC only and the full top with both
+# scenes loaded passes 11 GB.
 synth-timing:
-	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth/timing.tcl RUN_LOG_NAME_STEM=1_3_timing CORNERS=WC
