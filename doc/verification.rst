@@ -1598,22 +1598,65 @@ which prints for every unit its cells, area, clock insertion delays, hold buffer
 slack per corner, the router's violations and the unrouted nets, and fails on a miss or a missing report.
 
 ``make synth`` takes the whole ``cln_top`` through the flow's synthesis (``syn/synth/``) and then times the
-netlist before placement at 2,080 ps in the slow corner, writing ``1_3_timing.rpt`` and
-``1_3_timing_units.rpt`` under ``build/synth/reports/``. The synthesis is hierarchical, and identical module
-copies are merged before it (``syn/synth/merge_modules.py``), so ABC maps one array cell and one engine
-instead of the flattened top. A run of ``make synth`` takes about 30 minutes on one core. ``SYNTH_ENGINES``
-and ``SYNTH_CELLS`` select a reduced top. None of these targets is part of CI.
+netlist before placement at 2,080 ps in the slow corner (``make synth-timing``), writing ``1_3_timing.rpt``
+and ``1_3_timing_units.rpt`` under ``build/synth/reports/``. The synthesis is hierarchical, and identical
+module copies are merged before it (``syn/synth/merge_modules.py``), so ABC maps one array cell and one
+engine instead of the flattened top. ``SYNTH_ENGINES`` and ``SYNTH_CELLS`` select a reduced top. None of
+these targets is part of CI.
+
+With the two-piece gap model and ``SYNTH_CORES=2``, the synthesis steps of ``make synth`` take about 21
+minutes, 17 minutes 45 seconds of them in Yosys with a peak of 1.1 GB. Writing the netlist database takes
+2 minutes 42 seconds and 7.0 GB. ``make synth-timing`` takes 9 minutes 4 seconds with a peak of 10.7 GB,
+so it must run where 11 GB is free. It reads the WC libraries only, because it reports setup at WC alone
+and the BC scene would not fit in that memory.
 
 Synthesized top
 ~~~~~~~~~~~~~~~
 
-``make synth`` times the synthesized netlist with an ideal clock, no wire parasitics and no buffer trees
-other than those ABC builds inside each module. The paths that start at the reset synchronizer are reported
-on their own, because the synchronized reset is still one net.
+``make synth-timing`` times the synthesized netlist with an ideal clock, no wire parasitics and no buffer
+trees other than those ABC builds inside each module. The paths that start at the reset synchronizer are
+reported on their own, because the synchronized reset is still one net.
+
+The cell loop is reported on its own as well. Its paths start at the state registers of an array cell
+(``pe_h_q``, ``pe_i_q``, ``pe_d_q``, ``pe_i2_q``, ``pe_d2_q``, ``pe_diag_q``, ``pe_src_h_q``, their valid bits
+and the small and source class bits) and end at the registers that the selection writes in the same cell or
+a neighbour (``pe_h_q``, ``pe_i_q``, ``pe_d_q``, ``pe_i2_q``, ``pe_d2_q``, their valid bits and ``pe_ptr_q``).
+These paths are searched in engine 0 only, because a search restricted by its start points keeps its own
+arrival times over the whole fanout and would not fit in memory for all four engines. The depth counts the
+combinational cells of the path, buffers and inverters included. The unit table below does not show the
+cell loop, because the worst path to every cell register starts at the lane stream or the array's control
+copies.
+
+The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the two-piece RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - instances, macros
+     - 2,885,835, 221
+   * - area before placement
+     - 484,542 µm²
+   * - worst setup slack at WC, reset release left out
+     - -48.3 ps, 640 of 325,661 endpoints failing
+   * - worst setup slack of the reset release paths
+     - -69,635.6 ps, through one unbuffered net of 12,811 loads
+   * - worst setup slack of the cell loop
+     - +804.2 ps, 24 cells, from ``g_cell[59].u_pe/pe_h_q[2]`` to ``g_cell[60].u_pe/pe_h_q[1]``
+
+The failing endpoints are all move bits of the traceback store (``store_move_q``), reached from
+``tb_row_two`` of the band step. ``tb_row_two`` selects the word index of the stored row
+(``row_word_idx``), and bit 3 of that index is driven by one OAI21x1 cell into 35 loads and 161.9 fF,
+including the write address of both row banks. Its slew of 2,241 ps takes 1,037.5 ps in that cell and
+524.9 ps in the next. The same pair of units had +193.5 ps on the release RTL, where the write address and
+the move bit were selected by the row index alone. The full top has not been placed, so whether this path
+closes once the net is buffered is not shown.
 
 The table lists the twenty worst pairs of start and end unit with the worst path of each, from
-``1_3_timing_units.rpt`` of ``make synth``. The endpoint count covers every endpoint of the pair, met or not.
-The four engines share one netlist, and paths inside an engine are named in engine 0
+``1_3_timing_units.rpt`` of ``make synth-timing``. The endpoint count covers every endpoint of the pair,
+met or not. The four engines share one netlist, and paths inside an engine are named in engine 0
 (``g_engine[0].u_engine``), without the cell suffix.
 
 .. list-table::
@@ -1626,123 +1669,123 @@ The four engines share one netlist, and paths inside an engine are named in engi
      - start point
      - end point
      - slack (ps)
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table
-     - 256
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[10][6]``
-     - +88.5
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_park
-     - 32
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_park/disp_tag_back_q[16]``
-     - +122.6
    * - u_engine/u_band/u_step
      - u_engine/u_tb/u_store
-     - 5,156
-     - ``g_engine[0].u_engine.u_band/u_step/tb_row_first``
-     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[190]``
-     - +193.5
+     - 5,172
+     - ``g_engine[0].u_engine.u_band/u_step/tb_row_two``
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[100]``
+     - -48.3
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_ctx
      - 288
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[1][15]``
-     - +244.1
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table/u_regfile
-     - 210
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[3]``
-     - +319.7
-   * - u_engine/u_band/u_step
+     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[0][15]``
+     - +104.2
+   * - u_engine/u_unpack/u_stream
      - u_engine/u_array/u_pe
-     - 1,056
-     - ``g_engine[0].u_engine.u_band/u_step/cj_syms_left_q[0]``
-     - ``g_engine[0].u_engine.u_array/g_cell[0].u_pe/pe_diag_q[8]``
-     - +338.7
+     - 148,612
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[8]``
+     - +269.9
    * - u_engine/u_term/u_tree
      - u_engine/u_band/u_step
      - 340
      - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
-     - ``g_engine[0].u_engine.u_band/u_step/cj_next_j0_q[10]``
-     - +346.5
+     - ``g_engine[0].u_engine.u_band/u_step/cj_next_lo_q[18]``
+     - +383.9
    * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_table/u_regfile
-     - 423
+     - u_disp/u_bind/u_tag_table
+     - 256
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
-     - +382.7
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[0][0]``
+     - +385.4
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_park
+     - 32
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_park/disp_tag_back_q[31]``
+     - +415.3
+   * - u_engine/u_unpack/u_ctx
+     - u_engine/u_band
+     - 856
+     - ``g_engine[0].u_engine.u_unpack.u_ctx/present_ptr_q``
+     - ``g_engine[0].u_engine.u_band/nj_bound_q[21]``
+     - +515.2
    * - u_engine/u_unpack/u_stream
-     - u_engine/u_array/u_pe
-     - 146,448
+     - u_engine/u_unpack/u_stream/u_qout
+     - 20
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[6]``
-     - +384.7
+     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qout/count[0]``
+     - +558.0
    * - u_disp/u_bind/u_job_fifo
      - u_wr
      - 154
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
      - ``u_wr/wr_flags_s1[0]``
-     - +446.5
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_bad_fifo
-     - 22
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_bad_fifo.fifo_wr_ptr``
-     - +460.3
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind
-     - 4
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/disp_chk_valid_q``
-     - +483.1
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_fifo
-     - 3
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_fifo.count[1]``
-     - +549.8
-   * - u_engine/u_unpack/u_ctx
-     - u_engine/u_band
-     - 752
-     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_tlen_q[0][3]``
-     - ``g_engine[0].u_engine.u_band/nj_bound_q[20]``
-     - +567.0
-   * - u_engine/u_array
-     - u_engine/u_array/u_pe
-     - 6,608
-     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[10].u_pe/pe_h_q[1]``
-     - +576.2
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_array
-     - 1,956
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_copy[0].gap_oe_q[2]``
-     - +597.2
+     - +568.2
    * - u_disp/u_alloc
      - u_wr
      - 580
-     - ``u_disp.u_alloc/disp_tag_squash_q[21]``
-     - ``u_wr/wr_pend_q[12]``
-     - +622.4
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_term/u_decision/u_info_fifo
-     - 1,844
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[2][100]``
-     - +632.3
+     - ``u_disp.u_alloc/disp_tag_squash_q[1]``
+     - ``u_wr/wr_pend_q[5]``
+     - +588.2
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_lead/u_qsout
      - 20
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
      - ``g_engine[0].u_engine.u_unpack.u_lead/u_qsout/count[2]``
-     - +653.0
+     - +596.4
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_tag_table/u_regfile
+     - 210
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/wen_in``
+     - +609.5
    * - u_engine/u_unpack/u_stream
-     - u_engine/u_band/u_step
-     - 1,408
+     - u_engine/u_term/u_decision/u_info_fifo
+     - 1,876
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_band/u_step/cj_syms_left_q[7]``
-     - +654.3
+     - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[0][100]``
+     - +630.8
+   * - u_engine/u_array/u_pe
+     - u_engine/u_term/u_tree
+     - 1,532
+     - ``g_engine[0].u_engine.u_array/g_cell[52].u_pe/pe_h_q[0]``
+     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[377]``
+     - +639.2
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream
+     - 152
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_stream/t_left_q[13]``
+     - +648.0
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_ckpt
+     - 25,572
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[1206]``
+     - +650.6
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_job_table/u_regfile
+     - 423
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
+     - +655.3
+   * - u_engine/u_term/u_tree
+     - u_engine/u_ckpt
+     - 4
+     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[95]``
+     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[6378]``
+     - +656.7
+   * - u_engine/u_array
+     - u_engine/u_array/u_pe
+     - 11,388
+     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[12].u_pe/pe_h_q[1]``
+     - +658.4
+   * - u_engine/u_tb/u_walk
+     - u_engine/u_tb/u_walk
+     - 16,992
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/walk_i_q[1]``
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/slot_rows_q[3][793]``
+     - +658.6
