@@ -157,6 +157,7 @@ was not run.
 | `cln_band` (16) | 8,780 cells, 1,040 µm² | +199.57, +543.90 ps | +15.30, +32.61 ps | 0, 0 | 109, 62 to 76 ps (BC), 114 to 133 ps (WC) | 1 h 15 min, 2.8 GB |
 | `cln_term` (16) | 15,134 cells, 2,221 µm² | +285.56, +766.89 ps | +38.04, +21.03 ps | 0, 0 | 369, 86 to 104 ps (BC), 151 to 180 ps (WC) | 1 h 57 min, 4.9 GB |
 | `cln_ckpt` (16) | 10,862 cells, 4,165 µm² | +723.93, +1,008.11 ps | +31.74, −3.73 ps | 0, 0 | 690 | 2 h 20 min, 5.5 GB |
+| `cln_ckpt` (16), second run, hold repaired to a 10 ps margin | 11,217 cells, 4,191 µm² | +703.78, +992.64 ps | +33.35, −0.40 ps | 0, 0 | 1,045, 109 to 138 ps (BC), 192 to 229 ps (WC) | 59 min, 6.8 GB |
 | `cln_tb` (16) | 18,926 cells, 4,743 µm² | +90.74, +946.53 ps | +54.86, +9.27 ps | 0, 0 | 473, 125 to 175 ps (BC), 200 to 251 ps (WC) | 1 h 35 min, 7.1 GB |
 | `cln_array` (4) | 23,355 cells, 2,968 µm² | +120.65, +721.91 ps | +27.63, +18.80 ps | 0, 0 | 869, 93 to 116 ps (BC), 161 to 197 ps (WC) | 1 h 43 min, 7.7 GB |
 | `cln_unpack` (16) | 63,292 cells after synthesis | | | | 11,505 hold buffers at clock tree synthesis | not reached, clock tree synthesis 23 min, 1.1 GB |
@@ -199,7 +200,9 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   mutants`), because the cell carries the second gap piece.
 - `make pnr` has not yet produced every unit of the engine. `cln_band`, `cln_term`, `cln_tb` and
   `cln_array` (at 4 cells) are routed with every figure met. `cln_ckpt` is routed with no violation and
-  every setup slack met, but misses hold at BC by 3.73 ps after one run. `cln_unpack` stopped after clock
+  every setup slack met, but misses hold at BC after two runs: by 3.73 ps, and by 0.40 ps (its best figure)
+  when hold is repaired to a 10 ps margin. The second run fails on two write data inputs of its RAM macro,
+  which has a 50 ps hold time. `cln_unpack` stopped after clock
   tree synthesis, which inserted 11,505 hold buffers with a neighbour latency of 100 ps. The whole engine,
   laid out twice on the release RTL, never finished detailed routing.
 - Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
