@@ -43,17 +43,49 @@ def sources(files):
     return [path for unit_dir in UNIT_DIRS for path in sorted((ROOT / unit_dir).glob("*.v"))]
 
 
-def candidates(files=None):
+def git(*arguments):
+    return subprocess.run(["git", *arguments], cwd=ROOT, capture_output=True, text=True, check=True).stdout
+
+
+def changed_lines(revision):
+    # the diff runs against the working tree, so its new line numbers are the ones drawn
+    lines = set()
+    path = None
+    diff = git("diff", "-U0", "--no-color", "--no-ext-diff", "--no-prefix", revision, "--", "rtl/")
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = None if text == "+++ /dev/null" else text[4:]
+        elif text.startswith("@@ ") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            start, count = int(match[1]), int(match[2] or 1)
+            lines.update((path, number) for number in range(start, start + count))
+    return lines
+
+
+def blamed_lines(paths, commits):
+    lines = set()
+    for path in paths:
+        for text in git("blame", "--porcelain", "--", path).splitlines():
+            match = re.match(r"([0-9a-f]{40}) \d+ (\d+)", text)
+            if match and match[1] in commits:
+                lines.add((path, int(match[2])))
+    return lines
+
+
+def candidates(files=None, lines=None):
     rows = []
     for path in sources(files):
+        name = str(path.relative_to(ROOT))
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if lines is not None and (name, number) not in lines:
+                continue
             if SKIP.match(text) or NO_FAULT.search(text) or not text.strip():
                 continue
             mutation = mutate(text)
             if mutation is None:
                 continue
             kind = "control" if CONTROL.search(text) else "data"
-            rows.append((str(path.relative_to(ROOT)), number, kind, text, mutation))
+            rows.append((name, number, kind, text, mutation))
     return rows
 
 
@@ -102,13 +134,26 @@ def main():
     parser.add_argument("--seed", default="coastline")
     parser.add_argument("--files", nargs="+", metavar="FILE",
                         help="draw from these RTL files instead of every file of the unit folders")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines that the working tree adds or changes against this revision")
+    parser.add_argument("--except", dest="excepted", nargs="+", default=[], metavar="COMMIT",
+                        help="with --since, leave out lines that git blame gives to these commits")
     args = parser.parse_args()
+    if args.excepted and not args.since:
+        parser.error("--except needs --since")
+
+    lines = None
+    if args.since:
+        lines = changed_lines(args.since)
+        commits = {git("rev-parse", "--verify", f"{commit}^{{commit}}").strip() for commit in args.excepted}
+        if commits:
+            lines -= blamed_lines(sorted({path for path, _ in lines}), commits)
 
     existing = []
     if TABLE.exists():
         existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     taken = {(row[1], row[2]) for row in existing}
-    pool = [row for row in candidates(args.files) if (row[0], str(row[1])) not in taken]
+    pool = [row for row in candidates(args.files, lines) if (row[0], str(row[1])) not in taken]
     keys = {f"{row[0]}:{row[1]}": row for row in pool}
     half = args.count // 2
     drawn = []
