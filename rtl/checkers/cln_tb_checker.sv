@@ -44,6 +44,7 @@ module cln_tb_checker #(
     input logic [ 4:0] walk_tag_q,
     input logic        walk_two_q,
     input logic [ 2:0] walk_st_q,
+    input logic        walk_done,
     input logic        fetch_issue,
     input logic [ 7:0] fetch_addr,
     input logic [ 3:0] slot_valid_q,
@@ -172,6 +173,11 @@ module cln_tb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_state_q != WALK_IDLE |-> walk_st_q <= 3'd4 && (walk_two_q || walk_st_q == 3'd0 ||
       walk_st_q == 3'd1 || walk_st_q == 3'd3));
+
+  // the fixed pointers of step -1 carry the open flags of their gap states, so a walk that reaches the
+  // origin does so in state H, as one that stops on the zero floor does
+  walk_ends_in_h :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_st_q == 3'd0);
 
   // words
   words_in_walk :
