@@ -11,6 +11,9 @@ from run import ROOT, TABLE, apply, changed_line, load_rows, suite_config
 
 WORK = ROOT / "build/mutants/equiv"
 MEMORY_LIMIT = 6 << 30
+# Verilator builds a part-select that reaches past its vector with a warning, so the proofs read such a mutant
+# too, and slang gives the bits outside the vector as x
+SLANG_OPTIONS = "-Wno-error=range-oob"
 
 
 def units(skip):
@@ -35,7 +38,7 @@ def yosys(folder, log, script):
 
 def netlist(module, source, name, others, folder, overrides):
     # the RAM wrappers stay black boxes, so both sides share them and their contents are not modelled
-    yosys(folder, f"{name}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+    yosys(folder, f"{name}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} {others} {source}; "
           f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; memory; opt_clean; rename {module} {name}; "
           f"write_rtlil {folder / name}.il")
 
@@ -68,7 +71,7 @@ def prove_after_reset(row, folder, module, cycle, overrides):
     # every flop becomes a compared output, so equal state in one cycle means equal behaviour from then on
     others = units(row["file"])
     for name, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{name}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{name}.log", f"read_slang {SLANG_OPTIONS} --top {module} {overrides} {others} {source}; "
               f"hierarchy -top {module}; "
               f"proc; flatten; memory; opt_clean; rename {module} {name}; write_rtlil {folder / name}.il")
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
@@ -118,7 +121,7 @@ def prove_induction(row, folder, module, register, guard, depth, overrides):
     name, _, value = guard.partition("=")
     others = units(row["file"])
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --top {module} {overrides} {others} {source}; "
               f"hierarchy -top {module}; "
               f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
@@ -151,7 +154,7 @@ def prove_induction_ram_ports(row, folder, module, register, guard, depth, overr
     name, _, value = guard.partition("=")
     others = units(row["file"])
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} {others} {source}; "
               f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; "
               f"expose -evert -sep __ {module}/t:cln_ram*; delete =A:blackbox; "
               f"memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
@@ -195,7 +198,7 @@ def prove_induction_assumed(row, folder, module, assumption, depth, overrides):
     # of the design around the module
     others = units(row["file"])
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --top {module} {overrides} {others} {source}; "
               f"hierarchy -top {module}; "
               f"proc; flatten; memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
     yosys(folder, "miter.log", f"read_rtlil {folder / 'gold.il'}; read_rtlil {folder / 'gate.il'}; "
@@ -225,7 +228,7 @@ def cut_ram_sides(row, folder, module, overrides, cuts=()):
     boxes = " ".join(["cln_ram*"] + [f"{cut}*" for cut in cuts])
     everted = " ".join(f"{module}/t:{box}" for box in boxes.split())
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang --keep-hierarchy --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} {others} {source}; "
               f"hierarchy -top {module}; blackbox {boxes}; proc; flatten; expose -evert {everted}; "
               f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
 
