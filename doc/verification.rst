@@ -1329,7 +1329,8 @@ and new text and the suite and test that must catch it. ``dv/mutants/draw.py`` d
 from a fixed list of operators, half of them in control logic. The first 30 rows were drawn over every unit,
 m31 and m32 were drawn one at a time later, and m33 to m42 were drawn over the traceback unit, the checkpoint
 store, the band, the array and the start band fill, which were written after the first draw
-(``draw.py --files``). The table holds 42 rows. A row whose line has moved, also into another module, follows
+(``draw.py --files``). m43 to m52 were drawn over the lines of the two-piece gap model (see `Two-piece
+rows`_). The table holds 52 rows. A row whose line has moved, also into another module, follows
 it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
 when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A
 row whose line was rewritten carries the same fault on the line that now does that line's job, and no row
@@ -1399,9 +1400,10 @@ Each row runs on the top or testbench that its suite names.
      - m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30
    * - ``tests``
      - ``cln_top`` at four engines of 64 cells, for m19 and m31 because ``test_profile_commit_errors``
-       commits profiles with a band of 64 cells, and for the rows drawn later because they were run only
-       on this top
-     - m19, m31, m33, m37 and m39 to m42
+       commits profiles with a band of 64 cells, for m33, m37 and m39 to m42 because they were run only on
+       this top, and for the two-piece rows of the band and the profile store because their tests
+       (``test_two_piece_*``) run only there
+     - m19, m31, m33, m37, m39 to m43, m45, m48 and m51
    * - ``rdma``
      - the read DMA testbench
      - m13, m14, m20, m22 and m26 to m28
@@ -1411,10 +1413,10 @@ Each row runs on the top or testbench that its suite names.
      - m07, m32 and m35
    * - ``array``
      - the array testbench
-     - m18 and m38
+     - m18, m38, m49, m50 and m52
    * - ``tb``
      - the traceback testbench
-     - m34 and m36
+     - m34, m36, m44, m46 and m47
    * - ``wr``
      - the writer testbench, for m24 because it places completion rings across a 128 KB line
      - m24
@@ -1548,6 +1550,155 @@ m31 reads the minimum tree of the profile store from the level above instead of 
 last level ``g_tree[level+1]`` names a generate block that does not exist. The mutant cannot be built, so no
 test or proof can judge its fault. Its ``--elaborate`` check shows that slang stops on it with
 ``hierarchical index 5 is out of scope's declared range`` at the changed line and with no other error.
+
+Two-piece rows
+~~~~~~~~~~~~~~
+
+m43 to m52 were drawn with ``draw.py --count 10 --since 1840a0a^ --except 5a9c2e3``. ``--since REV`` keeps
+only the candidate lines that ``git diff -U0 REV -- rtl/`` adds or changes in the working tree, numbered as
+they stand there, and ``--except`` leaves out the lines that ``git blame`` gives to the named commits. The
+range starts at the commit that added the two-piece fields to the shared definitions, so the checkpoint
+staging width, sized in the commit before it, lies outside it. The start band window sizing of the lane
+(5a9c2e3) was merged inside the range and is left out by ``--except``. None of its changed lines is a
+candidate, so the draw comes out the same without it. The Verible formatting of the cell and the array also
+lies in the range and is kept, because it only rewraps lines of the two-piece cell. The range holds 74
+candidate lines, 13 of them control, and the default seed drew five of each kind. Every row's suite and test
+were chosen from its line and the tests before any row ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 22 14
+
+   * - row
+     - line
+     - change
+     - suite and test
+     - outcome
+   * - m43
+     - ``cln_band_backward.v:125``
+     - single-piece arm of ``step_of`` selects ``tile[TILE_W+2:0]``
+     - ``tests``, ``test_two_piece_abort_backward``
+     - proved
+   * - m44
+     - ``cln_tb_store.v:276``
+     - single-piece tile of the recompute starts with its top bit set
+     - ``tb``, ``test_tiles_both_models``
+     - killed
+   * - m45
+     - ``cln_band_backward.v:114``
+     - single-piece arm of ``tile_of`` selects ``step_high[TILE_W+1:1]``
+     - ``tests``, ``test_two_piece_abort_backward``
+     - proved, simulated design only
+   * - m46
+     - ``cln_tb_walk.v:217``
+     - fixed pointer of (−1, 0) without the D1 open flag
+     - ``tb``, ``test_two_piece_jobs``
+     - killed
+   * - m47
+     - ``cln_tb_walk.v:167``
+     - fetched group read in the order of the other store end
+     - ``tb``, ``test_two_piece_jobs``
+     - killed
+   * - m48
+     - ``cln_prof.v:219``
+     - zero of a single-piece second gap term replicated to ``ENTRY_W - 1`` bits
+     - ``tests``, ``test_two_piece_range_limit``
+     - proved
+   * - m49
+     - ``cln_pe.v:384``
+     - ``pe_dv_q`` resets to 1
+     - ``array``, ``test_two_piece_checkpoint``
+     - survived, not settled
+   * - m50
+     - ``cln_pe.v:383``
+     - ``pe_iv_q`` resets to 1
+     - ``array``, ``test_two_piece_checkpoint``
+     - survived, not settled
+   * - m51
+     - ``cln_prof.v:437``
+     - header copy takes ``beat_data_q[HDR_RAW_W+1:0]``
+     - ``tests``, ``test_two_piece_range_limit``
+     - proved
+   * - m52
+     - ``cln_pe.v:272``
+     - I1 against D2 with both opening compares the wrong sign
+     - ``array``, ``test_two_piece_global``
+     - killed
+
+Four rows are killed, four are proved equivalent by ``--step`` and two are not settled. m44 stalls the walk
+of the first single-piece tiled job until the testbench watchdog ends the test, m47 swaps the rows of
+fetched groups and m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in
+which a walk reaches the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in
+state H (``walk_ends_in_h``). The fixed pointers of step −1 carry the open flags of their gap states, so the
+algorithm description requires it, and the whole traceback suite passes with the assertion on the unchanged
+RTL.
+
+m43 and m45 select bits past a vector. Verilator builds them with a warning and reads those bits as 0, and
+slang stops on them unless the error is lowered to a warning, so ``equiv.py`` reads every design with
+``-Wno-error=range-oob``. For m43 the bits past the vector are cut off with the top of the step. For m45
+bit 8 of a single-piece tile number comes from the bit past the operand, which the proof does not count as a
+difference, and the same proof with that bit written as 1 reports not proved. The standard reads the bit as
+x, which synthesis may resolve to 1, so m45 is proved for the simulated design only. The proofs of m07, m16,
+m19, m21, m25, m33, m38, m40 and m41 give the same outcome with the lowered error.
+
+m49 and m50 change reset values that only the checkpoint of tile 0 of the first tiled job after reset can
+carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them
+from reset, or from the job before, as it takes the H and gap values of the cells, which have no reset. The
+restore of tile 0 sets the cells' first flag, and the cells then read the start values of step −1 until the
+next step writes both registers. Read this way, the change reaches no port of the engine, but the
+checkpoint store holds a different word, so the step mode, which compares the write data of the RAM wrappers, reports not proved, and
+no other mode models the store. Both rows need a proof that follows the word through the store or a waiver,
+and the waiver list is full.
+
+Each row's own build and test took the processor and wall-clock time below, measured with ``/usr/bin/time
+-v`` around its ``dv/run.py`` call during ``dv/mutants/run.py -j 2 m43 ... m52``, with a compiler cache that
+held only the unchanged suites, as in CI. The machine was shared with two layout runs. The build of m45 took
+about as long as that of the unchanged default top (about 500 s of user time each), so almost none of its
+objects came from the cache, while the build of m43, in the same module, took about 70 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - row
+     - processor time (s)
+     - wall-clock time (s)
+   * - m43
+     - 166
+     - 200
+   * - m44
+     - 39
+     - 47
+   * - m45
+     - 668
+     - 811
+   * - m46
+     - 12
+     - 18
+   * - m47
+     - 13
+     - 16
+   * - m48
+     - 93
+     - 104
+   * - m49
+     - 48
+     - 57
+   * - m50
+     - 47
+     - 58
+   * - m51
+     - 86
+     - 96
+   * - m52
+     - 114
+     - 119
+
+The ten rows took 1,287 s of processor time together, m45 alone more than half of it. The figure of m46 is
+from a second call with ``walk_ends_in_h`` in place, and the others from the first call, in which m46
+survived. In the first call the unchanged suites took 659 s (``tests``, its build and both tests), 603 s
+(``array``) and 27 s (``tb``) of processor time, and the whole call took 2,579 s of processor time and 28
+minutes of wall-clock time. The proofs of the four proved rows take 2 to 6 s each.
 
 Regression runs
 ---------------
