@@ -1630,16 +1630,17 @@ of the first single-piece tiled job until the testbench watchdog ends the test, 
 fetched groups and m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in
 which a walk reaches the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in
 state H (``walk_ends_in_h``). The fixed pointers of step −1 carry the open flags of their gap states, so the
-algorithm description requires it, and the whole traceback suite passes with the assertion on the unchanged
-RTL.
+algorithm description requires it. With the assertion the unchanged RTL passes the whole traceback suite
+and, on the default top, ``test_two_piece_abort_backward``, ``test_two_piece_range_limit``,
+``test_two_piece_mix`` and ``test_cigar_modes``.
 
 m43 and m45 select bits past a vector. Verilator builds them with a warning and reads those bits as 0, and
 slang stops on them unless the error is lowered to a warning, so ``equiv.py`` reads every design with
 ``-Wno-error=range-oob``. For m43 the bits past the vector are cut off with the top of the step. For m45
 bit 8 of a single-piece tile number comes from the bit past the operand, which the proof does not count as a
 difference, and the same proof with that bit written as 1 reports not proved. The standard reads the bit as
-x, which synthesis may resolve to 1, so m45 is proved for the simulated design only. The proofs of m07, m16,
-m19, m21, m25, m33, m38, m40 and m41 give the same outcome with the lowered error.
+x, which synthesis may resolve to 1, so m45 is proved for the simulated design only. The proofs of the
+earlier rows give the same outcomes with the lowered error.
 
 m49 and m50 change reset values that only the checkpoint of tile 0 of the first tiled job after reset can
 carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them
