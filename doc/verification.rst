@@ -1639,8 +1639,9 @@ slang stops on them unless the error is lowered to a warning, so ``equiv.py`` re
 ``-Wno-error=range-oob``. For m43 the bits past the vector are cut off with the top of the step. For m45
 bit 8 of a single-piece tile number comes from the bit past the operand, which the proof does not count as a
 difference, and the same proof with that bit written as 1 reports not proved. The standard reads the bit as
-x, which synthesis may resolve to 1, so m45 is proved for the simulated design only. The proofs of the
-earlier rows give the same outcomes with the lowered error.
+x, which synthesis may resolve to 1, so m45 is proved for the simulated design only. The proofs of m07, m16
+to m19, m21, m25, m33, m38, m40 and m41 give the same outcomes with the lowered error, and the
+``--elaborate`` check of m31 calls slang without it.
 
 m49 and m50 change reset values that only the checkpoint of tile 0 of the first tiled job after reset can
 carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them
