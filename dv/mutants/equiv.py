@@ -38,7 +38,8 @@ def yosys(folder, log, script):
 
 def netlist(module, source, name, others, folder, overrides):
     # the RAM wrappers stay black boxes, so both sides share them and their contents are not modelled
-    yosys(folder, f"{name}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} {others} {source}; "
+    yosys(folder, f"{name}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} "
+          f"{others} {source}; "
           f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; memory; opt_clean; rename {module} {name}; "
           f"write_rtlil {folder / name}.il")
 
@@ -154,7 +155,8 @@ def prove_induction_ram_ports(row, folder, module, register, guard, depth, overr
     name, _, value = guard.partition("=")
     others = units(row["file"])
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} "
+              f"{others} {source}; "
               f"hierarchy -top {module}; blackbox cln_ram*; proc; flatten; "
               f"expose -evert -sep __ {module}/t:cln_ram*; delete =A:blackbox; "
               f"memory; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
@@ -228,7 +230,8 @@ def cut_ram_sides(row, folder, module, overrides, cuts=()):
     boxes = " ".join(["cln_ram*"] + [f"{cut}*" for cut in cuts])
     everted = " ".join(f"{module}/t:{box}" for box in boxes.split())
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} {others} {source}; "
+        yosys(folder, f"{side}.log", f"read_slang {SLANG_OPTIONS} --keep-hierarchy --top {module} {overrides} "
+              f"{others} {source}; "
               f"hierarchy -top {module}; blackbox {boxes}; proc; flatten; expose -evert {everted}; "
               f"memory; dffunmap; opt_clean; rename {module} {side}; write_rtlil {folder / side}.il")
 
