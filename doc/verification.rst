@@ -1626,13 +1626,13 @@ were chosen from its line and the tests before any row ran.
      - killed
 
 Four rows are killed, four are proved equivalent by ``--step`` and two are not settled. m44 stalls the walk
-of the first single-piece tiled job until the testbench watchdog ends the test, m47 swaps the rows of
-fetched groups and m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in
-which a walk reaches the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in
-state H (``walk_ends_in_h``). The fixed pointers of step −1 carry the open flags of their gap states, so the
-algorithm description requires it. With the assertion the unchanged RTL passes the whole traceback suite
-and, on the default top, ``test_two_piece_abort_backward``, ``test_two_piece_range_limit``,
-``test_two_piece_mix`` and ``test_cigar_modes``.
+of the first single-piece tiled job until the testbench watchdog ends the test, m47 swaps the rows of fetched
+groups and m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in which a
+walk reaches the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in state H
+(``walk_ends_in_h``). The algorithm description requires it, because the fixed pointers of step −1 carry the
+open flags of their gap states. With the assertion the unchanged RTL passes the whole traceback suite and, on
+the default top, ``test_two_piece_abort_backward``, ``test_two_piece_range_limit``, ``test_two_piece_mix``
+and ``test_cigar_modes``.
 
 m43 and m45 select bits past a vector. Verilator builds them with a warning and reads those bits as 0, and
 slang stops on them unless the error is lowered to a warning, so ``equiv.py`` reads every design with
@@ -1644,13 +1644,15 @@ to m19, m21, m25, m33, m38, m40 and m41 give the same outcomes with the lowered 
 ``--elaborate`` check of m31 calls slang without it.
 
 m49 and m50 change reset values that only the checkpoint of tile 0 of the first tiled job after reset can
-carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them
-from reset, or from the job before, as it takes the H and gap values of the cells, which have no reset. The
+carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them from
+reset, or from the job before, as it takes the H and gap values of the cells, which have no reset. The
 restore of tile 0 sets the cells' first flag, and the cells then read the start values of step −1 until the
-next step writes both registers. Read this way, the change reaches no port of the engine, but the
-checkpoint store holds a different word, so the step mode, which compares the write data of the RAM wrappers, reports not proved, and
-no other mode models the store. Both rows need a proof that follows the word through the store or a waiver,
-and the waiver list is full.
+next step writes both registers. Read this way, the change reaches no port of the engine, but the checkpoint
+store holds a different word. The step mode reports m50 not proved on ``cln_pe``, as it must for a changed
+reset value. A guarded proof as for m18 cannot pass over the different word either, because it compares the
+checkpoint output of the cells, or at the engine the write data of the RAM wrappers, and no mode models the
+contents of the store. Both rows need a proof that follows the word through the store, or a waiver, and the
+waiver list is full.
 
 Each row's own build and test took the processor and wall-clock time below, measured with ``/usr/bin/time
 -v`` around its ``dv/run.py`` call during ``dv/mutants/run.py -j 2 m43 ... m52``, with a compiler cache that
