@@ -39,6 +39,7 @@
 #define CLN_VERSION_MAJOR(v)   (((v) >> 16) & 0xFFFFu)
 #define CLN_VERSION_MINOR(v)   ((v) & 0xFFFFu)
 #define CLN_VERSION_1_0        0x00010000u
+#define CLN_VERSION_1_1        0x00010001u
 
 /* build */
 #define CLN_BUILD_TRACEBACK    (1u << 0)

@@ -15,9 +15,13 @@ def build_word(env):
             | env.num_engines << 8 | env.num_cells << 16)
 
 
+# release 1.1, as the register map states
+VERSION = 0x0001_0001
+
+
 def reset_values(env):
     values = {
-        DEFS.REG_VERSION: DEFS.VERSION,
+        DEFS.REG_VERSION: VERSION,
         DEFS.REG_BUILD: build_word(env),
         DEFS.REG_IRQ_STATUS: 0,
         DEFS.REG_IRQ_ENABLE: 0,
