@@ -1529,6 +1529,9 @@ array. The last field follows one cycle later, and the register is then written 
      - 14
      - the steering-lag pipeline, the second captured one cycle late
 
+After reset, and until the first step or restore, the H, I1, D1, I2 and D2 valid bits of every cell read 0 on
+the array's checkpoint output (``arr_ckpt``), and the diagonal valid bit reads 0 until the first load.
+
 A job of more than 32 tiles (N + M above 32,769, or 16,385 for two pieces) is grouped. A group spans 8,192
 steps in both models, so it holds G = 8 single-piece or 16 two-piece tiles, and a job has at most 16 groups.
 The forward pass saves only the first tile of each group, tile Gg in entry g. Before the backward pass

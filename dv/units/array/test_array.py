@@ -389,8 +389,11 @@ class Bench:
         raise AssertionError(f"{text} (seed {self.seed})")
 
     async def reset(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        await self.pulse_reset()
+
+    async def pulse_reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for name in ("arr_adv", "arr_load", "arr_adv_copy", "arr_load_copy",
                      "arr_restore_copy", "arr_fill_copy", "arr_pipe_adv", "arr_move_cur_copy", "arr_move_next_copy",
                      "arr_load_local", "arr_load_gap_open", "arr_load_gap_extend", "arr_load_center", "arr_live",
@@ -951,3 +954,46 @@ async def test_two_piece_equal_pieces(dut):
             jobs += [twin, single]
         return jobs
     await run_two(dut, 31, jobs_of, need_second=False)
+
+
+def valid_cells(state, names):
+    """Cells of a checkpoint with any of the named valid bits set, and those bits."""
+    cells = []
+    for k in range(NUM_CELLS):
+        word = field(state, k, CELL_CKPT_BITS)
+        set_names = [name for name in names if word >> CKPT_FIELDS[name][0] & 1]
+        if set_names:
+            cells.append((k, set_names))
+    return cells
+
+
+@cocotb.test()
+async def test_reset_checkpoint(dut):
+    # the cells' valid bits at the checkpoint output after reset, before any load, step or restore, and again
+    # after a reset in the middle of a two-piece job
+    bench = Bench(dut, 32 + SEED_OFFSET, 0.0, 0.0, 1.0)
+    names = ("hv", "i1v", "d1v", "i2v", "d2v", "diag_v")
+
+    async def check_cleared(when):
+        for _ in range(4):
+            cells = valid_cells(int(dut.arr_ckpt.value), names)
+            assert not cells, f"valid bits set {when}, in cells {cells[:8]} (seed {bench.seed})"
+            await FallingEdge(dut.clk)
+
+    await bench.reset()
+    await check_cleared("after reset")
+
+    rng = random.Random(bench.seed * 7919)
+    job = two_job(rng, 0, lengths=(300, 300), width=NUM_CELLS, mode="global", shape="long_cheap")
+    task = cocotb.start_soon(bench.run([job]))
+    await ClockCycles(dut.clk, 200)
+    await FallingEdge(dut.clk)
+    assert not task.done(), "the job ended before the second reset"
+    task.cancel()
+
+    # every bit must be set somewhere, or the second check proves nothing
+    seen = {name for _, set_names in valid_cells(int(dut.arr_ckpt.value), names) for name in set_names}
+    assert seen == set(names), f"only {sorted(seen)} set before the second reset (seed {bench.seed})"
+
+    await bench.pulse_reset()
+    await check_cleared("after a reset in the middle of a job")
