@@ -1388,6 +1388,9 @@ The table below lists every change to a row other than a move of its line, as re
    * - m32
      - Moved from ``tests_small`` with ``test_random_global`` to the lane testbench with
        ``test_read_order``.
+   * - m49, m50
+     - The test column changed from ``test_two_piece_checkpoint``, which neither row fails, to
+       ``test_reset_checkpoint`` (see `Two-piece rows`_).
 
 No other row had its old or new text changed.
 
@@ -1616,13 +1619,13 @@ were chosen from its line and the tests before any row ran.
    * - m49
      - ``cln_pe.v:384``
      - ``pe_dv_q`` resets to 1
-     - ``array``, ``test_two_piece_checkpoint``
-     - survived, not settled
+     - ``array``, ``test_reset_checkpoint``
+     - killed
    * - m50
      - ``cln_pe.v:383``
      - ``pe_iv_q`` resets to 1
-     - ``array``, ``test_two_piece_checkpoint``
-     - survived, not settled
+     - ``array``, ``test_reset_checkpoint``
+     - killed
    * - m51
      - ``cln_prof.v:437``
      - header copy takes ``beat_data_q[HDR_RAW_W+1:0]``
@@ -1634,14 +1637,14 @@ were chosen from its line and the tests before any row ran.
      - ``array``, ``test_two_piece_global``
      - killed
 
-Four rows are killed, four are proved equivalent by ``--step`` and two are not settled. m44 stalls the walk
-of the first single-piece tiled job until the testbench watchdog ends the test, m47 swaps the rows of fetched
-groups and m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in which a
-walk reaches the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in state H
+Six rows are killed and four are proved equivalent by ``--step``. m44 stalls the walk of the first
+single-piece tiled job until the testbench watchdog ends the test, m47 swaps the rows of fetched groups and
+m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in which a walk reaches
+the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in state H
 (``walk_ends_in_h``). The algorithm description requires it, because the fixed pointers of step −1 carry the
 open flags of their gap states. With the assertion the unchanged RTL passes the whole traceback suite and, on
-the default top, ``test_two_piece_abort_backward``, ``test_two_piece_range_limit``, ``test_two_piece_mix``
-and ``test_cigar_modes``.
+the default top, ``test_two_piece_abort_backward``, ``test_two_piece_range_limit``, ``test_two_piece_mix`` and
+``test_cigar_modes``.
 
 m43 and m45 select bits past a vector. Verilator builds them with a warning and reads those bits as 0, and
 slang stops on them unless the error is lowered to a warning, so ``equiv.py`` reads every design with
@@ -1656,12 +1659,19 @@ m49 and m50 change reset values that only the checkpoint of tile 0 of the first 
 carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them from
 reset, or from the job before, as it takes the H and gap values of the cells, which have no reset. The
 restore of tile 0 sets the cells' first flag, and the cells then read the start values of step −1 until the
-next step writes both registers. Read this way, the change reaches no port of the engine, but the checkpoint
-store holds a different word. The step mode reports m50 not proved on ``cln_pe``, as it must for a changed
-reset value. A guarded proof as for m18 cannot pass over the different word either, because it compares the
-checkpoint output of the cells, or at the engine the write data of the RAM wrappers, and no mode models the
-contents of the store. Both rows need a proof that follows the word through the store, or a waiver, and the
-waiver list is full.
+next step writes both registers. The change therefore reaches no port of the engine, but the checkpoint
+store holds a different word. ``test_two_piece_checkpoint``, the test first chosen for both rows, compares a
+restored checkpoint only with the one saved, so both survived it. The step mode reports m50 not proved on
+``cln_pe``, as it must for a changed reset value, and a guarded proof as for m18 compares the checkpoint
+output of the cells, where the words differ.
+
+The design specification gives the valid bits of the cells at the array's checkpoint output after reset, all
+0, so both rows now run ``test_reset_checkpoint`` on the array testbench. The test resets the array and, for
+four cycles before any load, step or restore, compares the H, I1, D1, I2, D2 and diagonal valid bits of every
+cell with 0. It then runs a two-piece global job of 300 by 300 symbols for 200 cycles, checks that each of
+these bits is set in some cell, resets the array in the middle of the job and compares them again. Both rows
+fail the first compare, m49 on the D1 valid bits and m50 on the I1 valid bits, and neither is listed in
+``dv/mutants/open.tsv`` any longer.
 
 Each row's own build and test took the processor and wall-clock time below, measured with ``/usr/bin/time
 -v`` around its ``dv/run.py`` call during ``dv/mutants/run.py -j 2 m43 ... m52``, with a compiler cache that
@@ -1712,6 +1722,12 @@ from a second call with ``walk_ends_in_h`` in place, and the others from the fir
 survived. In the first call the unchanged suites took 659 s (``tests``, its build and both tests), 603 s
 (``array``) and 27 s (``tb``) of processor time, and the whole call took 2,579 s of processor time and 28
 minutes of wall-clock time. The proofs of the four proved rows take 2 to 6 s each.
+
+The figures of m49 and m50 above are from their first test. With ``test_reset_checkpoint`` they were run again
+by ``dv/mutants/run.py -j 2 m49 m50``, with a compiler cache that was empty at the start. The rows reported
+33 s (m49) and 29 s (m50) of wall-clock time for their own build and test. The whole call, with the unchanged
+array build and its test, took 471 s of processor time (446 s user and 25 s system, from ``/usr/bin/time -v``)
+and 4 minutes 33 seconds of wall-clock time.
 
 Regression runs
 ---------------
