@@ -161,8 +161,14 @@ was not run.
 | `cln_tb` (16) | 18,926 cells, 4,743 µm² | +90.74, +946.53 ps | +54.86, +9.27 ps | 0, 0 | 473, 125 to 175 ps (BC), 200 to 251 ps (WC) | 1 h 35 min, 7.1 GB |
 | `cln_array` (4) | 23,355 cells, 2,968 µm² | +120.65, +721.91 ps | +27.63, +18.80 ps | 0, 0 | 869, 93 to 116 ps (BC), 161 to 197 ps (WC) | 1 h 43 min, 7.7 GB |
 | `cln_unpack` (16) | 63,292 cells after synthesis | | | | 11,505 hold buffers at clock tree synthesis | not reached, clock tree synthesis 23 min, 1.1 GB |
+| `cln_unpack` (16), second run, neighbour latency 269 ps, two-piece RTL | 69,541 cells, 12,645 µm² after global routing | +624.22, +739.77 ps after global routing | +74.23, −85.18 ps after global routing | not routed | 5,282 at clock tree synthesis, 66 to 157 ps (BC), 122 to 305 ps (WC) | stopped in its first iteration (60% done, 5,549 violations) after 17 min at 18.6 GB |
 
-Every other stage of these runs took under 25 minutes and 1.3 GB. The unit clock trees have insertion delays
+`cln_unpack` does not shrink with the cell count (63,301 cells after synthesis at 16 cells and 63,422 at 8),
+because its size lies in its 256-bit beat windows and row buffers, so it is laid out at 16 cells. Its
+first run, at a neighbour latency of 100 ps, inserted 11,505 hold buffers. The second, at 269 ps, inserted
+5,282, but its clock tree came out at 66 to 157 ps, so it missed hold at BC by 85.18 ps after global
+routing, and its detailed routing needed 18.6 GB within 17 minutes, so it was stopped to keep the machine's
+memory for other runs. Every other stage of these runs took under 25 minutes and 2.0 GB. The unit clock trees have insertion delays
 of 62 to 251 ps, against 455 to 917 ps on the whole engine, and the routed units needed 109 to 869 hold
 buffers, against about 15,000 on the whole engine.
 
@@ -179,6 +185,7 @@ Earlier runs of the whole engine and of the full top:
 | --- | --- | --- |
 | whole engine of 16 cells, release RTL, neighbour latency 455 ps | setup +29.89 ps (WC) after detailed placement and +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation (BC and WC) after 14,897 hold buffers, setup +0.87 ps after global routing (minimum period 2,079.13 ps) with one hold violation counted, detailed routing not finished in two runs | `make pnr-unit UNIT=cln_engine`, placement, CTS and global route stages |
 | full top (four engines of 64 cells), release RTL | 2,332,292 instances, 410,482 µm² before placement with 217 macros, setup +88.5 ps (WC) with none of 310,942 endpoints failing when the reset release is left out, and -65,059.6 ps on the reset release paths, one unbuffered net of 11,999 loads (known issue) | `make synth` |
+| full top (four engines of 64 cells), two-piece RTL | 2,885,835 instances, 484,542 µm² before placement with 221 macros, setup −48.3 ps (WC) with 640 of 325,661 endpoints failing when the reset release is left out, all from the band to the traceback store, where the model bit selected the row's word index ahead of a net of 35 loads without buffers (the store now counts rows in words, and `make synth` has not been run again since), the cell loop +804.2 ps over 24 cells, and −69,635.6 ps on the reset release paths, one unbuffered net of 12,811 loads | `make synth` (timing by `make synth-timing`) |
 
 The layout flow and the worst path between each pair of units of the synthesized top are described in the
 Synthesis and layout section of [doc/verification.rst](doc/verification.rst).
