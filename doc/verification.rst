@@ -95,6 +95,15 @@ self-tests compare its band with ``gotoh`` and check every difference that the r
 ±255, also for profiles exactly at the range limit. The array and traceback testbenches carry independent
 two-piece references of their own (``test_two_piece_*`` in ``dv/units/array`` and ``dv/units/tb``).
 
+The banded recurrence and the unbanded program run on jobs of up to 1,400 steps, and on every sixth job of
+``test_two_piece_reconfiguration``. The jobs of 40, 139 and 256 tiles are checked against a form of the
+banded recurrence that computes each step as one vector. The 40-tile job is also checked against the
+unbanded optimum, which is left out above 1.2 × 10^8 cells because of its run time.
+``test_two_piece_backward_rate`` measures the backward pass per two-piece tile in the same way as
+``test_tiled_cigar``, from the band's tile and pass end signals that ``dv/tests/cln_top.vlt`` makes
+visible. The test fails only on a result that differs from the model, because no target is set for the
+figure.
+
 Formal proofs
 -------------
 
@@ -1333,7 +1342,8 @@ and new text and the suite and test that must catch it. ``dv/mutants/draw.py`` d
 from a fixed list of operators, half of them in control logic. The first 30 rows were drawn over every unit,
 m31 and m32 were drawn one at a time later, and m33 to m42 were drawn over the traceback unit, the checkpoint
 store, the band, the array and the start band fill, which were written after the first draw
-(``draw.py --files``). The table holds 42 rows. A row whose line has moved, also into another module, follows
+(``draw.py --files``). m43 to m52 were drawn over the lines of the two-piece gap model (see `Two-piece
+rows`_). The table holds 52 rows. A row whose line has moved, also into another module, follows
 it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
 when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A
 row whose line was rewritten carries the same fault on the line that now does that line's job, and no row
@@ -1382,6 +1392,9 @@ The table below lists every change to a row other than a move of its line, as re
    * - m32
      - Moved from ``tests_small`` with ``test_random_global`` to the lane testbench with
        ``test_read_order``.
+   * - m49, m50
+     - The test column changed from ``test_two_piece_checkpoint``, which neither row fails, to
+       ``test_reset_checkpoint`` (see `Two-piece rows`_).
 
 No other row had its old or new text changed.
 
@@ -1403,9 +1416,10 @@ Each row runs on the top or testbench that its suite names.
      - m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30
    * - ``tests``
      - ``cln_top`` at four engines of 64 cells, for m19 and m31 because ``test_profile_commit_errors``
-       commits profiles with a band of 64 cells, and for the rows drawn later because they were run only
-       on this top
-     - m19, m31, m33, m37 and m39 to m42
+       commits profiles with a band of 64 cells, for m33, m37 and m39 to m42 because they were run only on
+       this top, and for the two-piece rows of the band and the profile store because their tests
+       (``test_two_piece_*``) run only there
+     - m19, m31, m33, m37, m39 to m43, m45, m48 and m51
    * - ``rdma``
      - the read DMA testbench
      - m13, m14, m20, m22 and m26 to m28
@@ -1415,10 +1429,10 @@ Each row runs on the top or testbench that its suite names.
      - m07, m32 and m35
    * - ``array``
      - the array testbench
-     - m18 and m38
+     - m18, m38, m49, m50 and m52
    * - ``tb``
      - the traceback testbench
-     - m34 and m36
+     - m34, m36, m44, m46 and m47
    * - ``wr``
      - the writer testbench, for m24 because it places completion rings across a 128 KB line
      - m24
@@ -1553,6 +1567,172 @@ last level ``g_tree[level+1]`` names a generate block that does not exist. The m
 test or proof can judge its fault. Its ``--elaborate`` check shows that slang stops on it with
 ``hierarchical index 5 is out of scope's declared range`` at the changed line and with no other error.
 
+Two-piece rows
+~~~~~~~~~~~~~~
+
+m43 to m52 were drawn with ``draw.py --count 10 --since 1840a0a^ --except 5a9c2e3``. ``--since REV`` keeps
+only the candidate lines that ``git diff -U0 REV -- rtl/`` adds or changes in the working tree, numbered as
+they stand there, and ``--except`` leaves out the lines that ``git blame`` gives to the named commits. The
+range starts at the commit that added the two-piece fields to the shared definitions, so the checkpoint
+staging width, sized in the commit before it, lies outside it. The start band window sizing of the lane
+(5a9c2e3) was merged inside the range and is left out by ``--except``. None of its changed lines is a
+candidate, so the draw comes out the same without it. The Verible formatting of the cell and the array also
+lies in the range and is kept, because it only rewraps lines of the two-piece cell. The range holds 74
+candidate lines, 13 of them control, and the default seed drew five of each kind. Every row's suite and test
+were chosen from its line and the tests before any row ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 22 14
+
+   * - row
+     - line
+     - change
+     - suite and test
+     - outcome
+   * - m43
+     - ``cln_band_backward.v:125``
+     - single-piece arm of ``step_of`` selects ``tile[TILE_W+2:0]``
+     - ``tests``, ``test_two_piece_abort_backward``
+     - proved
+   * - m44
+     - ``cln_tb_store.v:276``
+     - single-piece tile of the recompute starts with its top bit set
+     - ``tb``, ``test_tiles_both_models``
+     - killed
+   * - m45
+     - ``cln_band_backward.v:114``
+     - single-piece arm of ``tile_of`` selects ``step_high[TILE_W+1:1]``
+     - ``tests``, ``test_two_piece_abort_backward``
+     - proved, simulated design only
+   * - m46
+     - ``cln_tb_walk.v:217``
+     - fixed pointer of (−1, 0) without the D1 open flag
+     - ``tb``, ``test_two_piece_jobs``
+     - killed
+   * - m47
+     - ``cln_tb_walk.v:167``
+     - fetched group read in the order of the other store end
+     - ``tb``, ``test_two_piece_jobs``
+     - killed
+   * - m48
+     - ``cln_prof.v:219``
+     - zero of a single-piece second gap term replicated to ``ENTRY_W - 1`` bits
+     - ``tests``, ``test_two_piece_range_limit``
+     - proved
+   * - m49
+     - ``cln_pe.v:384``
+     - ``pe_dv_q`` resets to 1
+     - ``array``, ``test_reset_checkpoint``
+     - killed
+   * - m50
+     - ``cln_pe.v:383``
+     - ``pe_iv_q`` resets to 1
+     - ``array``, ``test_reset_checkpoint``
+     - killed
+   * - m51
+     - ``cln_prof.v:437``
+     - header copy takes ``beat_data_q[HDR_RAW_W+1:0]``
+     - ``tests``, ``test_two_piece_range_limit``
+     - proved
+   * - m52
+     - ``cln_pe.v:272``
+     - I1 against D2 with both opening compares the wrong sign
+     - ``array``, ``test_two_piece_global``
+     - killed
+
+Six rows are killed and four are proved equivalent by ``--step``. m44 stalls the walk of the first
+single-piece tiled job until the testbench watchdog ends the test, m47 swaps the rows of fetched groups and
+m52 picks the wrong pointer in cell 32 of the first step. m46 changes only the state in which a walk reaches
+the origin, which no port shows, so ``cln_tb_checker`` asserts that every walk ends in state H
+(``walk_ends_in_h``). The algorithm description requires it, because the fixed pointers of step −1 carry the
+open flags of their gap states. With the assertion the unchanged RTL passes the whole traceback suite and, on
+the default top, ``test_two_piece_abort_backward``, ``test_two_piece_range_limit``, ``test_two_piece_mix`` and
+``test_cigar_modes``.
+
+m43 and m45 select bits past a vector. Verilator builds them with a warning and reads those bits as 0, and
+slang stops on them unless the error is lowered to a warning, so ``equiv.py`` reads every design with
+``-Wno-error=range-oob``. For m43 the bits past the vector are cut off with the top of the step. For m45
+bit 8 of a single-piece tile number comes from the bit past the operand, which the proof does not count as a
+difference, and the same proof with that bit written as 1 reports not proved. The standard reads the bit as
+x, which synthesis may resolve to 1, so m45 is proved for the simulated design only. The proofs of m07, m16
+to m19, m21, m25, m33, m38, m40 and m41 give the same outcomes with the lowered error, and the
+``--elaborate`` check of m31 calls slang without it.
+
+m49 and m50 change reset values that only the checkpoint of tile 0 of the first tiled job after reset can
+carry. The load of a job leaves ``pe_iv_q`` and ``pe_dv_q`` alone, so the save before step 0 takes them from
+reset, or from the job before, as it takes the H and gap values of the cells, which have no reset. The
+restore of tile 0 sets the cells' first flag, and the cells then read the start values of step −1 until the
+next step writes both registers. The change therefore reaches no port of the engine, but the checkpoint
+store holds a different word. ``test_two_piece_checkpoint``, the test first chosen for both rows, compares a
+restored checkpoint only with the one saved, so both survived it. The step mode reports m50 not proved on
+``cln_pe``, as it must for a changed reset value, and a guarded proof as for m18 compares the checkpoint
+output of the cells, where the words differ.
+
+The design specification gives the valid bits of the cells at the array's checkpoint output after reset, all
+0, so both rows now run ``test_reset_checkpoint`` on the array testbench. The test resets the array and, for
+four cycles before any load, step or restore, compares the H, I1, D1, I2, D2 and diagonal valid bits of every
+cell with 0. It then runs a two-piece global job of 300 by 300 symbols for 200 cycles, checks that each of
+these bits is set in some cell, resets the array in the middle of the job and compares them again. Both rows
+fail the first compare, m49 on the D1 valid bits and m50 on the I1 valid bits, and neither is listed in
+``dv/mutants/open.tsv`` any longer.
+
+Each row's own build and test took the processor and wall-clock time below, measured with ``/usr/bin/time
+-v`` around its ``dv/run.py`` call during ``dv/mutants/run.py -j 2 m43 ... m52``, with a compiler cache that
+held only the unchanged suites, as in CI. The machine was shared with two layout runs. The build of m45 took
+about as long as that of the unchanged default top (about 500 s of user time each), so almost none of its
+objects came from the cache, while the build of m43, in the same module, took about 70 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - row
+     - processor time (s)
+     - wall-clock time (s)
+   * - m43
+     - 166
+     - 200
+   * - m44
+     - 39
+     - 47
+   * - m45
+     - 668
+     - 811
+   * - m46
+     - 12
+     - 18
+   * - m47
+     - 13
+     - 16
+   * - m48
+     - 93
+     - 104
+   * - m49
+     - 48
+     - 57
+   * - m50
+     - 47
+     - 58
+   * - m51
+     - 86
+     - 96
+   * - m52
+     - 114
+     - 119
+
+The ten rows took 1,287 s of processor time together, m45 alone more than half of it. The figure of m46 is
+from a second call with ``walk_ends_in_h`` in place, and the others from the first call, in which m46
+survived. In the first call the unchanged suites took 659 s (``tests``, its build and both tests), 603 s
+(``array``) and 27 s (``tb``) of processor time, and the whole call took 2,579 s of processor time and 28
+minutes of wall-clock time. The proofs of the four proved rows take 2 to 6 s each.
+
+The figures of m49 and m50 above are from their first test. With ``test_reset_checkpoint`` they were run again
+by ``dv/mutants/run.py -j 2 m49 m50``, with a compiler cache that was empty at the start. The rows reported
+33 s (m49) and 29 s (m50) of wall-clock time for their own build and test. The whole call, with the unchanged
+array build and its test, took 471 s of processor time (446 s user and 25 s system, from ``/usr/bin/time -v``)
+and 4 minutes 33 seconds of wall-clock time.
+
 Regression runs
 ---------------
 
@@ -1602,22 +1782,65 @@ which prints for every unit its cells, area, clock insertion delays, hold buffer
 slack per corner, the router's violations and the unrouted nets, and fails on a miss or a missing report.
 
 ``make synth`` takes the whole ``cln_top`` through the flow's synthesis (``syn/synth/``) and then times the
-netlist before placement at 2,080 ps in the slow corner, writing ``1_3_timing.rpt`` and
-``1_3_timing_units.rpt`` under ``build/synth/reports/``. The synthesis is hierarchical, and identical module
-copies are merged before it (``syn/synth/merge_modules.py``), so ABC maps one array cell and one engine
-instead of the flattened top. A run of ``make synth`` takes about 30 minutes on one core. ``SYNTH_ENGINES``
-and ``SYNTH_CELLS`` select a reduced top. None of these targets is part of CI.
+netlist before placement at 2,080 ps in the slow corner (``make synth-timing``), writing ``1_3_timing.rpt``
+and ``1_3_timing_units.rpt`` under ``build/synth/reports/``. The synthesis is hierarchical, and identical
+module copies are merged before it (``syn/synth/merge_modules.py``), so ABC maps one array cell and one
+engine instead of the flattened top. ``SYNTH_ENGINES`` and ``SYNTH_CELLS`` select a reduced top. None of
+these targets is part of CI.
+
+With the two-piece gap model and ``SYNTH_CORES=2``, the synthesis steps of ``make synth`` take about 21
+minutes, 17 minutes 45 seconds of them in Yosys with a peak of 1.1 GB. Writing the netlist database takes
+2 minutes 42 seconds and 7.0 GB. ``make synth-timing`` takes 9 minutes 4 seconds with a peak of 10.7 GB,
+so it must run where 11 GB is free. It reads the WC libraries only, because it reports setup at WC alone
+and the BC scene would not fit in that memory.
 
 Synthesized top
 ~~~~~~~~~~~~~~~
 
-``make synth`` times the synthesized netlist with an ideal clock, no wire parasitics and no buffer trees
-other than those ABC builds inside each module. The paths that start at the reset synchronizer are reported
-on their own, because the synchronized reset is still one net.
+``make synth-timing`` times the synthesized netlist with an ideal clock, no wire parasitics and no buffer
+trees other than those ABC builds inside each module. The paths that start at the reset synchronizer are
+reported on their own, because the synchronized reset is still one net.
+
+The cell loop is reported on its own as well. Its paths start at the state registers of an array cell
+(``pe_h_q``, ``pe_i_q``, ``pe_d_q``, ``pe_i2_q``, ``pe_d2_q``, ``pe_diag_q``, ``pe_src_h_q``, their valid bits
+and the small and source class bits) and end at the registers that the selection writes in the same cell or
+a neighbour (``pe_h_q``, ``pe_i_q``, ``pe_d_q``, ``pe_i2_q``, ``pe_d2_q``, their valid bits and ``pe_ptr_q``).
+These paths are searched in engine 0 only, because a search restricted by its start points keeps its own
+arrival times over the whole fanout and would not fit in memory for all four engines. The depth counts the
+combinational cells of the path, buffers and inverters included. The unit table below does not show the
+cell loop, because the worst path to every cell register starts at the lane stream or the array's control
+copies.
+
+The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the two-piece RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - instances, macros
+     - 2,885,835, 221
+   * - area before placement
+     - 484,542 µm²
+   * - worst setup slack at WC, reset release left out
+     - -48.3 ps, 640 of 325,661 endpoints failing
+   * - worst setup slack of the reset release paths
+     - -69,635.6 ps, through one unbuffered net of 12,811 loads
+   * - worst setup slack of the cell loop
+     - +804.2 ps, 24 cells, from ``g_cell[59].u_pe/pe_h_q[2]`` to ``g_cell[60].u_pe/pe_h_q[1]``
+
+The failing endpoints are all move bits of the traceback store (``store_move_q``), reached from
+``tb_row_two`` of the band step. ``tb_row_two`` selects the word index of the stored row
+(``row_word_idx``), and bit 3 of that index is driven by one OAI21x1 cell into 35 loads and 161.9 fF,
+including the write address of both row banks. Its slew of 2,241 ps takes 1,037.5 ps in that cell and
+524.9 ps in the next. The same pair of units had +193.5 ps on the release RTL, where the write address and
+the move bit were selected by the row index alone. The full top has not been placed, so whether this path
+closes once the net is buffered is not shown.
 
 The table lists the twenty worst pairs of start and end unit with the worst path of each, from
-``1_3_timing_units.rpt`` of ``make synth``. The endpoint count covers every endpoint of the pair, met or not.
-The four engines share one netlist, and paths inside an engine are named in engine 0
+``1_3_timing_units.rpt`` of ``make synth-timing``. The endpoint count covers every endpoint of the pair,
+met or not. The four engines share one netlist, and paths inside an engine are named in engine 0
 (``g_engine[0].u_engine``), without the cell suffix.
 
 .. list-table::
@@ -1630,123 +1853,123 @@ The four engines share one netlist, and paths inside an engine are named in engi
      - start point
      - end point
      - slack (ps)
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table
-     - 256
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[10][6]``
-     - +88.5
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_park
-     - 32
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_park/disp_tag_back_q[16]``
-     - +122.6
    * - u_engine/u_band/u_step
      - u_engine/u_tb/u_store
-     - 5,156
-     - ``g_engine[0].u_engine.u_band/u_step/tb_row_first``
-     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[190]``
-     - +193.5
+     - 5,172
+     - ``g_engine[0].u_engine.u_band/u_step/tb_row_two``
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[100]``
+     - -48.3
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_ctx
      - 288
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[1][15]``
-     - +244.1
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table/u_regfile
-     - 210
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[3]``
-     - +319.7
-   * - u_engine/u_band/u_step
+     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[0][15]``
+     - +104.2
+   * - u_engine/u_unpack/u_stream
      - u_engine/u_array/u_pe
-     - 1,056
-     - ``g_engine[0].u_engine.u_band/u_step/cj_syms_left_q[0]``
-     - ``g_engine[0].u_engine.u_array/g_cell[0].u_pe/pe_diag_q[8]``
-     - +338.7
+     - 148,612
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[8]``
+     - +269.9
    * - u_engine/u_term/u_tree
      - u_engine/u_band/u_step
      - 340
      - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
-     - ``g_engine[0].u_engine.u_band/u_step/cj_next_j0_q[10]``
-     - +346.5
+     - ``g_engine[0].u_engine.u_band/u_step/cj_next_lo_q[18]``
+     - +383.9
    * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_table/u_regfile
-     - 423
+     - u_disp/u_bind/u_tag_table
+     - 256
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
-     - +382.7
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[0][0]``
+     - +385.4
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_park
+     - 32
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_park/disp_tag_back_q[31]``
+     - +415.3
+   * - u_engine/u_unpack/u_ctx
+     - u_engine/u_band
+     - 856
+     - ``g_engine[0].u_engine.u_unpack.u_ctx/present_ptr_q``
+     - ``g_engine[0].u_engine.u_band/nj_bound_q[21]``
+     - +515.2
    * - u_engine/u_unpack/u_stream
-     - u_engine/u_array/u_pe
-     - 146,448
+     - u_engine/u_unpack/u_stream/u_qout
+     - 20
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[6]``
-     - +384.7
+     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qout/count[0]``
+     - +558.0
    * - u_disp/u_bind/u_job_fifo
      - u_wr
      - 154
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
      - ``u_wr/wr_flags_s1[0]``
-     - +446.5
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_bad_fifo
-     - 22
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_bad_fifo.fifo_wr_ptr``
-     - +460.3
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind
-     - 4
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/disp_chk_valid_q``
-     - +483.1
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_fifo
-     - 3
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_fifo.count[1]``
-     - +549.8
-   * - u_engine/u_unpack/u_ctx
-     - u_engine/u_band
-     - 752
-     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_tlen_q[0][3]``
-     - ``g_engine[0].u_engine.u_band/nj_bound_q[20]``
-     - +567.0
-   * - u_engine/u_array
-     - u_engine/u_array/u_pe
-     - 6,608
-     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[10].u_pe/pe_h_q[1]``
-     - +576.2
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_array
-     - 1,956
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_copy[0].gap_oe_q[2]``
-     - +597.2
+     - +568.2
    * - u_disp/u_alloc
      - u_wr
      - 580
-     - ``u_disp.u_alloc/disp_tag_squash_q[21]``
-     - ``u_wr/wr_pend_q[12]``
-     - +622.4
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_term/u_decision/u_info_fifo
-     - 1,844
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[2][100]``
-     - +632.3
+     - ``u_disp.u_alloc/disp_tag_squash_q[1]``
+     - ``u_wr/wr_pend_q[5]``
+     - +588.2
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_lead/u_qsout
      - 20
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
      - ``g_engine[0].u_engine.u_unpack.u_lead/u_qsout/count[2]``
-     - +653.0
+     - +596.4
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_tag_table/u_regfile
+     - 210
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/wen_in``
+     - +609.5
    * - u_engine/u_unpack/u_stream
-     - u_engine/u_band/u_step
-     - 1,408
+     - u_engine/u_term/u_decision/u_info_fifo
+     - 1,876
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_band/u_step/cj_syms_left_q[7]``
-     - +654.3
+     - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[0][100]``
+     - +630.8
+   * - u_engine/u_array/u_pe
+     - u_engine/u_term/u_tree
+     - 1,532
+     - ``g_engine[0].u_engine.u_array/g_cell[52].u_pe/pe_h_q[0]``
+     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[377]``
+     - +639.2
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream
+     - 152
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_stream/t_left_q[13]``
+     - +648.0
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_ckpt
+     - 25,572
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[1206]``
+     - +650.6
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_job_table/u_regfile
+     - 423
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
+     - +655.3
+   * - u_engine/u_term/u_tree
+     - u_engine/u_ckpt
+     - 4
+     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[95]``
+     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[6378]``
+     - +656.7
+   * - u_engine/u_array
+     - u_engine/u_array/u_pe
+     - 11,388
+     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[12].u_pe/pe_h_q[1]``
+     - +658.4
+   * - u_engine/u_tb/u_walk
+     - u_engine/u_tb/u_walk
+     - 16,992
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/walk_i_q[1]``
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/slot_rows_q[3][793]``
+     - +658.6
