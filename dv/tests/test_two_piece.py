@@ -872,6 +872,8 @@ async def test_two_piece_read_errors(env):
     byte = int(model_seq.symbol_bytes(length, four_bit=job.tenc == 1, offset=job.toff, protein=False)[640])
     line = traffic.fail_on_reread(job.taddr + byte)
     host.mark_error(job, "target", byte)
+    # the walk of the tiles above may already have written words, and the buffer of such a job is undefined
+    job.accept = (DEFS.ST_SEQ_READ_ERR,)
     hits = env.port.read_error_hits
     await host.submit(job)
     await job.done.wait()
