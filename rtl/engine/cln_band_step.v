@@ -428,8 +428,8 @@ module cln_band_step #(
     end
   end
 
-  // A semi-global result lies on the last query row, so the forward pass writes no rows after the tile in
-  // which that row enters the band, and the store keeps that tile for the walk.
+  // a semi-global result lies on the last query row, so the forward pass writes no rows after the tile in
+  // which that row enters the band, and the store keeps that tile for the walk
   wire tile_end = (cj_step_q[CLN_PTR_ROW_IDX_W-2:0] == {(CLN_PTR_ROW_IDX_W - 1) {1'b1}}) &&
       (cj_two_q || cj_step_q[CLN_PTR_ROW_IDX_W-1]);
   wire row_seen = fwd_row_seen_q || band_tok_row;
