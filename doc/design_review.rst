@@ -178,9 +178,11 @@ pass yet, and the known-issues list in the README carries every such row.
      - The throughput workload with a two-piece profile ends at step 648, past the 512-step tile, so every
        job runs a forward and a backward pass, about 29% of peak with both tiles recomputed.
      - high
-     - The pointer banks keep their size and the 512-step tile stands. The target stays measured on the
-       single-piece workload, and the two-piece figure is reported beside it.
-     - ``test_throughput_two_piece``
+     - The pointer banks keep their size and the 512-step tile stands. The forward pass writes the
+       pointer rows of its tiles and keeps one, for a semi-global job the tile in which its last query
+       row enters the band, so a result in that tile is walked without a recompute. The target stays
+       measured on the single-piece workload, and the two-piece figure is reported beside it.
+     - ``test_throughput_two_piece``, ``test_recompute_rows``
    * - G3
      - With each gap state following its own piece along the edge, a 20 by 400 global two-piece job holds
        D1 and D2 280 apart at column 299, past the 9-bit form.

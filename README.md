@@ -5,9 +5,8 @@ evaluate one anti-diagonal of the band per cycle at 480 MHz, a peak of 122.9 bil
 Jobs arrive through eight submission rings in host memory and leave as entries in eight completion rings. The
 block is written in Verilog-2005 with SystemVerilog checkers.
 
-This is release 1.0 with the two-piece gap model added, and its `VERSION` register still reads 0x00010000,
-because the closing runs of that model (its mutant rows, synthesis and layout) are still to come. Every unit
-and feature of release 1.0 is built and runs at the top level. The targets that are met and missed are listed
+This is release 1.1, which adds the two-piece gap model to release 1.0, and its `VERSION` register reads
+0x00010001. Every unit and feature is built and runs at the top level. The targets that are met and missed are listed
 under measured results, and what is left is listed under known issues.
 
 ```
@@ -53,10 +52,12 @@ under measured results, and what is left is listed under known issues.
   retires up to two moves per cycle while the array computes the next job, the start cell of local jobs,
   and CIGAR words written to the end of the result buffer with the overflow and write-error statuses of
   the specification. A job of more than 1,024 steps runs a forward pass that saves a checkpoint at every
-  tile of 1,024 steps and a backward pass that restores, refetches and recomputes each tile while the
-  walker reads the tile above it. These tiles, whose checkpoints are held in SRAM, replace the tiles of 512
-  target columns with a 128-column overlap, because a restart at an overlap can miss the optimal path (case
-  S2 of the design review).
+  tile of 1,024 steps and writes the pointer rows of each tile over those of the one before, so that it
+  keeps one tile (the last, or for semi-global jobs the tile in which the last query row enters the band).
+  A backward pass then restores, refetches and recomputes each tile from the result tile down, or from the
+  tile below the kept tile when that holds the result, while the walker reads the tile above it. These
+  tiles, whose checkpoints are held in SRAM, replace the tiles of 512 target columns with a 128-column
+  overlap, because a restart at an overlap can miss the optimal path (case S2 of the design review).
 - Queue drain, abort and reset, and engine park, which hands the jobs an engine has not started back to
   the dispatcher with their pins, to be bound again to an engine that is not parked.
 - Build options that leave out traceback, the protein alphabet or adaptive banding
