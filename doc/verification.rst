@@ -1175,7 +1175,10 @@ every recomputed row, up to each result cell or below the kept tile. The rows of
 rows themselves. ``cln_tb_checker`` asserts that a row lands at the end that a walk reads only while the walk
 waits for the tile being written there (``no_row_on_walk_end``) and that a kept tile is walked at an end
 that still holds it (``kept_end_held``), and ``cln_band_checker`` that the kept tile is the tile of the last
-forward step and holds the result step (``kept_tile_is_last``). ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
+forward step and holds the result step (``kept_tile_is_last``). The traceback testbench drives kept tiles of
+both models itself (``test_kept_tile_*``): a result in a kept top tile walked into the tiles recomputed below
+it, a kept tile 0 with no recompute, a result above the kept tile and results that are not walked, and
+kept-tile walks that a single-pass job of the other model at the other end stalls on. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
 register with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::

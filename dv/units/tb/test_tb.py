@@ -126,6 +126,9 @@ def reference_walk(job):
 class Job:
     """Pointer rows of one synthetic job, built around a chosen path with random cells elsewhere."""
 
+    # last tile whose rows the forward pass of a tiled job sends, None for a forward pass without rows
+    keep = None
+
     def __init__(self, rng, tag, runs, local=False, start=(-1, -1), extra=0, wander=0.0, walk=True,
                  rows=True, two=False, edge2=False, tiled=False):
         self.tag = tag
@@ -425,6 +428,8 @@ class Bench:
         self.term_lat = term_lat
         self.walk_cycles = {}
         self.stall_cycles = 0
+        self.job_stalls = {}
+        self.recomputed = {}
         # tag and cycles after its walk starts at which the job is killed, and the cycles to its result
         self.kill = None
         self.kill_cycles = None
@@ -465,7 +470,7 @@ class Bench:
             dut.term_res_tend.value = 0
             dut.term_res_step.value = 0
             dut.term_res_k.value = 0
-        dut.term_res_rows.value = int(job.has_rows and not job.tiled)
+        dut.term_res_rows.value = int(job.has_rows and (not job.tiled or job.keep is not None))
         dut.term_res_tiled.value = int(job.tiled)
         dut.term_res_walk.value = int(job.walk)
         dut.term_res_local.value = int(job.local)
@@ -588,8 +593,7 @@ class Bench:
             # rows, one cycle after the step advanced
             dut.band_bwd_end.value = 0
             if row_next is not None:
-                job, t, last = row_next
-                first = t % (TILE_STEPS_TWO if job.two else TILE_STEPS) == 0 if job.tiled else t == 0
+                job, t, first, last, forward = row_next
                 dut.tb_row_valid.value = 1
                 dut.tb_row_first.value = int(first)
                 dut.tb_row_last.value = int(last)
@@ -598,6 +602,9 @@ class Bench:
                 dut.tb_row_two.value = int(job.two)
                 if first:
                     first_cycle = cycle
+                if forward:
+                    dut.band_keep_valid.value = 1
+                    dut.band_keep_tile.value = t // (TILE_STEPS_TWO if job.two else TILE_STEPS)
                 if t == job.last and not job.tiled:
                     result_queue.append((cycle + rng.randint(*self.term_lat), job))
                 row_next = None
@@ -609,16 +616,32 @@ class Bench:
             # band, a job starts in one cycle and advances from the next, one step per cycle unless stalled
             if band_job is None and pending:
                 job = pending[0]
-                if not job.has_rows or job.tiled:
+                if not job.has_rows or (job.tiled and job.keep is None):
                     pending.pop(0)
                     band_job = job
                     band_step = 0
                     back = None
+                    dut.band_keep_valid.value = 0
                 elif start_ok and first_cycle < cycle:
                     pending.pop(0)
                     band_job = job
                     band_step = 0
+                    back = None
                     first_cycle = WATCHDOG_CYCLES
+                    dut.band_keep_valid.value = 0
+            elif band_job is not None and band_job.keep is not None and back is None:
+                # forward pass that sends the rows of its tiles up to the kept one
+                job = band_job
+                sending = band_step // (TILE_STEPS_TWO if job.two else TILE_STEPS) <= job.keep
+                if sending and stall:
+                    self.count_stall(job)
+                elif rng.random() >= self.row_idle:
+                    if sending:
+                        row_next = (job, band_step, band_step == 0, False, True)
+                    band_step += 1
+                    if band_step > job.last:
+                        result_queue.append((cycle + rng.randint(*self.term_lat), job))
+                        back = {"phase": "hold"}
             elif band_job is not None and (not band_job.has_rows or (band_job.tiled and back is None)):
                 # a score-only job or the forward pass of a tiled job, which send no rows
                 job = band_job
@@ -634,15 +657,16 @@ class Bench:
                 if "row" in back:
                     row_next = back.pop("row")
                 if back["phase"] == "end":
+                    self.recomputed[band_job.tag] = back.get("tiles", 0)
                     dut.band_bwd_end.value = 1
                     band_job = None
                     back = None
             elif band_job is not None:
                 job = band_job
                 if stall:
-                    self.stall_cycles += 1
+                    self.count_stall(job)
                 elif rng.random() >= self.row_idle:
-                    row_next = (job, band_step, False)
+                    row_next = (job, band_step, band_step == 0, False, False)
                     band_step += 1
                     if band_step > job.last:
                         band_job = None
@@ -652,6 +676,10 @@ class Bench:
                 self.fail("output after the last result")
         return cycle
 
+    def count_stall(self, job):
+        self.stall_cycles += 1
+        self.job_stalls[job.tag] = self.job_stalls.get(job.tag, 0) + 1
+
     def backward_step(self, job, back, bwd_valid, bwd_walk, bwd_stop, tile_ok, stall):
         """One cycle of the band in the backward pass of a tiled job, as Design, Tiled jobs describes it."""
         rng = self.rng
@@ -660,8 +688,16 @@ class Bench:
         phase = back["phase"]
         if phase == "hold":
             if bwd_valid:
+                keep = job.keep is not None and job.walk and end_step // size == job.keep
+                if int(self.dut.tb_bwd_keep.value) != keep:
+                    self.fail(f"job {job.tag}: keep {int(self.dut.tb_bwd_keep.value)} for a result in tile "
+                              f"{end_step // size} with tile {job.keep} kept, expected {int(keep)}")
                 back = {"phase": "wait" if bwd_walk else "done", "tile": end_step // size, "stop": False,
                         "delay": 2}
+                if keep and back["tile"] == 0:
+                    back["phase"] = "done"
+                elif keep:
+                    back["tile"] -= 1
             return back
         if bwd_stop and not back["stop"]:
             back.update(stop=True, phase="done", delay=rng.randint(2, 4))
@@ -674,9 +710,10 @@ class Bench:
                             last=min(end_step, back["tile"] * size + size - 1))
         elif phase == "rows":
             if stall:
-                self.stall_cycles += 1
+                self.count_stall(job)
             elif rng.random() >= self.row_idle:
-                back["row"] = (job, back["step"], back["step"] == back["last"])
+                back["row"] = (job, back["step"], back["step"] == back["tile"] * size, back["step"] == back["last"],
+                               False)
                 back["step"] += 1
                 if back["step"] > back["last"]:
                     back["tiles"] = back.get("tiles", 0) + 1
@@ -768,6 +805,21 @@ def random_job_two(rng, tag, max_steps, local_rate=0.3, below_rate=0.05, score_o
     walk = rng.random() >= below_rate
     return Job(rng, tag, runs, local=local, start=start, extra=extra, wander=0.2, walk=walk, two=True,
                edge2=rng.random() < 0.5, tiled=tiled)
+
+
+def kept_job(rng, tag, runs, two=False, keep=None, last=None, **kwargs):
+    """A tiled job whose forward pass sends rows up to tile keep, the tile of its last step by default."""
+    size = TILE_STEPS_TWO if two else TILE_STEPS
+    if two:
+        runs = with_pieces(rng, runs)
+    probe = Job(rng, tag, runs, two=two, tiled=True, wander=0.2, **kwargs)
+    if last is not None:
+        extra = last - sum(probe.end)
+        assert extra >= 0, f"job {tag}: result step {sum(probe.end)} beyond step {last}"
+        probe = Job(rng, tag, runs, two=two, tiled=True, wander=0.2, extra=extra, **kwargs)
+    assert probe.last >= size, f"job {tag}: {probe.last + 1} steps fit one tile"
+    probe.keep = probe.last // size if keep is None else keep
+    return probe
 
 
 def tile_crossings(job):
@@ -1014,3 +1066,106 @@ async def test_two_piece_long_cigar(dut):
     assert max(length for _, length in job.runs) > 4095, "no run longer than 4,095"
     await bench.run([job])
     dut._log.info(f"{len(job.runs)} words over {job.last // TILE_STEPS_TWO + 1} tiles")
+
+
+def expected_recomputed(job):
+    size = TILE_STEPS_TWO if job.two else TILE_STEPS
+    if not job.walk:
+        return 0
+    top = sum(job.end) // size
+    return top if top == job.keep else top + 1
+
+
+def log_tiles(dut, bench, jobs, cycles):
+    for job in jobs:
+        if job.tiled:
+            size = TILE_STEPS_TWO if job.two else TILE_STEPS
+            dut._log.info(f"job {job.tag}, {'two' if job.two else 'single'}-piece: result in tile "
+                          f"{sum(job.end) // size}, tile {job.keep} kept, {bench.recomputed.get(job.tag)} "
+                          f"tiles recomputed, {len(job.runs)} words")
+    dut._log.info(f"{len(jobs)} jobs in {cycles} cycles, {bench.stall_cycles} stalled steps")
+
+
+@cocotb.test()
+async def test_kept_tile_walk(dut):
+    """Tiled jobs whose result lies in the kept top tile, walked from it into tiles recomputed below."""
+    bench = await start_bench(dut, 35, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(2200, 2900))),
+        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(1100, 1450)), two=True, edge2=rng.random() < 0.5),
+        kept_job(rng, 3, runs_for(rng, "choppy", rng.randint(700, 900)), two=True, edge2=rng.random() < 0.5),
+        kept_job(rng, 4, runs_for(rng, "mixed", rng.randint(1200, 1500)), local=True, start=(600, 560)),
+        kept_job(rng, 5, runs_for(rng, "mixed", rng.randint(400, 600)), two=True, local=True, start=(330, 300)),
+    ]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    for job in jobs[:3]:
+        assert bench.recomputed[job.tag] == expected_recomputed(job), (
+            f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, expected {expected_recomputed(job)}")
+
+
+@cocotb.test()
+async def test_kept_tile_zero(dut):
+    """Tiled jobs that keep tile 0 with their result in it, so the walk needs no recompute."""
+    bench = await start_bench(dut, 36, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(500, 950)), keep=0, last=rng.randint(1024, 1300)),
+        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(250, 470)), two=True, edge2=rng.random() < 0.5, keep=0,
+                 last=rng.randint(512, 700)),
+        kept_job(rng, 3, runs_for(rng, "mixed", rng.randint(300, 500)), keep=0, last=rng.randint(1024, 1100),
+                 local=True, start=(200, 150)),
+        kept_job(rng, 4, runs_for(rng, "mixed", rng.randint(200, 400)), two=True, keep=0,
+                 last=rng.randint(512, 600), local=True, start=(40, 60)),
+    ]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    for job in jobs:
+        assert bench.recomputed[job.tag] == 0, f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed"
+
+
+@cocotb.test()
+async def test_kept_tile_outside(dut):
+    """Results above the kept tile, and one not walked, free the forward pass's end and recompute as before."""
+    bench = await start_bench(dut, 37, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(2200, 2700)), keep=1, last=2900),
+        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(1100, 1300)), two=True, edge2=rng.random() < 0.5,
+                 keep=0, last=1400),
+        kept_job(rng, 3, runs_for(rng, "mixed", rng.randint(1300, 1800)), keep=1, walk=False),
+        random_job_two(rng, 4, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 5, runs_for(rng, "mixed", rng.randint(600, 900)), two=True, keep=1, walk=False),
+        random_job(rng, 6, 1000, score_only_rate=0.0, below_rate=0.0),
+    ]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    for job in jobs:
+        if job.tiled:
+            assert bench.recomputed[job.tag] == expected_recomputed(job), (
+                f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, expected {expected_recomputed(job)}")
+
+
+@cocotb.test()
+async def test_kept_tile_other_model(dut):
+    """A single-pass job of the other model follows each kept-tile job and stalls on the walk in progress."""
+    bench = await start_bench(dut, 38, row_idle=0.0, cig_ready=0.15, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "choppy", rng.randint(960, 1020)), keep=0, last=rng.randint(1024, 1100)),
+        Job(rng, 2, with_pieces(rng, runs_for(rng, "mixed", 505)), extra=3, wander=0.2, two=True,
+            edge2=rng.random() < 0.5),
+        kept_job(rng, 3, runs_for(rng, "choppy", rng.randint(960, 1020)), two=True, edge2=rng.random() < 0.5),
+        Job(rng, 4, runs_for(rng, "mixed", 1019), extra=3, wander=0.2),
+        kept_job(rng, 5, runs_for(rng, "choppy", rng.randint(1700, 1840)), local=True, start=(100, 80)),
+        Job(rng, 6, with_pieces(rng, runs_for(rng, "choppy", 505)), extra=2, wander=0.2, two=True),
+        random_job(rng, 7, 60, score_only_rate=0.0),
+        random_job_two(rng, 8, 60, score_only_rate=0.0),
+    ]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    for tag in (1, 2, 3, 4, 5, 6):
+        dut._log.info(f"job {tag}: {bench.job_stalls.get(tag, 0)} stalled steps")
+    for tag in (2, 3, 4, 6):
+        assert bench.job_stalls.get(tag, 0) > 0, f"job {tag} never stalled on the walk before it"
