@@ -1814,7 +1814,8 @@ combinational cells of the path, buffers and inverters included. The unit table 
 cell loop, because the worst path to every cell register starts at the lane stream or the array's control
 copies.
 
-The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the two-piece RTL.
+The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the two-piece RTL with the kept
+tile, after ``make synth`` took 23 minutes 50 seconds and 10.7 GB at most.
 
 .. list-table::
    :header-rows: 1
@@ -1823,23 +1824,21 @@ The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the tw
    * - figure
      - value
    * - instances, macros
-     - 2,885,835, 221
+     - 2,872,559, 221
    * - area before placement
-     - 484,542 µm²
+     - 484,213 µm²
    * - worst setup slack at WC, reset release left out
-     - -48.3 ps, 640 of 325,661 endpoints failing
+     - +84.1 ps, none of 325,709 endpoints failing
    * - worst setup slack of the reset release paths
-     - -69,635.6 ps, through one unbuffered net of 12,811 loads
+     - -69,702.2 ps, through one unbuffered net of 12,823 loads
    * - worst setup slack of the cell loop
      - +804.2 ps, 24 cells, from ``g_cell[59].u_pe/pe_h_q[2]`` to ``g_cell[60].u_pe/pe_h_q[1]``
 
-The failing endpoints are all move bits of the traceback store (``store_move_q``), reached from
-``tb_row_two`` of the band step. ``tb_row_two`` selects the word index of the stored row
-(``row_word_idx``), and bit 3 of that index is driven by one OAI21x1 cell into 35 loads and 161.9 fF,
-including the write address of both row banks. Its slew of 2,241 ps takes 1,037.5 ps in that cell and
-524.9 ps in the next. The same pair of units had +193.5 ps on the release RTL, where the write address and
-the move bit were selected by the row index alone. The full top has not been placed, so whether this path
-closes once the net is buffered is not shown.
+An earlier run on the two-piece RTL failed by 48.3 ps at 640 move bits of the traceback store
+(``store_move_q``), reached from ``tb_row_two`` of the band step. The model bit selected the word index of
+the stored row, and one bit of that index was driven by one OAI21x1 cell into 35 loads and 161.9 fF with
+a slew of 2,241 ps. The store now counts its rows in words, a two-piece row or a single-piece pair to a
+word, so the model bit no longer reaches the write address or the move bits' index.
 
 The table lists the twenty worst pairs of start and end unit with the worst path of each, from
 ``1_3_timing_units.rpt`` of ``make synth-timing``. The endpoint count covers every endpoint of the pair,
@@ -1856,84 +1855,114 @@ met or not. The four engines share one netlist, and paths inside an engine are n
      - start point
      - end point
      - slack (ps)
-   * - u_engine/u_band/u_step
-     - u_engine/u_tb/u_store
-     - 5,172
-     - ``g_engine[0].u_engine.u_band/u_step/tb_row_two``
-     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[100]``
-     - -48.3
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_tag_table
+     - 256
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[10][6]``
+     - +84.1
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_ctx
      - 288
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
      - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[0][15]``
-     - +104.2
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_array/u_pe
-     - 148,612
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[8]``
-     - +269.9
-   * - u_engine/u_term/u_tree
-     - u_engine/u_band/u_step
-     - 340
-     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
-     - ``g_engine[0].u_engine.u_band/u_step/cj_next_lo_q[18]``
-     - +383.9
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table
-     - 256
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[0][0]``
-     - +385.4
+     - +160.3
    * - u_disp/u_bind/u_job_fifo
      - u_disp/u_park
      - 32
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
      - ``u_disp.u_park/disp_tag_back_q[31]``
-     - +415.3
+     - +228.8
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_array/u_pe
+     - 148,612
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[8]``
+     - +261.6
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_tag_table/u_regfile
+     - 210
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[3]``
+     - +317.0
+   * - u_engine/u_term/u_tree
+     - u_engine/u_band/u_step
+     - 340
+     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
+     - ``g_engine[0].u_engine.u_band/u_step/cj_next_j0_q[13]``
+     - +357.5
+   * - u_disp/u_bind/u_job_fifo
+     - u_wr
+     - 154
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_wr/wr_spans_s1[27]``
+     - +418.4
    * - u_engine/u_unpack/u_ctx
      - u_engine/u_band
      - 856
      - ``g_engine[0].u_engine.u_unpack.u_ctx/present_ptr_q``
      - ``g_engine[0].u_engine.u_band/nj_bound_q[21]``
-     - +515.2
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_unpack/u_stream/u_qout
-     - 20
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qout/count[0]``
-     - +558.0
+     - +420.3
    * - u_disp/u_bind/u_job_fifo
-     - u_wr
-     - 154
+     - u_disp/u_bind/u_bad_fifo
+     - 22
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_wr/wr_flags_s1[0]``
-     - +568.2
-   * - u_disp/u_alloc
-     - u_wr
-     - 580
-     - ``u_disp.u_alloc/disp_tag_squash_q[1]``
-     - ``u_wr/wr_pend_q[5]``
-     - +588.2
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_unpack/u_lead/u_qsout
-     - 20
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_lead/u_qsout/count[2]``
-     - +596.4
+     - ``u_disp.u_bind/u_bad_fifo.fifo_wr_ptr``
+     - +459.9
    * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table/u_regfile
-     - 210
+     - u_disp/u_bind/u_job_table/u_regfile
+     - 423
      - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/wen_in``
-     - +609.5
+     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
+     - +468.8
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind
+     - 4
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/disp_chk_valid_q``
+     - +471.9
+   * - u_disp/u_bind/u_job_fifo
+     - u_disp/u_bind/u_job_fifo
+     - 3
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``u_disp.u_bind/u_job_fifo.count[1]``
+     - +522.6
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_ckpt
+     - 25,576
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[1206]``
+     - +583.0
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_band/u_step
+     - 1,424
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_band/u_step/arr_live[13]``
+     - +583.4
    * - u_engine/u_unpack/u_stream
      - u_engine/u_term/u_decision/u_info_fifo
      - 1,876
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
      - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[0][100]``
-     - +630.8
+     - +598.5
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream/u_qout
+     - 20
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qout/count[0]``
+     - +614.3
+   * - u_disp/u_bind/u_job_fifo
+     - u_engine/u_unpack/u_ctx
+     - 1,548
+     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
+     - ``g_engine[1].u_engine.u_unpack.u_ctx/ctx_stop_q[0]``
+     - +616.4
+   * - u_prof
+     - u_disp/u_arb
+     - 120
+     - ``u_prof/commit_state_q[1]``
+     - ``u_disp.u_arb/disp_sq_head[14]``
+     - +624.5
    * - u_engine/u_array/u_pe
      - u_engine/u_term/u_tree
      - 1,532
@@ -1941,38 +1970,8 @@ met or not. The four engines share one netlist, and paths inside an engine are n
      - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[377]``
      - +639.2
    * - u_engine/u_unpack/u_stream
-     - u_engine/u_unpack/u_stream
-     - 152
+     - u_engine/u_band/u_backward
+     - 392
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_stream/t_left_q[13]``
-     - +648.0
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_ckpt
-     - 25,572
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[1206]``
-     - +650.6
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_table/u_regfile
-     - 423
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
-     - +655.3
-   * - u_engine/u_term/u_tree
-     - u_engine/u_ckpt
-     - 4
-     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[95]``
-     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[6378]``
-     - +656.7
-   * - u_engine/u_array
-     - u_engine/u_array/u_pe
-     - 11,388
-     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[12].u_pe/pe_h_q[1]``
-     - +658.4
-   * - u_engine/u_tb/u_walk
-     - u_engine/u_tb/u_walk
-     - 16,992
-     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/walk_i_q[1]``
-     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/slot_rows_q[3][793]``
-     - +658.6
+     - ``g_engine[0].u_engine.u_band/u_backward/bwd_tile_q[8]``
+     - +648.8

@@ -186,7 +186,7 @@ Earlier runs of the whole engine and of the full top:
 | --- | --- | --- |
 | whole engine of 16 cells, release RTL, neighbour latency 455 ps | setup +29.89 ps (WC) after detailed placement and +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation (BC and WC) after 14,897 hold buffers, setup +0.87 ps after global routing (minimum period 2,079.13 ps) with one hold violation counted, detailed routing not finished in two runs | `make pnr-unit UNIT=cln_engine`, placement, CTS and global route stages |
 | full top (four engines of 64 cells), release RTL | 2,332,292 instances, 410,482 µm² before placement with 217 macros, setup +88.5 ps (WC) with none of 310,942 endpoints failing when the reset release is left out, and -65,059.6 ps on the reset release paths, one unbuffered net of 11,999 loads (known issue) | `make synth` |
-| full top (four engines of 64 cells), two-piece RTL | 2,885,835 instances, 484,542 µm² before placement with 221 macros, setup −48.3 ps (WC) with 640 of 325,661 endpoints failing when the reset release is left out, all from the band to the traceback store, where the model bit selected the row's word index ahead of a net of 35 loads without buffers (the store now counts rows in words, and `make synth` has not been run again since), the cell loop +804.2 ps over 24 cells, and −69,635.6 ps on the reset release paths, one unbuffered net of 12,811 loads | `make synth` (timing by `make synth-timing`) |
+| full top (four engines of 64 cells), two-piece RTL with the kept tile | 2,872,559 instances, 484,213 µm² before placement with 221 macros, setup +84.1 ps (WC) with none of 325,709 endpoints failing when the reset release is left out, the cell loop +804.2 ps over 24 cells, and −69,702.2 ps on the reset release paths, one unbuffered net of 12,823 loads (known issue). An earlier run failed by 48.3 ps from the band to the traceback store, which now counts its rows in words | `make synth` (timing by `make synth-timing`) |
 
 The layout flow and the worst path between each pair of units of the synthesized top are described in the
 Synthesis and layout section of [doc/verification.rst](doc/verification.rst).
