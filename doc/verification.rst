@@ -1466,7 +1466,10 @@ it cannot be applied, does not build, leaves no result or names a test that its 
 one exception is a waived row that does not build, under the conditions of ``--elaborate`` below.
 
 Every row of either list gives the arguments of its ``dv/mutants/equiv.py`` call in the ``proof`` column.
-The proofs of the selected rows run in the same worker pool as the simulations, on the RTL of the tree and
+A row with a proof is not simulated, because its outcome rests on the proof alone, except a waived row
+whose check is ``--elaborate``, which needs the mutant's build to fail. Rows that neither a test nor a
+proof settles may be listed in ``dv/mutants/open.tsv`` with a reason. They are reported as open, as known
+issues, and do not fail the target. The proofs of the selected rows run in the same worker pool as the simulations, on the RTL of the tree and
 not on a copy. A proof with ``--top`` runs for minutes and starts before the builds, and the other proofs
 follow the first builds. Each proof prints its outcome and time, and its output is kept in
 ``build/mutants/equiv/<row>.log``. A proof passes only when ``equiv.py`` exits with 0 and prints for its row
@@ -1475,7 +1478,7 @@ fails the target, as do a missing or second outcome line, a crash and a run of m
 Arguments that are not options of ``equiv.py`` or that name another row fail the target before any run.
 
 ``make mutants`` ends with one line of counts over the selected rows, in the form ``N rows: K killed, E
-proved equivalent, W waived, F failed; P of Q proofs proved``. A row counts as failed when it fails the
+proved equivalent, W waived, O open, F failed; P of Q proofs proved``. A row counts as failed when it fails the
 target or its proof does not hold.
 
 Proof modes

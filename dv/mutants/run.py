@@ -332,6 +332,15 @@ def main():
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\t{problem}", flush=True)
     rows = [row for row in rows if row["id"] not in outcomes]
 
+    # a row that a proof settles is not simulated, because its outcome rests on the proof alone, except a
+    # waiver whose check needs the mutant's build to fail
+    for row in rows:
+        if row["id"] in proofs and proof_options(proofs[row["id"]]).elaborate is None:
+            outcomes[row["id"]] = SURVIVED
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['suite']}\tnot simulated, settled by its proof",
+                  flush=True)
+    rows = [row for row in rows if row["id"] not in outcomes]
+
     # the rows' tests also run on an unchanged copy of each suite, which shows that a failing test is down to
     # the mutant. That copy is built first to fill the compiler cache, and its tests run beside the rows,
     # whose outcomes wait for its verdict.

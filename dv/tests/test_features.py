@@ -327,7 +327,7 @@ async def test_cigar_long_then_short(env):
     await host.check_cells()
 
 
-@testcase(cycles=1_500_000)
+@testcase(cycles=500_000)
 async def test_tiled_cigar(env):
     rng = env.rng
     profiles = {0: dna_profile(), 1: dna_profile(adaptive=True)}

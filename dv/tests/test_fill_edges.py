@@ -3,7 +3,7 @@ from env import testcase
 from test_features import fit, model_result, run_twins, setup
 
 
-@testcase(cycles=500_000)
+@testcase(cycles=150_000)
 async def test_fill_past_query_end(env):
     # the band's cells below the last query row at a tile start take no query row in the recompute fill
     rng = env.rng

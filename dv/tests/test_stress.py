@@ -267,6 +267,8 @@ async def test_backward_pass_end(env):
         byte = int(model_seq.symbol_bytes(LONG, four_bit=job.tenc == 1, offset=job.toff, protein=False)[600])
         line = traffic.fail_on_reread(job.taddr + byte)
         host.mark_error(job, "target", byte)
+        # the walk of the kept tile may already have written words, and the buffer of such a job is undefined
+        job.accept = (DEFS.ST_SEQ_READ_ERR,)
         await host.submit(job)
         await job.done.wait()
         reads = traffic.beats.get(line, [])

@@ -291,7 +291,7 @@ async def commit_random_profiles(env, host):
     return slots
 
 
-@testcase(cycles=500_000, read_latency=100, write_latency=200)
+@testcase(cycles=100_000, read_latency=100, write_latency=200)
 async def test_random_global(env):
     host = Host(env)
     slots = await commit_random_profiles(env, host)

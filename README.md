@@ -114,10 +114,12 @@ default build (four engines of 64 cells). The layout figures follow under Layout
 | --- | --- | --- | --- |
 | doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle memory latency | 500 cycles or fewer | 420 cycles | `make test` (`test_latency`) |
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel | 80% of peak | 87.8% (15,001,600 cell updates in 66,768 cycles) | `make test` (`test_throughput`) |
+| throughput, the same workload with a two-piece profile (second piece open 24, extend 1), every job spanning two tiles of 512 steps | about 45% of peak (budget), reported beside the single-piece target | 83.3% (15,001,600 cell updates in 70,344 cycles), job switch 44 cycles on all 396 switches, 92.3% of each engine's cycles stepping | `make test` (`test_throughput_two_piece`) |
 | read DMA output rate, one client, byte offsets 0, 5 and 31 | | above 0.99 beats per cycle (asserted) | `make test` (`rdma.test_throughput`) |
 | traceback walker rate, result taken to result offered, runs of 511 M, 1,016 I and 1,016 D | close to 2 moves per cycle | 1.94, 1.97 and 1.97 moves per cycle (1.9 asserted) | `make test` (`tb.test_walker_rate`) |
 | traceback walker rate on two-piece jobs, result taken to result offered, a diagonal run of 255 moves and an insertion or deletion run of 509 | 1 move per cycle, 2 for gap moves | 0.97 moves per cycle (255 moves in 262 cycles, of which 7 start and end the walk, as for single-piece walks) and 1.94 | `make test` (`tb.test_two_piece_rate`) |
-| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,351 cycles over 53 tiles (1,202 to 8,888, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
+| backward pass of tiled CIGAR jobs, last row of one recomputed tile of 1,024 steps to the last row of the next, 100-cycle read latency | | median 1,358 cycles over 38 intervals (1,202 to 8,890, the longest with a group refill) | `make test` (`test_tiled_cigar`) |
+| backward pass of two-piece global CIGAR jobs of 6 to 16 tiles, the same interval over tiles of 512 steps | | median 734.5 cycles over 48 intervals (695 to 859) | `make test` (`test_two_piece_backward_rate`) |
 | job switch, back-to-back semi-global 250 x 400 score-only jobs, last step to the next job's step 0 | a few cycles | 1 cycle on all 28 switches | `make test` (`test_job_switch`) |
 | job switch in the throughput run, CIGAR jobs, last step to the next job's step 0 on the same engine | a few cycles | 9 cycles on all 396 switches | `make test` (`test_throughput`) |
 | share of the throughput run's cycles per engine: stepping, waiting for the walker, waiting for main stream data, other (the start band among them), idle | | 97.2%, 1.0%, 0.0%, 1.1 to 1.4%, 0.4 to 0.7% on each engine | `make test` (`test_throughput`) |
@@ -125,9 +127,9 @@ default build (four engines of 64 cells). The layout figures follow under Layout
 | queue abort, request to the engine's result for its running job, in the forward pass of 20,000 x 20,000 score-only and 3,000 x 3,000 CIGAR jobs and in a held walk of 1,018 steps | 64 cycles | 14, 14 and 10 cycles (asserted) | `make test` (`test_abort_running`) |
 | queue abort, request to the last ``ABORTED`` completion of the running jobs, same rounds, 100-cycle write latency | not specified | 29, 29 and 120 cycles (the walk round waits for the responses of CIGAR writes issued before the abort) | `make test` (`test_abort_running`) |
 | queue abort and queue reset of a tiled CIGAR job in its forward pass, its backward pass and the group refill of a 33-tile job, request to the engine's result | 64 cycles | 14, 8 and 8 cycles for both (asserted) | `make test` (`test_abort_tiled`, `test_reset_tiled`) |
-| park in the backward pass of 3-tile CIGAR jobs (top tile, tile 1 and tile 0 recomputing) and in the group refill of a 33-tile job, running job's result taken to the end of the `ENG_STATUS` read that shows the park | 32 cycles | 13, 20, 19 and 6 cycles (asserted on the cycle each read was issued) | `make test` (`test_park_backward_pass`) |
+| park in the backward pass while tile 0 of a 3-tile CIGAR job, tiles 1 and 2 of 4-tile jobs and the group refill of a 33-tile job recompute, running job's result taken to the end of the `ENG_STATUS` read that shows the park | 32 cycles | 8, 19, 4 and 13 cycles (asserted on the cycle each read was issued) | `make test` (`test_park_backward_pass`) |
 | park written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, before the first recomputed item, same figure | 32 cycles | 3 to 20 cycles (asserted) | `make test` (`test_park_at_rewind`) |
-| queue abort and queue reset written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, request to the engine's result | 64 cycles | 8 or 9 cycles for both, with no read of the job's sequences later than 64 cycles after the request (asserted) | `make test` (`test_abort_at_rewind`, `test_reset_at_rewind`) |
+| queue abort and queue reset written 2 to 46 cycles after the last forward step of 2-tile CIGAR jobs, request to the engine's result | 64 cycles | 8 to 14 cycles for the abort and 8 or 9 for the reset, with no read of the job's sequences later than 64 cycles after the request (asserted) | `make test` (`test_abort_at_rewind`, `test_reset_at_rewind`) |
 | queue reset to acknowledge, by the stage of the queue's jobs (descriptor read, waiting, bound, running, tracing, CIGAR writes, completion write) | not specified | 3,028, 25, 25, 25, 130, 3,007 and 3,007 cycles | `make test` (`test_queue_reset_every_stage`) |
 | profile commits and park and unpark cycles under full traffic, 1,543 jobs | 200 commits and 50 park cycles, no job lost, duplicated or scored with the wrong generation, each park within the longest running job's remaining cycles plus 32 | 200 commits (137 done, 32 busy, 31 rejected), 50 parks, every completion checked against the model with its generation, longest park 1,851 cycles against its bound of 2,420, closest to its bound 296 of 314 cycles | `make test` (`test_reconfiguration`) |
 | jobs in flight with every engine parked, 40 jobs on one queue | 19, as the specification states | 19 | `make test` (`test_parked_queue_in_flight`) |
@@ -196,14 +198,17 @@ Synthesis and layout section of [doc/verification.rst](doc/verification.rst).
 Each line is a target that is missed, a test that fails, a check that is not met or a weakness that is
 known. None of them corrupts data or hangs the block, as far as the tests and proofs listed here show.
 
-- The two-piece gap model is built and tested at the top level, but its closing runs are not done: no mutant
-  rows have been drawn over its changed lines, `make synth` has not been run on the full top with it, and
-  the units it changes (cell, array, band, termination, traceback and profile store) have not been laid out
-  with it, so whether the wider cell loop closes at 480 MHz is not shown by the project's flow. An
-  unplaced synthesis of a 4-cell array outside the flow gave the same loop depth as release 1.0 (23 cells)
-  and +578 ps of slack with an ideal clock. `VERSION` therefore still reads 1.0.
-- The forward pass of a tiled two-piece job does not keep the pointer rows of the tile that holds the result
-  cell, so a job of two tiles recomputes both.
+- The units that the two-piece gap model and the kept tile change (cell, array, band, termination,
+  checkpoint store and traceback unit) have not been laid out with them, so their routed figures are those
+  of the release RTL. Only the unpacker's second run is on the two-piece RTL. Whether the cell loop closes
+  at 480 MHz after placement is therefore not shown; before placement it has +804.2 ps (`make synth`).
+- A semi-global job keeps the tile in which its last query row enters the band, where its result cell
+  most often lies. A result in a later tile is recomputed from its own tile, as before, so such jobs gain
+  nothing from the kept tile.
+- The traceback testbench imitates the kept tile by stopping the forward rows after a chosen tile. Which
+  tile the band keeps is checked at the top level only (`test_recompute_rows`, the two-piece tests and the
+  band checker's `kept_tile_is_last`), and the testbench has no kept tile that opens a group, no kill or
+  read error in a kept tile's walk and no stop during a recompute.
 - The equivalence proof of m18 now takes about 1,270 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
 - `make pnr` has not yet produced every unit of the engine. `cln_band`, `cln_term`, `cln_tb` and
@@ -235,11 +240,12 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   `test_throughput`), because the band waits for the previous job's result to reach the traceback unit
   before it starts a job at the other store end (`tb_start_ok`). Score-only jobs switch in 1 cycle
   (`test_job_switch`). It is left because the throughput run meets its target with it.
-- The backward pass takes a median of 1,351 cycles per tile of 1,024 steps at a read latency of 100 cycles
-  (`make test`, `test_tiled_cigar`). Besides the 1,024 steps, 64 cycles of fill and 3 of load, restore and
-  rewind, about 250 cycles go to the lane's refetch of the tile's start band, whose fourth chunk read waits
-  until the lane's reads in flight leave room within the 8 burst slots of its read client. No target is set
-  for it.
+- The backward pass takes a median of 1,358 cycles per tile of 1,024 steps at a read latency of 100 cycles
+  (`make test`, `test_tiled_cigar`), and 734.5 per two-piece tile of 512 steps
+  (`test_two_piece_backward_rate`). Besides the steps, 64 cycles of fill and 3 of load, restore and
+  rewind, about 250 cycles of a single-piece tile go to the lane's refetch of the tile's start band, whose
+  fourth chunk read waits until the lane's reads in flight leave room within the 8 burst slots of its read
+  client. No target is set for it.
 - Reads of a job that a park hands back which are still in flight arrive at the old engine's lane and are
   dropped there, so the job's sequences are read twice. `test_park_handback_reads_in_flight` shows that they
   never reach a later job on that engine.
