@@ -1449,7 +1449,7 @@ copy of its own and runs its test, or its whole suite, and its outcome counts on
 has passed. Every copy compiles through one compiler cache (``build/ccache``), so a row recompiles little
 more than its own module. Rows run ``JOBS`` at a time. Apart from the proofs with ``--top`` (see below), the
 builds start first, and the runs follow in order of their test's watchdog budget, the longest first, so that
-m33, m39 and m41 (``test_tiled_cigar``, 1,500,000 cycles) start next to the default top's unchanged run as
+m39 (``test_tiled_cigar``, 500,000 cycles) starts next to the default top's unchanged run as
 soon as that top is built and the proofs still waiting have started.
 
 The rows of the unit testbenches are built with coverage, so that their objects come from the cache that
@@ -1763,15 +1763,15 @@ compiler cache starts empty. A run must finish within two hours on a machine of 
 time (user and system) must stay below 200 minutes.
 
 The last full run of ``.ci/run`` started from a clean clone of the main line, with an empty home directory,
-on a machine of 8 cores that a layout run (``make pnr``, four threads) shared for the whole run. It passed in
-33 minutes 6 seconds of wall-clock time and used 150.1 minutes of processor time (8,431 s user and 577 s
-system, from ``/usr/bin/time -v bash .ci/run``). The model's self-tests passed, the 22 tasks of ``make
-formal`` passed in 5 minutes 39 seconds, the three reduced builds passed, and ``make coverage`` passed with 82
-top-level and 35 unit tests (``test_job_switch_after_stop`` failing as listed). ``make lint`` and ``make
-elab`` passed. ``make mutants`` passed with every row of the table (42 rows: 30 killed, 10 proved equivalent,
-2 waived, 0 failed, 12 of 12 proofs proved) and ended last, with m39 on the default top (1,200 s, ended by its
-cycle watchdog) as its longest row. The aim of 30 minutes on 8 cores was missed by about 3 minutes in that
-run. A machine of 2 cores needs at least 75 minutes for the same processor time, which was not run.
+on a machine of 8 cores with no other run. It passed in 27 minutes 40 seconds of wall-clock time and used
+188.4 minutes of processor time (10,802 s user and 503 s system, from ``/usr/bin/time -v bash .ci/run``).
+The model's self-tests passed, the 22 tasks of ``make formal`` passed, the three reduced builds passed, and
+``make coverage`` passed with 100 top-level tests (99 passing and ``test_job_switch_after_stop`` failing as
+listed) and 59 unit tests in 26.9 minutes. ``make lint`` and ``make elab`` passed. ``make mutants`` passed with every row of
+the table (52 rows: 36 killed, 14 proved equivalent, 2 waived, 0 open, 0 failed, 16 of 16 proofs proved),
+with m39 on the default top (651 s, ended by its cycle watchdog) as its longest simulated row and the proof
+of m18 (1,062 s) as its longest proof. A machine of 2 cores needs at least 94 minutes for the same
+processor time, which was not run.
 
 Synthesis and layout
 --------------------

@@ -134,11 +134,11 @@ default build (four engines of 64 cells). The layout figures follow under Layout
 | profile commits and park and unpark cycles under full traffic, 1,543 jobs | 200 commits and 50 park cycles, no job lost, duplicated or scored with the wrong generation, each park within the longest running job's remaining cycles plus 32 | 200 commits (137 done, 32 busy, 31 rejected), 50 parks, every completion checked against the model with its generation, longest park 1,851 cycles against its bound of 2,420, closest to its bound 296 of 314 cycles | `make test` (`test_reconfiguration`) |
 | jobs in flight with every engine parked, 40 jobs on one queue | 19, as the specification states | 19 | `make test` (`test_parked_queue_in_flight`) |
 | park of an engine while a bound job's start band and lead reads are in flight, 200-cycle read latency, 10% backpressure, 30 parks | every job matches the model | 16 parks met reads in flight, 24 handed-back jobs read their sequences again, every job matched the model | `make test` (`test_park_handback_reads_in_flight`) |
-| RTL lines and branches hit, cover points hit | 90%, every point | 99.3% (lines 99.6%, branches 99.2%), 12 of 12, in the last CI run | `make coverage` |
-| wall-clock time of `.ci/run` from a clean clone with an empty home directory, 8 cores | about 30 minutes | 33 minutes 6 seconds, with a layout run on the same machine | `make ci` (`/usr/bin/time -v bash .ci/run`) |
-| processor time (user and system) of the same run | under 200 minutes | 150.1 minutes | `make ci` (`/usr/bin/time -v bash .ci/run`) |
-| rows of the mutant table (42), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 30 killed, 10 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38 and m40, each proof run by the target), 2 waived (m31 and m41, each with its check or proof run by the target) | `make mutants` |
-| tasks of `make formal`, the proof and the cover task of each of the 11 harnesses | every task passes | all 22 tasks pass, 5 minutes 39 seconds of wall-clock time in the last CI run, the engine proof 338 s of it (258 s of processor time) | `make formal` |
+| RTL lines and branches hit, cover points hit | 90%, every point | 99.4% (lines 99.6%, branches 99.4%), 12 of 12, in the last CI run | `make coverage` |
+| wall-clock time of `.ci/run` from a clean clone with an empty home directory, 8 cores | about 30 minutes | 27 minutes 40 seconds | `make ci` (`/usr/bin/time -v bash .ci/run`) |
+| processor time (user and system) of the same run | under 200 minutes | 188.4 minutes | `make ci` (`/usr/bin/time -v bash .ci/run`) |
+| rows of the mutant table (52), each on the top or testbench of its suite | killed, proved equivalent or waived (two at most) | 36 killed, 14 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38, m40, m43, m45, m48 and m51, each proof run by the target and the row not simulated), 2 waived (m31 and m41, each with its check or proof run by the target) | `make mutants` |
+| tasks of `make formal`, the proof and the cover task of each of the 11 harnesses | every task passes | all 22 tasks pass, the engine proof in 294 s of wall-clock time (248 s of processor time) in the last CI run | `make formal` |
 | synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL | control outputs known from reset release, `test_latency` passes | both pass, control outputs known at every falling edge of the 256 cycles after release, 420 cycles from doorbell to completion | `make gls` |
 
 ## Layout
@@ -209,7 +209,7 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   tile the band keeps is checked at the top level only (`test_recompute_rows`, the two-piece tests and the
   band checker's `kept_tile_is_last`), and the testbench has no kept tile that opens a group, no kill or
   read error in a kept tile's walk and no stop during a recompute.
-- The equivalence proof of m18 now takes about 1,270 s of its 1,800 s limit on a loaded machine (`make
+- The equivalence proof of m18 takes 1,035 to 1,504 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
 - `make pnr` has not yet produced every unit of the engine. `cln_band`, `cln_term`, `cln_tb` and
   `cln_array` (at 4 cells) are routed with every figure met. `cln_ckpt` is routed with no violation and
@@ -221,9 +221,9 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 - Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
   out shorter. With the routed value, the array misses hold at WC by 5.47 ps and the band by 0.90 ps (see
   Layout), so the hold margin of their input ports rests on the CTS estimate.
-- `.ci/run` took 33 minutes 6 seconds on 8 cores in the last run (`make ci`), against the aim of 30 minutes,
-  with a layout run on the same machine. Its longest path is m39 of the mutant table on the default top,
-  whose test runs 1,500,000 cycles until its watchdog ends it, after the default top's own build.
+- `.ci/run` used 188.4 minutes of processor time in the last run (`make ci`), close to its limit of 200
+  minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
+  taken out of simulation and three watchdogs were brought to a few times their tests' runs.
 - The synthesized full top is timed only before placement (`make synth`), with an ideal clock and no wire
   parasitics, and the synchronized reset is one net of about 11,000 loads there, so its release paths are
   reported apart and fail until placement buffers them. Whether the full top meets 480 MHz is open until it
