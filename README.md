@@ -211,13 +211,16 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   read error in a kept tile's walk and no stop during a recompute.
 - The equivalence proof of m18 takes 1,035 to 1,504 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
-- `make pnr` has not yet produced every unit of the engine. `cln_band`, `cln_term`, `cln_tb` and
-  `cln_array` (at 4 cells) are routed with every figure met. `cln_ckpt` is routed with no violation and
-  every setup slack met, but misses hold at BC after two runs: by 3.73 ps, and by 0.40 ps (its best figure)
-  when hold is repaired to a 10 ps margin. The second run fails on two write data inputs of its RAM macro,
-  which has a 50 ps hold time. `cln_unpack` stopped after clock
-  tree synthesis, which inserted 11,505 hold buffers with a neighbour latency of 100 ps. The whole engine,
-  laid out twice on the release RTL, never finished detailed routing.
+- `make pnr` misses on two units after two runs each. `cln_band`, `cln_term`, `cln_tb` and `cln_array` (at
+  4 cells) are routed with every figure met. `cln_ckpt` is routed with no violation and every setup slack
+  met, but misses hold at BC by 3.73 ps, and by 0.40 ps (its best figure) when hold is repaired to a 10 ps
+  margin. The second run fails on two write data inputs of its RAM macro, which has a 50 ps hold time.
+  `cln_unpack` is not routed. Its first run stopped after clock tree synthesis with 11,505 hold buffers at
+  a neighbour latency of 100 ps. Its second, at 269 ps, missed hold at BC by 85.18 ps after global routing
+  (its best figure, with setup met at both corners), because its tree came out at 66 to 157 ps, and its
+  detailed routing reached 18.6 GB in 17 minutes and was stopped. The unit does not shrink with the cell
+  count, so no reduced size helps. The whole engine, laid out twice on the release RTL, never finished
+  detailed routing.
 - Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
   out shorter. With the routed value, the array misses hold at WC by 5.47 ps and the band by 0.90 ps (see
   Layout), so the hold margin of their input ports rests on the CTS estimate.
@@ -225,7 +228,7 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.
 - The synthesized full top is timed only before placement (`make synth`), with an ideal clock and no wire
-  parasitics, and the synchronized reset is one net of about 11,000 loads there, so its release paths are
+  parasitics, and the synchronized reset is one net of about 12,800 loads there, so its release paths are
   reported apart and fail until placement buffers them. Whether the full top meets 480 MHz is open until it
   is placed.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes 1 to 36 cycles after the
