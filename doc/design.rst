@@ -257,6 +257,9 @@ register and 2 in the job queue.
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
    * - ``regs_q_*``, ``regs_sq_*``, ``regs_cq_*``, ``wr_cq_tail``, ``wr_q_fatal``
      - in
      - queue configuration and completion ring state, as on ``cln_disp``
@@ -264,9 +267,12 @@ register and 2 in the job queue.
        ``disp_q_reset_busy``, ``disp_q_reset_done``
      - out
      - queue state, as on ``cln_disp``
-   * - ``disp_rdma_req_valid``, ``rdma_req_ready``, ``disp_rdma_req_addr``, ``disp_rdma_req_len``
+   * - ``disp_rdma_req_valid``, ``rdma_req_ready``
      - out, in
-     - descriptor read requests of read client 0
+     - descriptor read request handshake of read client 0
+   * - ``disp_rdma_req_addr[63:0]``, ``disp_rdma_req_len[19:0]``
+     - out
+     - descriptor read address and length
    * - ``disp_rsp_done``
      - in
      - the last beat of a descriptor response is taken, which pops the order queue
@@ -290,22 +296,33 @@ register and 2 in the job queue.
    * - signal
      - dir
      - meaning
-   * - ``rdma_rsp_valid``, ``disp_rdma_rsp_ready``, ``rdma_rsp_data``, ``rdma_rsp_last``,
-       ``rdma_rsp_error``
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``rdma_rsp_valid``, ``disp_rdma_rsp_ready``
      - in, out
-     - descriptor responses of read client 0
+     - descriptor response handshake of read client 0
+   * - ``rdma_rsp_data[255:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in
+     - descriptor response beat
    * - ``disp_rsp_done``
      - out
      - the last beat of a descriptor response is taken
    * - ``disp_meta_queue``, ``disp_meta_sqidx``, ``disp_meta_tag``
      - in
      - queue, ring index and tag of the response
-   * - ``regs_eng_park``, ``eng_job_ready``, ``disp_job_*``
-     - in, out
-     - engine binding, as on ``cln_disp``
-   * - ``prof_slot_gen``, ``prof_slot_copy``, ``disp_pin_valid``, ``disp_pin_slot``
-     - in, out
-     - generations and active copies of the slots, and the pin at a first binding
+   * - ``regs_eng_park[NUM_ENGINES-1:0]``, ``eng_job_ready[NUM_ENGINES-1:0]``
+     - in
+     - park requests, and the engines that can take a job
+   * - ``disp_job_*``
+     - out
+     - engine binding, as in the table of the dispatcher and engines
+   * - ``prof_slot_gen[127:0]``, ``prof_slot_copy[7:0]``
+     - in
+     - generations and active copies of the slots
+   * - ``disp_pin_valid``, ``disp_pin_slot[2:0]``
+     - out
+     - the pin at a first binding
    * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
      - in
      - per tag, the queue was aborted or reset, so the job completes without an engine
@@ -320,10 +337,13 @@ register and 2 in the job queue.
      - the job of ``disp_back_tag`` is read from the job table into the return register
    * - ``disp_cpl_*``, ``wr_cpl_ready``
      - out, in
-     - completions without an engine, as on ``cln_disp``
-   * - ``wr_tag_rd_tag``, ``disp_tag_cookie`` to ``disp_tag_rsize``
-     - in, out
-     - tag table read, as on ``cln_disp``
+     - completions without an engine, as in the table of results and completions
+   * - ``wr_tag_rd_tag[4:0]``
+     - in
+     - tag table read address
+   * - ``disp_tag_cookie`` to ``disp_tag_rsize``
+     - out
+     - tag table entry, as in the table of results and completions
 
 .. list-table:: ``cln_disp_alloc``
    :header-rows: 1
@@ -332,6 +352,9 @@ register and 2 in the job queue.
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
    * - ``disp_decide``, ``disp_sel[2:0]``
      - in
      - the lowest free tag is allocated to queue ``disp_sel``
@@ -364,9 +387,13 @@ register and 2 in the job queue.
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
    * - ``regs_eng_park``, ``disp_park``
      - in, out
      - park requests, passed on to the engines
+
    * - ``eng_handback_valid``, ``eng_handback_tag``
      - in
      - hand-backs, each marked in the cycle it is offered
@@ -970,22 +997,31 @@ are listed under engine internals.
 
 ``cln_unpack_ctx`` holds both job contexts and the binding order.
 
-.. list-table::
+.. list-table:: ``cln_unpack_ctx``
    :header-rows: 1
    :widths: 34 10 56
 
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
    * - ``disp_job_*``, ``eng_job_ready``
      - in, out
      - binding, as at the engine
    * - ``eng_tbl_req_*``, ``prof_tbl_*``
      - out, in
      - table copy from the profile store
-   * - ``lane_job_*``, ``band_job_ready``, ``band_flush``, ``lane_busy``
+   * - ``lane_job_*``, ``band_job_ready``
      - out, in
-     - job offer to the band, flush and busy, as at ``cln_unpack``
+     - job offer to the band, as at ``cln_unpack``
+   * - ``band_flush``
+     - in
+     - the band ends the running job's streams, as at ``cln_unpack``
+   * - ``lane_busy``
+     - out
+     - a context holds a job that is not flushed, for ``eng_busy``
    * - ``disp_park``, ``eng_tag_kill[31:0]``, ``band_back``, ``band_back_tag[4:0]``
      - in
      - park, kill marks and the band's hand-back
@@ -1043,16 +1079,19 @@ are listed under engine internals.
 ``cln_unpack_stream`` runs the main query and target streams. Its parameters ``SLOTS``, ``SLOT_W``,
 ``CHUNK_BEATS`` and ``BEAT_SEL_W`` size the windows.
 
-.. list-table::
+.. list-table:: ``cln_unpack_stream``
    :header-rows: 1
    :widths: 34 10 56
 
    * - signal
      - dir
      - meaning
-   * - context flags and fields
+   * - ``clk``, ``rst_n``
      - in
-     - from ``cln_unpack_ctx``, by the names above
+     - clock and asynchronous reset
+   * - ``ctx_*``
+     - in
+     - context flags and fields from ``cln_unpack_ctx``, by the names above
    * - ``rewind``, ``run_ctx``
      - in
      - a rewind is taken, and the running context
@@ -1066,13 +1105,26 @@ are listed under engine internals.
    * - ``q_lead_turn``, ``t_lead_turn``, ``band_qrow_ready``, ``band_tsym_ready``
      - in
      - the main outputs carry lead items, and the band's ready
-   * - ``q_win_*``, ``t_win_*``, ``head_q_issued[8:0]``, ``head_t_issued[8:0]``, ``fetch_q_wr_valid``,
-       ``fetch_t_wr_valid``, ``fetch_wr_*``
-     - in, out
-     - window slots, chunks issued for the stream's job, and the beats written
-   * - ``q_sym_valid``, ``q_sym_data[4:0]``, ``tbl_rd_data[ROW_W-1:0]``
-     - out, in
-     - query symbol looked up in the local table, and the row one cycle later
+   * - ``q_win_free``, ``q_win_slot[SLOT_W-1:0]``, ``t_win_free``, ``t_win_slot[SLOT_W-1:0]``
+     - out
+     - the window has a free slot, and the slot that the stream's next chunk read reserves
+   * - ``q_win_alloc``, ``t_win_alloc``
+     - in
+     - the fetch issues a chunk read into that slot
+   * - ``head_q_issued[8:0]``, ``head_t_issued[8:0]``
+     - in
+     - chunks issued for the job at the head of each stream
+   * - ``fetch_q_wr_valid``, ``fetch_t_wr_valid``, ``fetch_wr_slot[SLOT_W-1:0]``,
+       ``fetch_wr_beat[BEAT_SEL_W-1:0]``, ``fetch_wr_data[255:0]``, ``fetch_wr_error``, ``fetch_wr_last``
+     - in
+     - a response beat written into a slot of either window, its read-error mark and the last beat of the
+       chunk
+   * - ``q_sym_valid``, ``q_sym_data[4:0]``
+     - out
+     - query symbol looked up in the local table
+   * - ``tbl_rd_data[ROW_W-1:0]``
+     - in
+     - the table row of that symbol, one cycle later
    * - ``q_sym_want``, ``q_credit``
      - out
      - the query window has a symbol and room for it, so the start band leaves the table port free
@@ -1083,16 +1135,19 @@ are listed under engine internals.
 
 ``cln_unpack_lead`` issues the start band reads and runs the start band streams with their lead items.
 
-.. list-table::
+.. list-table:: ``cln_unpack_lead``
    :header-rows: 1
    :widths: 34 10 56
 
    * - signal
      - dir
      - meaning
-   * - context flags and fields
+   * - ``clk``, ``rst_n``
      - in
-     - from ``cln_unpack_ctx``, by the names above
+     - clock and asynchronous reset
+   * - ``ctx_*``
+     - in
+     - context flags and fields from ``cln_unpack_ctx``, by the names above
    * - ``rewind``, ``run_ctx``, ``head_ptr_q``, ``q_ptr_q``, ``t_ptr_q``
      - in
      - a rewind, the running and the oldest context, and the context of each main stream
@@ -1103,15 +1158,22 @@ are listed under engine internals.
        ``ts_pass``
      - out
      - context of the start band reads and streams, and their passes
-   * - ``qs_req_*``, ``ts_req_*``, ``qs_win_slot``, ``ts_win_slot``
-     - out, in
-     - start band read request to the fetch, and its window slot
+   * - ``qs_req_valid``, ``qs_req_take``, ``ts_req_valid``, ``ts_req_take``
+     - out, in, out, in
+     - start band read request to the fetch of each stream
+   * - ``qs_req_addr[63:0]``, ``qs_req_len[6:0]``, ``qs_win_slot``, ``ts_req_addr[63:0]``, ``ts_req_len[6:0]``,
+       ``ts_win_slot``
+     - out
+     - byte address and length of the read, and the start band slot that it fills
    * - ``fetch_qs_wr_valid``, ``fetch_ts_wr_valid``, ``fetch_wr_slot``, ``fetch_wr_beat[1:0]``, ``fetch_wr_*``
      - in
      - start band beats written
-   * - ``qs_sym_valid``, ``qs_sym_data[4:0]``, ``tbl_rd_data[ROW_W-1:0]``
-     - out, in
-     - start band symbol looked up in the local table, and the row one cycle later
+   * - ``qs_sym_valid``, ``qs_sym_data[4:0]``
+     - out
+     - start band symbol looked up in the local table
+   * - ``tbl_rd_data[ROW_W-1:0]``
+     - in
+     - the table row of that symbol, one cycle later
    * - ``band_qrow_ready``, ``band_tsym_ready``
      - in
      - the band's ready on the main outputs, for lead items
@@ -1119,9 +1181,13 @@ are listed under engine internals.
        ``ts_out_entry[5:0]``
      - out
      - the main outputs carry lead items, and the start band item offered
-   * - ``lane_qstart_*``, ``band_qstart_ready``, ``lane_tstart_*``, ``band_tstart_ready``
+   * - ``lane_qstart_*``, ``band_qstart_ready``
      - out, in
-     - start band outputs, as at ``cln_unpack``
+     - start band rows, as at ``cln_unpack``
+   * - ``lane_tstart_*``, ``band_tstart_ready``
+     - out, in
+     - start band symbols, as at ``cln_unpack``
+
 
 Termination unit
 ~~~~~~~~~~~~~~~~
@@ -1263,13 +1329,19 @@ unchanged. The words of one job are never interleaved with those of another job 
 The array sends the pointer row of every step of a CIGAR job one cycle after the step's advance, in a single
 pass, in the forward pass of a tiled job and in every recompute. A group refill sends no rows.
 
-.. list-table::
+.. list-table:: ``cln_tb``
    :header-rows: 1
    :widths: 30 10 60
 
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``eng_tag_kill[31:0]``
+     - in
+     - kill bit of every tag, registered in the engine, which cuts the walk of a killed job
    * - ``tb_row_valid``
      - in
      - pointer row of one step of a CIGAR job, never stalled
@@ -1345,8 +1417,32 @@ pass, in the forward pass of a tiled job and in every recompute. A group refill 
    * - ``band_bwd_err``, ``band_bwd_end``
      - in
      - a recompute used a symbol with a read-error mark, and the backward pass has ended
+   * - ``eng_cig_valid``, ``wr_cig_ready``
+     - out, in
+     - CIGAR word handshake to the writer
+   * - ``eng_cig_tag[4:0]``, ``eng_cig_first``, ``eng_cig_word[31:0]``
+     - out
+     - the job, its first word, and the word as written to memory
+   * - ``eng_res_valid``, ``wr_res_ready``
+     - out, in
+     - result handshake to the writer
+   * - ``eng_res_tag[4:0]``, ``eng_res_status[7:0]``, ``eng_res_flags[7:0]``, ``eng_res_score[31:0]``
+     - out
+     - the termination unit's fields, or for a walk cut by a kill or a read error the new status with
+       zero fields
+   * - ``eng_res_qstart[15:0]``, ``eng_res_tstart[15:0]``
+     - out
+     - start cell of a walked local job, otherwise 0
+   * - ``eng_res_qend[15:0]``, ``eng_res_tend[15:0]``
+     - out
+     - ends of the spans from the termination unit
 
-The store holds 512 words of 512 bits. Successive CIGAR jobs take its two ends in turn, and both ends are
+   * - ``eng_res_words[31:0]``
+     - out
+     - CIGAR words of the walk, 0 for a result that is not walked
+
+The store holds
+ 512 words of 512 bits. Successive CIGAR jobs take its two ends in turn, and both ends are
 counted in words, so jobs of the two models can follow each other in any order. A single-piece job keeps the
 low 4 bits of each cell, 256 bits a row at 64 cells. Step t of such a job at the low end is row t, and at the
 high end row 1,023 − t, and row r lies in word ⌊r / 2⌋, in bits [256 (r mod 2) +: 256]. A two-piece row is
@@ -1427,6 +1523,9 @@ the bank RAMs.
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
    * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_ptr``, ``tb_row_two``
      - in
      - pointer rows, as on ``cln_tb``
@@ -1471,19 +1570,25 @@ the bank RAMs.
    * - signal
      - dir
      - meaning
-   * - ``eng_tag_kill``
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``eng_tag_kill[31:0]``
      - in
      - as on ``cln_tb``
-   * - ``term_res_valid``, ``tb_res_ready``, ``term_res_*`` except ``term_res_rows``
+   * - ``term_res_valid``, ``tb_res_ready``
      - in, out
      - result handshake, as on ``cln_tb``
+   * - ``term_res_*`` except ``term_res_rows``
+     - in
+     - result fields, as on ``cln_tb``
    * - ``tb_busy``
      - out
      - as on ``cln_tb``
-   * - ``fetch_issue``, ``fetch_addr``, ``fetch_pend_addr_q``
+   * - ``fetch_issue``, ``fetch_addr[7:0]``, ``fetch_pend_addr_q[7:0]``
      - out
      - group reads, as in the table above
-   * - ``fetch_rows_raw``, ``fetch_moves_raw``
+   * - ``fetch_rows_raw[16*NUM_CELLS-1:0]``, ``fetch_moves_raw[3:0]``
      - in
      - rows and move bits of the group read in the cycle before
    * - ``res_take``, ``res_walk``, ``res_keep``, ``walk_run``, ``walk_done``, ``walk_abort``, ``walk_cut``,
@@ -1499,13 +1604,19 @@ the bank RAMs.
    * - ``walk_tiled_q``, ``bwd_open_q``
      - out
      - the walk belongs to a tiled job, and its backward pass is open
-   * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_keep``, ``tb_bwd_step``, ``tb_bwd_stop``,
-       ``band_bwd_err``, ``band_bwd_end``
-     - out, in
+   * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_keep``, ``tb_bwd_step[16:0]``, ``tb_bwd_stop``
+     - out
      - backward-pass signals, as on ``cln_tb``
-   * - ``eng_cig_*``, ``wr_cig_ready``, ``eng_res_*``, ``wr_res_ready``
+   * - ``band_bwd_err``, ``band_bwd_end``
+     - in
+     - the end of the backward pass, as on ``cln_tb``
+   * - ``eng_cig_*``, ``wr_cig_ready``
      - out, in
-     - CIGAR words and results, as on ``cln_tb``
+     - CIGAR words, as on ``cln_tb``
+   * - ``eng_res_*``, ``wr_res_ready``
+     - out, in
+     - results, as on ``cln_tb``
+
 
 Tiled jobs
 ~~~~~~~~~~
