@@ -413,13 +413,35 @@ register and 2 in the job queue.
 Profile store
 ~~~~~~~~~~~~~
 
-.. list-table::
+.. list-table:: ``cln_prof``
    :header-rows: 1
    :widths: 30 10 60
 
    * - signal
      - dir
      - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``regs_prof_addr[63:0]``
+     - in
+     - image address, ``PROF_ADDR``
+   * - ``regs_prof_cmd_valid``, ``regs_prof_cmd_slot[2:0]``
+     - in
+     - a ``PROF_CMD`` write with go set, and its slot
+   * - ``prof_busy``
+     - out
+     - a commit is in progress
+   * - ``prof_result_valid``, ``prof_result_code[3:0]``, ``prof_result_slot[2:0]``,
+       ``prof_result_gen[15:0]``
+     - out
+     - a command has its result, with the code, slot and generation of ``PROF_STATUS``
+   * - ``prof_slot_committing[s]``
+     - out
+     - a commit of slot s is in progress
+   * - ``prof_pins[12s +: 12]``
+     - out
+     - pin counts of slot s, 6 bits per copy with copy 0 low
    * - ``prof_slot_gen[16s +: 16]``
      - out
      - generation of slot s, 0 while empty
@@ -441,6 +463,19 @@ Profile store
    * - ``prof_tbl_rsp_valid[n]``, ``prof_tbl_rsp_data[255:0]``
      - out
      - the row, in request order per engine, at most one engine per cycle, never stalled
+   * - ``prof_rdma_req_valid``, ``rdma_req_ready``
+     - out, in
+     - image read request handshake of read client 1
+   * - ``prof_rdma_req_addr[63:0]``, ``prof_rdma_req_len[19:0]``
+     - out
+     - image address and length, 1,056 bytes
+   * - ``rdma_rsp_valid``, ``prof_rdma_rsp_ready``
+     - in, out
+     - image response handshake
+   * - ``rdma_rsp_data[255:0]``, ``rdma_rsp_bytes[5:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in
+     - image response beat, whose byte count is not used because every beat of an image is full
+
 
 The dispatcher takes ``prof_slot_copy`` and ``prof_slot_gen`` of the slot in the cycle it pins. Table row
 r holds entries (r, 0) to (r, 31), entry b in bits [8b + 7 : 8b]. Header row 32 holds gap open [7:0], gap
@@ -904,6 +939,171 @@ checkpoint entries of the forward pass saves, because a refill saves its tiles t
    * - ``ckpt_i0[18:0]``, ``ckpt_kmax[13:0]``
      - in
      - fields of the loaded checkpoint
+
+Array
+~~~~~
+
+``cln_array`` holds ``NUM_CELLS`` cells (``cln_pe``) in a column, cell k below cell k − 1. Cell 0 takes a
+new target symbol from ``arr_sym_data`` after a right move, and the bottom cell takes a new query-profile
+row from ``arr_row_data`` after a down move. The array keeps one copy of the job constants and of the
+first-step flag for each group of ``CLN_STEP_COPY_CELLS`` cells, and forms every sum that the cells compare
+against at the job load, so the cell loop adds only one registered constant to two registered operands. The
+constants are O1 = o1 + e1, O2 = o2 + e2, the flag O1 ≤ O2, and k_oo = O2 − O1, k_oe = e2 − O1,
+k_eo = O2 − e1 and k_ee = e2 − e1, all modulo 512. The start flags of cells c − 1 and c, which hold (−1, 0)
+and (0, −1) at step −1, are registered at the load as well.
+
+.. list-table:: ``cln_array``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``arr_adv``, ``arr_pipe_adv``
+     - in
+     - step enable, and the enable of the residue token behind the loop
+   * - ``arr_load``, ``arr_restore``, ``arr_fill``
+     - in
+     - the band's own load, restore and fill enables, read only by the array checker
+   * - ``arr_adv_copy[COPIES-1:0]``, ``arr_load_copy[COPIES-1:0]``, ``arr_restore_copy[COPIES-1:0]``,
+       ``arr_fill_copy[COPIES-1:0]``
+     - in
+     - step, load, restore and fill enables of each group of cells
+   * - ``arr_restore_first``
+     - in
+     - the restore is of tile 0, so the first-step flag is set again
+   * - ``arr_move_cur_copy[COPIES-1:0]``, ``arr_move_next_copy[COPIES-1:0]``
+     - in
+     - moves into the current and the next step, per group of cells
+   * - ``arr_load_local``, ``arr_load_center[5:0]``
+     - in
+     - local mode and the center cell c of the job being loaded
+   * - ``arr_load_gap_open[7:0]``, ``arr_load_gap_extend[7:0]``
+     - in
+     - first gap piece, o1 and e1
+   * - ``arr_load_gap_two``, ``arr_load_gap_open2[7:0]``, ``arr_load_gap_extend2[7:0]``
+     - in
+     - the job has two gap pieces, and the second piece, o2 and e2
+   * - ``arr_live[NUM_CELLS-1:0]``
+     - in
+     - live cells of the current step
+   * - ``arr_row_data[ROW_W-1:0]``, ``arr_sym_data[4:0]``
+     - in
+     - query-profile row for the bottom cell and target symbol for cell 0, also the data of the shadow writes
+   * - ``arr_shadow_row_we``, ``arr_shadow_row_idx[5:0]``, ``arr_shadow_sym_we``, ``arr_shadow_sym_idx[5:0]``
+     - in
+     - write of a start band row or symbol into the shadow of one cell
+   * - ``arr_ckpt_in[CKPT_W-1:0]``, ``arr_ckpt[CKPT_W-1:0]``
+     - in, out
+     - the cells' fields of a checkpoint, cell k in bits [96k +: 96], loaded and saved
+   * - ``arr_res_valid``
+     - out
+     - ``arr_adv`` registered on ``arr_pipe_adv``, which marks the step whose residues are on ``arr_rel``,
+       read by the array testbench
+   * - ``arr_h[9*NUM_CELLS-1:0]``, ``arr_hv[NUM_CELLS-1:0]``
+     - out
+     - H of every cell and its valid bit, read by the array checker and the array testbench
+   * - ``arr_rel[20*NUM_CELLS-1:0]``
+     - out
+     - the low 20 bits of every cell's residue, by which the band maximum orders the cells of one step
+   * - ``arr_ptr[8*NUM_CELLS-1:0]``
+     - out
+     - pointer of every cell in the last step, which is ``tb_row_ptr``
+
+The cells of one group see the same step controls in the same cycle. A cell receives the H, I1 and I2 of
+cell k − 1 and the H, D1 and D2 of cell k + 1, and takes its up and left neighbours from these and from its
+own values by the move into the step. At step 0 every cell shows the start values of step −1 in place of
+its own, and the edge cells receive invalid neighbours.
+
+.. list-table:: ``cln_pe``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``pe_adv``, ``pe_load``, ``pe_restore``, ``pe_fill``
+     - in
+     - step, load, restore and fill enables of the cell's group
+   * - ``pe_first``
+     - in
+     - the step being computed is step 0, so the cell shows the start values of step −1
+   * - ``pe_move_cur``, ``pe_move_next``
+     - in
+     - moves into the current and the next step
+   * - ``pe_local``
+     - in
+     - local mode, which floors H at 0
+   * - ``pe_gap_o[8:0]``, ``pe_gap_e[8:0]``, ``pe_gap_oe[8:0]``
+     - in
+     - o1, e1 and O1
+   * - ``pe_two``
+     - in
+     - the job has two gap pieces, without which I2 and D2 stay invalid
+   * - ``pe_gap_o2[8:0]``, ``pe_gap_e2[8:0]``, ``pe_gap_oe2[8:0]``
+     - in
+     - o2, e2 and O2
+   * - ``pe_gap_le``
+     - in
+     - O1 ≤ O2, which orders the open arms of the two pieces
+   * - ``pe_gap_k_oo[8:0]``, ``pe_gap_k_oe[8:0]``, ``pe_gap_k_eo[8:0]``, ``pe_gap_k_ee[8:0]``
+     - in
+     - k_oo, k_oe, k_eo and k_ee, which compare an arm of the first piece with an arm of the second
+   * - ``pe_live``
+     - in
+     - the cell is live in the step being computed, otherwise its new values are invalid and its pointer is 0
+   * - ``pe_load_origin``
+     - in
+     - the cell is the center cell of the job being loaded, whose step 0 diagonal term is the origin
+   * - ``pe_start_del``, ``pe_start_ins``
+     - in
+     - the cell holds (−1, 0) or (0, −1) in step −1
+   * - ``pe_start_h[8:0]``, ``pe_start_gap[8:0]``, ``pe_start_gap2[8:0]``
+     - in
+     - H of those cells in step −1 (−min(O1, O2), or 0 in local mode), and the first and second gap values −O1
+       and −O2
+   * - ``prev_view_h[8:0]``, ``prev_view_hv``, ``prev_view_i[8:0]``, ``prev_view_iv``, ``prev_view_i2[8:0]``,
+       ``prev_view_i2v``, ``prev_view_small``
+     - in
+     - H, I1 and I2 of cell k − 1 with their valid bits, and its small flag
+   * - ``next_view_h[8:0]``, ``next_view_hv``, ``next_view_d[8:0]``, ``next_view_dv``, ``next_view_d2[8:0]``,
+       ``next_view_d2v``, ``next_view_small``
+     - in
+     - H, D1 and D2 of cell k + 1 with their valid bits, and its small flag
+   * - ``next_row[ROW_W-1:0]``, ``prev_sym[4:0]``
+     - in
+     - row of cell k + 1 and symbol of cell k − 1, which move in on a down or a right move and on a fill
+   * - ``pe_shadow_row_we``, ``pe_shadow_row[ROW_W-1:0]``, ``pe_shadow_sym_we``, ``pe_shadow_sym[4:0]``
+     - in
+     - write of the cell's shadow row and symbol, which the next job's load takes
+   * - ``prev_rel[CELL_REL_W-1:0]``, ``next_rel[CELL_REL_W-1:0]``
+     - in
+     - residues of cells k − 1 and k + 1, the source of this cell's residue when its own H was invalid
+   * - ``pe_ckpt_in[CKPT_W-1:0]``, ``pe_ckpt[CKPT_W-1:0]``
+     - in, out
+     - the cell's checkpoint fields, H in the low bits and D2 with its valid bit on top
+   * - ``view_h[8:0]``, ``view_hv``, ``view_i[8:0]``, ``view_iv``, ``view_d[8:0]``, ``view_dv``,
+       ``view_i2[8:0]``, ``view_i2v``, ``view_d2[8:0]``, ``view_d2v``, ``view_small``
+     - out
+     - the cell's values of the step before as the neighbours see them, and whether H is exactly 128 or less
+   * - ``pe_row_q[ROW_W-1:0]``, ``pe_sym_q[4:0]``
+     - out
+     - the cell's query-profile row and target symbol
+   * - ``pe_h_q[8:0]``, ``pe_hv_q``
+     - out
+     - H of the last step and its valid bit
+   * - ``pe_rel_d[CELL_REL_W-1:0]``
+     - out
+     - the cell's residue, its source's residue plus the 9-bit step of H since the source
+   * - ``pe_ptr_q[7:0]``
+     - out
+     - pointer of the last step, a single-piece pointer in the low 4 bits
 
 Lane
 ~~~~
@@ -1734,6 +1934,44 @@ recomputes a tile that saves no checkpoint, it names the entry of its next load 
 ``ckpt_next_idx``) and the store reads that entry ahead. A tile below the result tile is therefore restored
 2 cycles after the last step of the tile above, and after a group refill once the last save of the refill
 has been written.
+
+The engine instantiates ``cln_ckpt`` with ``DATA_W`` set to the checkpoint width and ``LATE_W`` at 7. The
+band's fields lie above the cells' fields in ``ckpt_save_data`` and ``ckpt_data``, and the late field is
+the top ``LATE_W`` bits.
+
+.. list-table:: ``cln_ckpt``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``ckpt_save``, ``ckpt_save_idx[4:0]``, ``ckpt_save_data[DATA_W-1:0]``
+     - in
+     - write the checkpoint into the staging register for that entry, taken only while the store is idle
+   * - ``ckpt_late``, ``ckpt_late_data[LATE_W-1:0]``
+     - in
+     - the late field of the save, one cycle later, after which the 8 beats are written
+   * - ``ckpt_load``, ``ckpt_load_idx[4:0]``
+     - in
+     - load that entry, a single-cycle request that the band makes only while ``ckpt_busy`` is low
+   * - ``ckpt_next_valid``, ``ckpt_next_idx[4:0]``
+     - in
+     - entry of the next load, read ahead while the store is idle and no save or load is asked for
+   * - ``ckpt_load_done``
+     - out
+     - ``ckpt_data`` holds the loaded entry, one cycle after the load when the staging register already
+       held it
+   * - ``ckpt_data[DATA_W-1:0]``
+     - out
+     - the staging register
+   * - ``ckpt_busy``
+     - out
+     - a save is waiting for its late field or the store is writing or reading
+
 
 A tile of 1,024 steps below the result tile takes its steps, the 64 cycles of the fill, 3 cycles of load,
 restore and rewind, and the wait for the start band. The lane clears in about 5 cycles, and the first chunk
