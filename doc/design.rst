@@ -712,6 +712,100 @@ started. Every register stage is where it was when the band was one module.
      - backward pass state, checkpoint save and load entries, restore, rewind and start band fill, restore
        and fill enable copies, replay of the band maxima saved with a checkpoint
 
+.. list-table:: ``cln_band``
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``lane_job_*``, ``band_job_ready``
+     - in, out
+     - job handshake and fields, as under engine internals
+   * - ``lane_qrow_*``, ``band_qrow_ready``
+     - in, out
+     - main query-profile row stream
+   * - ``lane_tsym_*``, ``band_tsym_ready``
+     - in, out
+     - main target symbol stream
+   * - ``lane_qstart_*``, ``band_qstart_ready``
+     - in, out
+     - start band row stream
+   * - ``lane_tstart_*``, ``band_tstart_ready``
+     - in, out
+     - start band symbol stream
+   * - ``band_flush``, ``band_rewind_valid``, ``band_rewind_qrow[15:0]``, ``band_rewind_tsym[15:0]``
+     - out
+     - flush and rewind of the running job's streams, as under engine internals
+   * - ``lane_rewind_ready``
+     - in
+     - the lane takes the rewind
+   * - ``band_busy``
+     - out
+     - the band holds a next job, a running job or a backward pass, or a result of its jobs has not reached
+       the traceback unit, for ``eng_busy``
+   * - ``disp_park``, ``eng_tag_kill[31:0]``
+     - in
+     - park request and the kill bit of every tag, both registered in the engine
+   * - ``band_back``, ``band_back_tag[4:0]``
+     - out
+     - the next job is handed back unstarted
+   * - ``arr_adv``, ``arr_load``, ``arr_restore``, ``arr_fill``, ``arr_restore_first``, ``arr_pipe_adv``
+     - out
+     - step, load, restore and fill enables, the restore of tile 0, and the enable of the stages behind the
+       loop
+   * - ``arr_adv_copy[COPIES-1:0]``, ``arr_load_copy[COPIES-1:0]``, ``arr_restore_copy[COPIES-1:0]``,
+       ``arr_fill_copy[COPIES-1:0]``, ``arr_move_cur_copy[COPIES-1:0]``, ``arr_move_next_copy[COPIES-1:0]``
+     - out
+     - the same enables and the moves, one copy per group of cells
+   * - ``arr_move_cur``
+     - out
+     - move into the current step, read by the tile checker
+   * - ``arr_load_*``
+     - out
+     - load constants of the next job, as in the table below
+   * - ``arr_live[NUM_CELLS-1:0]``
+     - out
+     - live cells of the current step
+   * - ``arr_row_data[ROW_W-1:0]``, ``arr_sym_data[4:0]``
+     - out
+     - stream item for the array, the start band item during a shadow write
+   * - ``arr_shadow_row_we``, ``arr_shadow_row_idx[5:0]``, ``arr_shadow_sym_we``, ``arr_shadow_sym_idx[5:0]``
+     - out
+     - shadow start band writes of the next job
+   * - ``band_info_*``, ``band_tok_*``
+     - out
+     - job record and step token, as at ``cln_term``
+   * - ``term_kmax_valid``, ``term_kmax[5:0]``, ``term_kmax_has``, ``term_stop``, ``term_stop_seq[1:0]``
+     - in
+     - band maximum and stop, as at ``cln_term``
+   * - ``term_res_done``
+     - in
+     - the traceback unit took a result, which returns a result credit
+   * - ``tb_start_ok``, ``tb_row_stall``, ``tb_tile_ok``, ``tb_bwd_*``
+     - in
+     - from the traceback unit, as listed in its section
+   * - ``tb_row_valid``, ``tb_row_first``, ``tb_row_move``, ``tb_row_last``, ``tb_row_two``
+     - out
+     - pointer row flags, as at ``cln_tb``
+   * - ``band_bwd_err``, ``band_bwd_end``, ``band_keep_valid``, ``band_keep_tile[7:0]``
+     - out
+     - backward pass and kept tile, as at ``cln_tb``
+   * - ``ckpt_save``, ``ckpt_save_idx[4:0]``, ``ckpt_late``, ``ckpt_late_data[6:0]``, ``ckpt_load``,
+       ``ckpt_load_idx[4:0]``, ``ckpt_next_valid``, ``ckpt_next_idx[4:0]``
+     - out
+     - checkpoint requests, as at ``cln_ckpt``
+   * - ``ckpt_band[CKPT_W-1:0]``, ``ckpt_band_in[CKPT_W-1:0]``
+     - out, in
+     - the band's fields of a checkpoint, saved and loaded
+   * - ``ckpt_load_done``, ``ckpt_busy``
+     - in
+     - as at ``cln_ckpt``
+
+
 The band reads the gap model from the flags of the header it takes with the job. A two-piece job
 (``CLN_PROF_FLAG_TWO_PIECE`` set) brings its second gap open and extend, and the band hands the array both
 pieces with the job's other load constants. Each of them is a register of the next job, so the array latches
@@ -1416,6 +1510,67 @@ p4 for a queue of ``RES_DEPTH`` entries.
 
 The tree's second and third levels are combinational between the t1 registers of ``cln_term_tree`` and the
 p1 registers of ``cln_term``, as they were inside one module.
+
+.. list-table:: ``cln_term``
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``arr_pipe_adv``, ``arr_rel[20*NUM_CELLS-1:0]``
+     - in
+     - enable of the s1 and t1 stages, and the relative score of every cell
+   * - ``band_info_valid``, ``band_info_seq[1:0]``, ``band_info_tag[4:0]``, ``band_info_mode[1:0]``,
+       ``band_info_cigar``, ``band_info_status[7:0]``
+     - in
+     - job record, pushed when the band starts a job, with the job's sequence number, tag, mode, CIGAR flag and
+       lane status
+   * - ``band_info_qlen[15:0]``, ``band_info_tlen[15:0]``, ``band_info_zdrop[31:0]``, ``band_info_min[31:0]``
+     - in
+     - N, M, the Z-drop threshold and the minimum score of the job
+   * - ``band_info_two``, ``band_info_edge2``
+     - in
+     - the job has two gap pieces, and O2 < O1
+   * - ``band_tok_valid``, ``band_tok_empty``, ``band_tok_first``, ``band_tok_last``, ``band_tok_err``,
+       ``band_tok_step[15:0]``, ``band_tok_i0[15:0]``
+     - in
+     - step token, as under engine internals
+   * - ``band_tok_kill``
+     - in
+     - the last token of a killed job, without a step of the array
+   * - ``band_tok_diag[18:0]``
+     - in
+     - i0 − j0 of the step
+   * - ``band_tok_kend[5:0]``, ``band_tok_row``
+     - in
+     - band index of the cell on the last query row, and whether that cell lies in the matrix
+   * - ``band_tok_bound[24:0]``
+     - in
+     - most that the remaining steps can add to a score
+   * - ``band_tok_gap_extend[7:0]``
+     - in
+     - extend that scales the Z-drop skew
+   * - ``band_tok_mat[NUM_CELLS-1:0]``
+     - in
+     - cells of the step that lie in the matrix
+   * - ``term_kmax_valid``, ``term_kmax[5:0]``, ``term_kmax_has``
+     - out
+     - band index of the band maximum of the step in t1, valid with a step that has a matrix cell, and
+       whether the band has a matrix cell
+   * - ``term_stop``, ``term_stop_seq[1:0]``, ``term_cells[6:0]``
+     - out
+     - from ``cln_term_decision``
+   * - ``term_res_valid``, ``tb_res_ready``, ``term_res_done``
+     - out, in, out
+     - result handshake to the traceback unit, and the result taken
+   * - ``term_res_*``
+     - out
+     - result fields, as listed in the section on the traceback unit
+
 
 .. list-table:: ``cln_term_tree``
    :header-rows: 1
