@@ -1286,8 +1286,73 @@ Parts of the lane
 
 ``cln_unpack`` instantiates the parts and connects them by name. Signals that carry a value for each context
 place context 0 in the low half (``ctx_qaddrs`` holds the query address of context 0 in [63:0]), and flag
-vectors such as ``ctx_held_q`` hold context n in bit n. The ports that ``cln_unpack`` shares with the band
-are listed under engine internals.
+vectors such as ``ctx_held_q`` hold context n in bit n.
+
+.. list-table:: ``cln_unpack``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``disp_job_*``, ``eng_job_ready``
+     - in, out
+     - binding, as in the table of the dispatcher and engines
+   * - ``disp_park``, ``eng_tag_kill[31:0]``
+     - in
+     - park request and the kill bit of every tag, registered in the engine
+   * - ``eng_handback_valid``, ``eng_handback_tag[4:0]``
+     - out
+     - a job handed back to the dispatcher, by the lane or for the band
+   * - ``eng_tbl_req_valid``, ``prof_tbl_req_ready``
+     - out, in
+     - table row read handshake, as at ``cln_prof``
+   * - ``eng_tbl_req_slot[2:0]``, ``eng_tbl_req_copy``, ``eng_tbl_req_row[5:0]``
+     - out
+     - slot, copy and row of the read
+   * - ``prof_tbl_rsp_valid``, ``prof_tbl_rsp_data[255:0]``
+     - in
+     - the row read, of which a build without protein keeps entries 0 to 4
+   * - ``eng_rdma_req_valid``, ``rdma_req_ready``
+     - out, in
+     - sequence read request handshake of the engine's read client
+   * - ``eng_rdma_req_addr[63:0]``, ``eng_rdma_req_len[19:0]``
+     - out
+     - byte address and length of a chunk or start band read
+   * - ``rdma_rsp_valid``, ``eng_rdma_rsp_ready``
+     - in, out
+     - response handshake, ready in every cycle after reset
+   * - ``rdma_rsp_data[255:0]``, ``rdma_rsp_bytes[5:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in
+     - response beat, whose byte count is not used because every beat but the last of a read is full and
+       the window needs no more
+   * - ``lane_job_*``, ``band_job_ready``
+     - out, in
+     - job handshake and fields, as under engine internals
+   * - ``lane_qrow_*``, ``band_qrow_ready``, ``lane_tsym_*``, ``band_tsym_ready``
+     - out, in, out, in
+     - main streams, as under engine internals
+   * - ``lane_qstart_*``, ``band_qstart_ready``, ``lane_tstart_*``, ``band_tstart_ready``
+     - out, in, out, in
+     - start band streams, as under engine internals
+   * - ``band_flush``, ``band_back``, ``band_back_tag[4:0]``
+     - in
+     - flush and hand-back by the band, as under engine internals
+   * - ``band_rewind_valid``, ``band_rewind_qrow[15:0]``, ``band_rewind_tsym[15:0]``
+     - in
+     - rewind of the running job, as under engine internals
+   * - ``lane_rewind_ready``
+     - out
+     - the lane takes the rewind
+   * - ``lane_busy``
+     - out
+     - a context holds a job that is not flushed, for ``eng_busy``
+   * - ``eng_res_valid``, ``wr_res_ready``, ``eng_res_tag[4:0]``
+     - in
+     - the engine's result handshake, which stops the reads of the result's job
 
 ``cln_unpack_ctx`` holds both job contexts and the binding order.
 
@@ -1483,8 +1548,114 @@ are listed under engine internals.
      - start band symbols, as at ``cln_unpack``
 
 
+``cln_unpack_start`` reads and extracts the start band and lead items of one stream. Its read side and
+its extraction side each take the job's fields on their own load and work out the span of bytes, because a
+job's read is issued before the job before it has been extracted.
+
+.. list-table:: ``cln_unpack_start``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``read_load``, ``read_addr[63:0]``, ``read_len[15:0]``, ``read_count[6:0]``, ``read_off[1:0]``,
+       ``read_width[1:0]``, ``read_reverse``
+     - in
+     - the next job to read, with its sequence address and length, the number of start band and lead
+       items, the symbol offset, the symbol width code and whether the query is reversed
+   * - ``read_drop``
+     - in
+     - the job to read was dropped before its read was issued, so the read is withdrawn
+   * - ``start_req_valid``, ``start_req_take``
+     - out, in
+     - read request to the fetch, offered once four setup stages have passed and a slot of the window is
+       free
+   * - ``start_req_addr[63:0]``, ``start_req_len[6:0]``, ``start_win_slot``
+     - out
+     - byte address and length of the read, and the slot that it fills
+   * - ``job_load``, ``job_len[15:0]``, ``job_count[6:0]``, ``job_off[1:0]``, ``job_width[1:0]``,
+       ``job_reverse``
+     - in
+     - the next job to extract, with the same fields, of whose length only the low 2 bits are used
+   * - ``job_drop``
+     - in
+     - the job being extracted was dropped, so its slot is released without extraction
+   * - ``fetch_wr_valid``, ``fetch_wr_slot``, ``fetch_wr_beat[1:0]``, ``fetch_wr_data[255:0]``,
+       ``fetch_wr_error``, ``fetch_wr_last``
+     - in
+     - a response beat for the window
+   * - ``sym_credit``, ``start_sym_want``
+     - in, out
+     - the output queue has room, and the window has a symbol to extract
+   * - ``start_sym_valid``, ``start_sym_data[4:0]``, ``start_sym_error``
+     - out
+     - an extracted symbol, one cycle after it is taken, and its read-error mark
+   * - ``start_done``
+     - out
+     - the job has been extracted or dropped and its slot released
+
+``cln_unpack_window`` is a ring of ``SLOTS`` slots of ``CHUNK_BEATS`` beats. The main streams use it with
+4 slots of 8 beats, and each start band unit with 2 slots of up to 4 beats. A job's reads fill the slots in
+order, and the window reads them out in order, a reversed job from the top beat of each chunk down.
+
+.. list-table:: ``cln_unpack_window``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``win_free``, ``win_alloc_slot[SLOT_W-1:0]``
+     - out
+     - a slot is free, and the slot that the next read reserves
+   * - ``fetch_alloc``
+     - in
+     - a read is issued into that slot
+   * - ``fetch_wr_valid``, ``fetch_wr_slot[SLOT_W-1:0]``, ``fetch_wr_beat[BEAT_SEL_W-1:0]``,
+       ``fetch_wr_data[255:0]``, ``fetch_wr_error``, ``fetch_wr_last``
+     - in
+     - a response beat written into a slot, with its read-error mark and the last beat of the read
+   * - ``win_clear``, ``win_clear_done``
+     - in, out
+     - discard every slot taken so far, including reads still in flight, and the discards are done
+   * - ``job_start``
+     - in
+     - the next job starts with the fields below
+   * - ``job_first_beat[11:0]``, ``job_last_beat[11:0]``
+     - in
+     - first and last beat that the job reads, each as chunk × ``CHUNK_BEATS`` + beat
+   * - ``job_first_field[6:0]``, ``job_count[15:0]``, ``job_width[1:0]``
+     - in
+     - position of the first symbol in its beat, the number of symbols and the symbol width code
+   * - ``job_reverse``, ``job_complement``
+     - in
+     - the symbols are read from the top down, and complemented
+   * - ``job_drop``
+     - in
+     - the job is dropped, so its chunks are released as they arrive
+   * - ``job_issued[8:0]``
+     - in
+     - chunks issued for the job
+   * - ``sym_credit``, ``win_sym_want``
+     - in, out
+     - the consumer has room, and the window has a symbol to extract
+   * - ``win_sym_valid``, ``win_sym_data[4:0]``, ``win_sym_error``
+     - out
+     - an extracted symbol, one cycle after it is taken, and its read-error mark
+   * - ``win_done``
+     - out
+     - the job has released every chunk issued for it and has nothing left to extract
+
 Termination unit
 ~~~~~~~~~~~~~~~~
+
 
 ``cln_term`` follows each step of the band through six stages. The s1 and t1 stages move with the array
 (``arr_pipe_adv``), so a held band also holds them. Stages p1 to p4 always advance. The band maximum is
