@@ -562,6 +562,47 @@ Results and completions
 Engine internals
 ~~~~~~~~~~~~~~~~
 
+``cln_engine`` connects the lane, the band, the array, the checkpoint store, the termination unit and the
+traceback unit of one engine, and registers ``disp_park`` and ``disp_tag_kill`` before they reach its units.
+A build without traceback leaves out the checkpoint store and the traceback unit. Its ports are slices of
+the signals between units.
+
+.. list-table:: ``cln_engine``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``disp_job_*``, ``eng_job_ready``
+     - in, out
+     - binding, as in the table of the dispatcher and engines
+   * - ``disp_park``, ``disp_tag_kill[31:0]``
+     - in
+     - park request and kill vector
+   * - ``eng_handback_valid``, ``eng_handback_tag[4:0]``, ``eng_busy``, ``eng_cells[6:0]``
+     - out
+     - hand-back, busy and cell updates, as in the table of the dispatcher and engines
+   * - ``eng_tbl_req_*``, ``prof_tbl_*``
+     - out, in
+     - table row reads, as at ``cln_prof``
+   * - ``eng_rdma_req_valid``, ``rdma_req_ready``, ``eng_rdma_req_addr[63:0]``, ``eng_rdma_req_len[19:0]``
+     - out, in, out, out
+     - requests of the engine's read client
+   * - ``rdma_rsp_*``, ``eng_rdma_rsp_ready``
+     - in, out
+     - responses of the engine's read client
+   * - ``eng_res_*``, ``wr_res_ready``
+     - out, in
+     - results, as in the table of results and completions
+   * - ``eng_cig_*``, ``wr_cig_ready``
+     - out, in
+     - CIGAR words, as in the table of results and completions
+
+
 The lane hands each job to the band controller with its profile header and then sends the job's
 query-profile rows and target symbols, exactly N rows and M symbols, in order. The rows and symbols of the
 start band come on the start band streams, and the band places them in the shadow start band while the job
