@@ -712,7 +712,8 @@ termination unit takes one per cycle.
      - the band has used a symbol with a read-error mark
    * - ``band_tok_step[15:0]``, ``band_tok_i0[15:0]``
      - out
-     - step number and the query index of the band's cell 0
+     - low 16 bits of the step number and of the query index of the band's cell 0, which give every
+       position of a matrix cell
 
 A job whose band uses a symbol with a read-error mark completes with ``SEQ_READ_ERR``, which wins over every
 other status. Its cell updates still count to its last step. A symbol of the start band counts as used at
