@@ -1590,7 +1590,81 @@ vectors such as ``ctx_held_q`` hold context n in bit n.
      - start band symbols, as at ``cln_unpack``
 
 
-``cln_unpack_start`` reads and extracts the start band and lead items of one stream. Its read side and
+``cln_unpack_fetch`` keeps the chunk state of both contexts and streams, picks the next read and routes
+the response beats to the windows in request order. ``cln_unpack`` holds back the window's free flags and
+the start band requests unless the read's bursts fit among the 8 of the lane's read client.
+
+.. list-table:: ``cln_unpack_fetch``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``init_valid``, ``init_ctx``
+     - in
+     - fetch setup of that context
+   * - ``init_qaddr[63:0]``, ``init_taddr[63:0]``
+     - in
+     - sequence start addresses
+   * - ``init_q_first_chunk[8:0]``, ``init_t_first_chunk[8:0]``
+     - in
+     - first chunk that the main stream reads, counted from the sequence address, the top one for a
+       reversed query
+   * - ``init_q_last_byte[16:0]``, ``init_t_last_byte[16:0]``
+     - in
+     - offset from the sequence address of the highest byte that the stream reads, chunk in [16:8] and
+       byte in [7:0]
+   * - ``init_q_empty``, ``init_t_empty``, ``init_q_reverse``
+     - in
+     - the main stream has no chunk to read, and the query is reversed
+   * - ``ctx_go[1:0]``, ``ctx_wait[1:0]``, ``run_ctx``
+     - in
+     - contexts that may read and whose setup is not known yet, and the running context
+   * - ``q_head_ctx``, ``t_head_ctx``
+     - in
+     - context of each main stream
+   * - ``head_q_issued[8:0]``, ``head_t_issued[8:0]``
+     - out
+     - chunks issued for the job of each main stream
+   * - ``q_win_free``, ``q_win_slot[SLOT_W-1:0]``, ``t_win_free``, ``t_win_slot[SLOT_W-1:0]``
+     - in
+     - window slot that the next chunk read takes, free and with room for its bursts
+   * - ``q_win_alloc``, ``t_win_alloc``
+     - out
+     - a chunk read is issued into that slot
+   * - ``qs_req_valid``, ``qs_req_addr[63:0]``, ``qs_req_len[6:0]``, ``qs_win_slot``, ``ts_req_valid``,
+       ``ts_req_addr[63:0]``, ``ts_req_len[6:0]``, ``ts_win_slot``
+     - in
+     - start band read requests, with room for their bursts
+   * - ``qs_req_take``, ``ts_req_take``
+     - out
+     - the start band read is issued
+   * - ``fetch_q_wr_valid``, ``fetch_t_wr_valid``, ``fetch_qs_wr_valid``, ``fetch_ts_wr_valid``
+     - out
+     - a response beat for the window of that stream or start band unit, one cycle after the beat
+   * - ``fetch_wr_slot[SLOT_W-1:0]``, ``fetch_wr_beat[BEAT_SEL_W-1:0]``, ``fetch_wr_data[255:0]``,
+       ``fetch_wr_error``, ``fetch_wr_last``
+     - out
+     - slot and beat of the read, data, read-error mark and last beat
+   * - ``eng_rdma_req_valid``, ``rdma_req_ready``
+     - out, in
+     - request handshake of the engine's read client
+   * - ``eng_rdma_req_addr[63:0]``, ``eng_rdma_req_len[19:0]``
+     - out
+     - byte address and length, 256 bytes for a whole chunk
+   * - ``rdma_rsp_valid``, ``eng_rdma_rsp_ready``
+     - in, out
+     - response handshake, ready in every cycle after reset
+   * - ``rdma_rsp_data[255:0]``, ``rdma_rsp_bytes[5:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in
+     - response beat, whose byte count is not used
+
+``cln_unpack_start`` reads and extracts the start band and lead items of one stream.
+ Its read side and
 its extraction side each take the job's fields on their own load and work out the span of bytes, because a
 job's read is issued before the job before it has been extracted.
 
