@@ -262,11 +262,12 @@ register and 2 in the job queue.
      - clock and asynchronous reset
    * - ``regs_q_*``, ``regs_sq_*``, ``regs_cq_*``, ``wr_cq_tail``, ``wr_q_fatal``
      - in
-     - queue configuration and completion ring state, as on ``cln_disp``
+     - queue registers, and the completion ring state of the writer
    * - ``disp_sq_head``, ``disp_q_inflight``, ``disp_q_idle``, ``disp_q_abort_busy``,
        ``disp_q_reset_busy``, ``disp_q_reset_done``
      - out
-     - queue state, as on ``cln_disp``
+     - per queue the submission head, the jobs in flight, idle, abort and reset in progress, and the end of
+       a reset
    * - ``disp_rdma_req_valid``, ``rdma_req_ready``
      - out, in
      - descriptor read request handshake of read client 0
@@ -408,7 +409,7 @@ register and 2 in the job queue.
      - tag state for the kill vector
    * - ``disp_tag_kill[31:0]``
      - out
-     - registered kill vector, as on ``cln_disp``
+     - registered kill vector, as in the table of the dispatcher and engines
 
 Profile store
 ~~~~~~~~~~~~~
