@@ -55,7 +55,7 @@ Units
      - profile slots, commit fetch and check, generations, pin counts, table reads
    * - ``cln_engine``
      - ``rtl/engine/cln_engine.v``
-     - one lane, band, array, termination and traceback
+     - one lane, band, array, checkpoint store, termination and traceback
    * - ``cln_unpack``
      - ``rtl/engine/cln_unpack.v``, ``rtl/engine/cln_unpack_ctx.v``, ``rtl/engine/cln_unpack_stream.v``,
        ``rtl/engine/cln_unpack_lead.v``, ``rtl/engine/cln_unpack_fetch.v``, ``rtl/engine/cln_unpack_window.v``,
@@ -67,6 +67,10 @@ Units
    * - ``cln_array``, ``cln_pe``
      - ``rtl/engine/cln_array.v``, ``rtl/engine/cln_pe.v``
      - the cells and their shadow start band
+   * - ``cln_ckpt``
+     - ``rtl/engine/cln_ckpt.v``
+     - staging register and checkpoint store of tiled jobs
+
    * - ``cln_term``
      - ``rtl/engine/cln_term.v``, ``rtl/engine/cln_term_tree.v``, ``rtl/engine/cln_term_decision.v``
      - band maximum tree, absolute scores, best cell, stop conditions, result
@@ -1027,7 +1031,8 @@ checkpoint entries of the forward pass saves, because a refill saves its tiles t
      - from the traceback unit, as listed in its section
    * - ``band_keep_valid``, ``band_keep_tile[7:0]``
      - out
-     - the forward pass has taken a step, and the tile of its last step, whose rows the store holds
+     - the forward pass of a tiled job has sent a pointer row, and the tile of the last step that sent one,
+       whose rows the store holds, both held until the next job starts
    * - ``band_bwd_err``, ``band_bwd_end``
      - out
      - a recompute used a symbol with a read-error mark, and the backward pass has ended
@@ -2044,7 +2049,8 @@ pass, in the forward pass of a tiled job and in every recompute. A group refill 
      - the result belongs to a tiled job
    * - ``band_keep_valid``, ``band_keep_tile[7:0]``
      - in
-     - the tile of the last step of the forward pass, valid once the pass has taken a step
+     - the tile of the last forward step of a tiled job that sent a pointer row, valid once the pass has
+       sent one
    * - ``tb_bwd_valid``, ``tb_bwd_walk``, ``tb_bwd_step[16:0]``
      - out
      - the result of a tiled job was taken, whether it is walked, and its result step
