@@ -88,10 +88,17 @@ Signals between units
 Per-engine and per-queue signals are flat vectors with engine or queue n in slice n. A handshake moves data
 when valid and ready are both high. Every valid holds its payload until it is accepted.
 
+A table titled with a module's name lists every port of that module, with the direction at the module. A
+row that names several signals gives one direction for all of them or one for each. A name ending in ``*``
+stands for every port of the module with that prefix, and a width, where given, is the port's width. The
+other tables give signals between units, and the text before each table names the unit at which its
+directions are given.
+
 Read DMA clients
 ~~~~~~~~~~~~~~~~
 
-Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n.
+Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n. Directions in
+this table are at the read DMA.
 
 .. list-table::
    :header-rows: 1
@@ -129,6 +136,9 @@ Requests of one client are answered in order. A client that stalls its stream st
 
 Dispatcher and engines
 ~~~~~~~~~~~~~~~~~~~~~~
+
+Directions in this table are at the dispatcher. The busy flags and cell counts of the engines go to the
+register file.
 
 .. list-table::
    :header-rows: 1
@@ -169,10 +179,10 @@ Dispatcher and engines
      - a job handed back, at most one per engine per cycle, taken in the cycle it is offered
    * - ``eng_busy[n]``
      - in
-     - the engine holds a job in any stage, not counting a flushed lane context
+     - the engine holds a job in any stage, not counting a flushed lane context, for ``ENG_STATUS``
    * - ``eng_cells[7n +: 7]``
      - in
-     - cell updates counted this cycle
+     - cell updates counted this cycle, for ``CELLS_LO`` and ``CELLS_HI``
    * - ``disp_tag_kill[31:0]``
      - out
      - per tag, the job's queue was aborted or reset, so an engine stops the job wherever it holds it
@@ -481,7 +491,6 @@ Profile store
      - in
      - image response beat, whose byte count is not used because every beat of an image is full
 
-
 The dispatcher takes ``prof_slot_copy`` and ``prof_slot_gen`` of the slot in the cycle it pins. Table row
 r holds entries (r, 0) to (r, 31), entry b in bits [8b + 7 : 8b]. Header row 32 holds gap open [7:0], gap
 extend [15:8], band width [23:16], flags [31:24], Z-drop [63:32], minimum score [95:64], the largest entry
@@ -500,6 +509,9 @@ swaps or rejects.
 Results and completions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
+The writer takes the results and CIGAR words of the engines and the completions of the dispatcher, and it
+reads the dispatcher's tag table. Directions in this table are at the writer.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 10 60
@@ -510,58 +522,59 @@ Results and completions
    * - ``eng_res_valid[n]``, ``wr_res_ready[n]``
      - in, out
      - engine result handshake
-   * - ``eng_res_tag``, ``eng_res_status``, ``eng_res_flags``
+   * - ``eng_res_tag[5n +: 5]``, ``eng_res_status[8n +: 8]``, ``eng_res_flags[8n +: 8]``
      - in
-     - 5, 8 and 8 bits per engine
-   * - ``eng_res_score``, ``eng_res_words``
+     - the job, its status and flags
+   * - ``eng_res_score[32n +: 32]``, ``eng_res_words[32n +: 32]``
      - in
-     - 32 bits each per engine
-   * - ``eng_res_qstart``, ``eng_res_qend``, ``eng_res_tstart``, ``eng_res_tend``
+     - score and CIGAR words
+   * - ``eng_res_qstart[16n +: 16]``, ``eng_res_qend[16n +: 16]``, ``eng_res_tstart[16n +: 16]``,
+       ``eng_res_tend[16n +: 16]``
      - in
-     - 16 bits each per engine
+     - spans
    * - ``eng_cig_valid[n]``, ``wr_cig_ready[n]``
      - in, out
      - CIGAR word handshake
-   * - ``eng_cig_tag``, ``eng_cig_first``, ``eng_cig_word``
+   * - ``eng_cig_tag[5n +: 5]``, ``eng_cig_first[n]``, ``eng_cig_word[32n +: 32]``
      - in
-     - 5, 1 and 32 bits per engine: the job, its first word, and the word as written to memory
+     - the job, its first word, and the word as written to memory
    * - ``disp_cpl_valid``, ``wr_cpl_ready``
-     - out, in
+     - in, out
      - completion without an engine (descriptor check or descriptor read error)
    * - ``disp_cpl_tag[4:0]``, ``disp_cpl_status[7:0]``
-     - out
+     - in
      - its tag and status
    * - ``wr_tag_rd_tag[4:0]``
-     - in
+     - out
      - tag table read address, data one cycle later
    * - ``disp_tag_cookie[63:0]``, ``disp_tag_queue[2:0]``, ``disp_tag_sqidx[15:0]``
-     - out
+     - in
      - tag table entry
    * - ``disp_tag_slot[2:0]``, ``disp_tag_gen[15:0]``, ``disp_tag_engine[1:0]``
-     - out
+     - in
      - tag table entry, generation 0 when the job never pinned
    * - ``disp_tag_raddr[63:0]``, ``disp_tag_rsize[31:0]``
-     - out
+     - in
      - result buffer of the job
    * - ``disp_tag_abort[31:0]``, ``disp_tag_squash[31:0]``
-     - out
+     - in
      - per tag, the job's queue was aborted (its result becomes ``ABORTED``) or reset (its completion is
        dropped and the tag released without a write)
    * - ``disp_q_reset_done[q]``
-     - out
+     - in
      - the queue reset is complete, so the writer clears the ring tail, phase and fatal bit
    * - ``wr_release_valid``, ``wr_release_tag[4:0]``
-     - in
+     - out
      - the completion entry's write response returned. The dispatcher frees the tag and the credit
        and releases the pin
    * - ``wr_cq_tail[16q +: 16]``, ``wr_cq_phase[q]``
-     - in
+     - out
      - completion ring state for ``CQ_TAIL`` and the credit check
    * - ``wr_cpl_done[q]``
-     - in
+     - out
      - one pulse per completion entry written, for ``COUNT`` and coalescing
    * - ``wr_q_fatal[q]``
-     - in
+     - out
      - a completion write of the queue returned an error
 
 Engine internals
@@ -607,7 +620,6 @@ the signals between units.
      - out, in
      - CIGAR words, as in the table of results and completions
 
-
 The lane hands each job to the band controller with its profile header and then sends the job's
 query-profile rows and target symbols, exactly N rows and M symbols, in order. The rows and symbols of the
 start band come on the start band streams, and the band places them in the shadow start band while the job
@@ -623,7 +635,7 @@ shadow, its step 0 follows the last step or the stop of the job before on the ne
 job takes a row or a symbol in almost every cycle, the shadow takes about one item per cycle over both
 streams, and a start band of 32 rows and 33 symbols (band width 64) needs about 66 cycles of the running job
 after its read has returned. Whatever is missing at a stop is taken at one row and one symbol per cycle before
-step 0.
+step 0. Directions in the table below are at the lane.
 
 .. list-table::
    :header-rows: 1
@@ -693,7 +705,7 @@ job. A bound job that has not started fetches its start band and at most two chu
 stream, and a lane issues a read only when reorder-buffer and window space is reserved for its data.
 
 The band passes one token per step to the termination unit. The token has no ready, because the
-termination unit takes one per cycle.
+termination unit takes one per cycle. Directions in the table below are at the band.
 
 .. list-table::
    :header-rows: 1
@@ -852,12 +864,12 @@ started. Every register stage is where it was when the band was one module.
      - in
      - as at ``cln_ckpt``
 
-
 The band reads the gap model from the flags of the header it takes with the job. A two-piece job
 (``CLN_PROF_FLAG_TWO_PIECE`` set) brings its second gap open and extend, and the band hands the array both
 pieces with the job's other load constants. Each of them is a register of the next job, so the array latches
 them on ``arr_load`` as it does the first piece. Z-drop of a two-piece job scales the skew by the smaller
 extend, which the band forms at the job take and registers, so the step token still carries one extend.
+Directions in the table below are at the band.
 
 .. list-table:: Job model and load constants
    :header-rows: 1
@@ -1595,7 +1607,6 @@ vectors such as ``ctx_held_q`` hold context n in bit n.
      - out, in
      - start band symbols, as at ``cln_unpack``
 
-
 ``cln_unpack_fetch`` keeps the chunk state of both contexts and streams, picks the next read and routes
 the response beats to the windows in request order. ``cln_unpack`` holds back the window's free flags and
 the start band requests unless the read's bursts fit among the 8 of the lane's read client.
@@ -1778,7 +1789,6 @@ order, and the window reads them out in order, a reversed job from the top beat 
 Termination unit
 ~~~~~~~~~~~~~~~~
 
-
 ``cln_term`` follows each step of the band through six stages. The s1 and t1 stages move with the array
 (``arr_pipe_adv``), so a held band also holds them. Stages p1 to p4 always advance. The band maximum is
 found in a tree of four-input nodes, the first level ahead of t1 and the other two behind it, and its
@@ -1863,7 +1873,6 @@ p1 registers of ``cln_term``, as they were inside one module.
    * - ``term_res_*``
      - out
      - result fields, as listed in the section on the traceback unit
-
 
 .. list-table:: ``cln_term_tree``
    :header-rows: 1
@@ -2266,7 +2275,6 @@ the bank RAMs.
      - out, in
      - results, as on ``cln_tb``
 
-
 Tiled jobs
 ~~~~~~~~~~
 
@@ -2420,7 +2428,6 @@ the top ``LATE_W`` bits.
    * - ``ckpt_busy``
      - out
      - a save is waiting for its late field or the store is writing or reading
-
 
 A tile of 1,024 steps below the result tile takes its steps, the 64 cycles of the fill, 3 cycles of load,
 restore and rewind, and the wait for the start band. The lane clears in about 5 cycles, and the first chunk
