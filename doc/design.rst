@@ -1220,8 +1220,8 @@ its own, and the edge cells receive invalid neighbours.
      - the cell holds (−1, 0) or (0, −1) in step −1
    * - ``pe_start_h[8:0]``, ``pe_start_gap[8:0]``, ``pe_start_gap2[8:0]``
      - in
-     - H of those cells in step −1 (−min(O1, O2), or 0 in local mode), and the first and second gap values −O1
-       and −O2
+     - H of those cells in step −1 (−O1, or −min(O1, O2) for a two-piece job, and 0 in local mode), and the
+       first and second gap values −O1 and −O2
    * - ``prev_view_h[8:0]``, ``prev_view_hv``, ``prev_view_i[8:0]``, ``prev_view_iv``, ``prev_view_i2[8:0]``,
        ``prev_view_i2v``, ``prev_view_small``
      - in
