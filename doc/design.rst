@@ -82,7 +82,137 @@ Top parameters are ``NUM_ENGINES`` (4) and ``NUM_CELLS`` (64). Build options com
 ``CLN_NO_TRACEBACK``, ``CLN_NO_PROTEIN`` and ``CLN_NO_ADAPTIVE``, which ``rtl/include/cln_defs.vh`` turns
 into localparams. Every shared width, code and offset is a localparam of that file.
 
+The ports of ``cln_top`` are those of :doc:`interface`. The protection inputs of the AXI4-Lite slave,
+``m_axi_bid`` and ``m_axi_rlast`` are not used.
+
+.. list-table:: ``cln_top``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, and the reset that ``cln_reset_sync`` releases on the clock
+   * - ``s_axil_awaddr[11:0]``, ``s_axil_awprot[2:0]``, ``s_axil_awvalid``, ``s_axil_awready``
+     - in, in, in, out
+     - AXI4-Lite write address
+   * - ``s_axil_wdata[31:0]``, ``s_axil_wstrb[3:0]``, ``s_axil_wvalid``, ``s_axil_wready``
+     - in, in, in, out
+     - AXI4-Lite write data
+   * - ``s_axil_bresp[1:0]``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out, out, in
+     - AXI4-Lite write response
+   * - ``s_axil_araddr[11:0]``, ``s_axil_arprot[2:0]``, ``s_axil_arvalid``, ``s_axil_arready``
+     - in, in, in, out
+     - AXI4-Lite read address
+   * - ``s_axil_rdata[31:0]``, ``s_axil_rresp[1:0]``, ``s_axil_rvalid``, ``s_axil_rready``
+     - out, out, out, in
+     - AXI4-Lite read data
+   * - ``m_axi_awid[4:0]``, ``m_axi_awaddr[63:0]``, ``m_axi_awlen[7:0]``, ``m_axi_awsize[2:0]``,
+       ``m_axi_awburst[1:0]``, ``m_axi_awlock``, ``m_axi_awcache[3:0]``, ``m_axi_awprot[2:0]``,
+       ``m_axi_awvalid``
+     - out
+     - AXI4 write address of the writer
+   * - ``m_axi_awready``
+     - in
+     - AXI4 write address ready
+   * - ``m_axi_wdata[255:0]``, ``m_axi_wstrb[31:0]``, ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - out, out, out, out, in
+     - AXI4 write data
+   * - ``m_axi_bid[4:0]``, ``m_axi_bresp[1:0]``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in, in, in, out
+     - AXI4 write response
+   * - ``m_axi_arid[4:0]``, ``m_axi_araddr[63:0]``, ``m_axi_arlen[7:0]``, ``m_axi_arsize[2:0]``,
+       ``m_axi_arburst[1:0]``, ``m_axi_arlock``, ``m_axi_arcache[3:0]``, ``m_axi_arprot[2:0]``,
+       ``m_axi_arvalid``
+     - out
+     - AXI4 read address of the read DMA
+   * - ``m_axi_arready``
+     - in
+     - AXI4 read address ready
+   * - ``m_axi_rid[4:0]``, ``m_axi_rdata[255:0]``, ``m_axi_rresp[1:0]``, ``m_axi_rlast``, ``m_axi_rvalid``,
+       ``m_axi_rready``
+     - in, in, in, in, in, out
+     - AXI4 read data
+   * - ``irq``
+     - out
+     - level interrupt
+
+``cln_regs`` holds the register file of :doc:`interface` and passes its fields to the units as flat
+vectors, queue q in slice q.
+
+.. list-table:: ``cln_regs``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``s_axil_awaddr[11:0]``, ``s_axil_awvalid``, ``s_axil_awready``
+     - in, in, out
+     - AXI4-Lite write address
+   * - ``s_axil_wdata[31:0]``, ``s_axil_wstrb[3:0]``, ``s_axil_wvalid``, ``s_axil_wready``
+     - in, in, in, out
+     - AXI4-Lite write data
+   * - ``s_axil_bresp[1:0]``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out, out, in
+     - AXI4-Lite write response
+   * - ``s_axil_araddr[11:0]``, ``s_axil_arvalid``, ``s_axil_arready``
+     - in, in, out
+     - AXI4-Lite read address
+   * - ``s_axil_rdata[31:0]``, ``s_axil_rresp[1:0]``, ``s_axil_rvalid``, ``s_axil_rready``
+     - out, out, out, in
+     - AXI4-Lite read data
+   * - ``irq``
+     - out
+     - level interrupt
+   * - ``regs_q_enable[q]``, ``regs_q_drain[q]``, ``regs_q_weight[8q +: 8]``
+     - out
+     - enable, drain and weight of ``CTRL``
+   * - ``regs_q_abort[q]``, ``regs_q_reset[q]``
+     - out
+     - a single-cycle request from a ``CTRL`` write with abort or reset set
+   * - ``regs_sq_base[64q +: 64]``, ``regs_cq_base[64q +: 64]``, ``regs_sq_size[4q +: 4]``,
+       ``regs_cq_size[4q +: 4]``
+     - out
+     - ring addresses and log2 sizes
+   * - ``regs_sq_tail[16q +: 16]``, ``regs_cq_head[16q +: 16]``
+     - out
+     - doorbells, cleared at the end of a queue reset
+   * - ``regs_eng_park[NUM_ENGINES-1:0]``
+     - out
+     - ``ENG_PARK``
+   * - ``disp_sq_head[16q +: 16]``, ``disp_q_inflight[6q +: 6]``, ``disp_q_idle[q]``, ``disp_q_abort_busy[q]``,
+       ``disp_q_reset_busy[q]``
+     - in
+     - ``SQ_HEAD`` and ``STATUS`` from the dispatcher
+   * - ``disp_q_reset_done[q]``
+     - in
+     - the queue reset is complete, which clears the doorbells
+   * - ``wr_cq_tail[16q +: 16]``, ``wr_cq_phase[q]``, ``wr_q_fatal[q]``
+     - in
+     - ``CQ_TAIL`` and the fatal bit of ``STATUS`` from the writer
+   * - ``wr_cpl_done[q]``
+     - in
+     - a completion entry was written, for ``COUNT`` and coalescing
+   * - ``eng_busy[NUM_ENGINES-1:0]``, ``eng_cells[7*NUM_ENGINES-1:0]``
+     - in
+     - for ``ENG_STATUS`` and the cell counter
+   * - ``regs_prof_addr[63:0]``, ``regs_prof_cmd_valid``, ``regs_prof_cmd_slot[2:0]``
+     - out
+     - ``PROF_ADDR`` and a ``PROF_CMD`` write with go set, as at ``cln_prof``
+   * - ``prof_busy``, ``prof_result_*``, ``prof_slot_committing``, ``prof_pins``, ``prof_slot_gen``,
+       ``prof_slot_copy``
+     - in
+     - ``PROF_STATUS``, ``PROF_SLOT`` and ``PROF_PINS``, as at ``cln_prof``
+
 Signals between units
+
 ---------------------
 
 Per-engine and per-queue signals are flat vectors with engine or queue n in slice n. A handshake moves data
@@ -257,6 +387,52 @@ boundary of its own.
      - tag allocation, per-tag queue, abort and squash marks, pin records, unpin
    * - ``cln_disp_park``
      - hand-back marks and their lowest tag, park outputs, kill vector
+
+The ports of ``cln_disp`` are those of its parts that leave the dispatcher.
+
+.. list-table:: ``cln_disp``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``regs_*``
+     - in
+     - queue registers and park requests, as at ``cln_regs``
+   * - ``disp_sq_head``, ``disp_q_*``
+     - out
+     - queue state, as at ``cln_disp_arb``
+   * - ``wr_cq_tail``, ``wr_q_fatal``
+     - in
+     - completion ring state of the writer
+   * - ``disp_rdma_*``, ``rdma_*``
+     - out, in
+     - descriptor reads of read client 0
+   * - ``disp_job_*``, ``eng_job_ready``
+     - out, in
+     - engine binding, as in the table of the dispatcher and engines
+   * - ``disp_park``, ``eng_handback_valid``, ``eng_handback_tag``
+     - out, in, in
+     - park and hand-back, as in the table of the dispatcher and engines
+   * - ``prof_slot_gen``, ``prof_slot_copy``
+     - in
+     - generations and active copies of the slots
+   * - ``disp_pin_*``, ``disp_unpin_*``
+     - out
+     - pin and unpin, as at ``cln_prof``
+   * - ``disp_cpl_*``, ``wr_cpl_ready``
+     - out, in
+     - completions without an engine, as in the table of results and completions
+   * - ``wr_tag_rd_tag``, ``disp_tag_*``
+     - in, out
+     - tag table read and entry, per-tag marks and the kill vector
+   * - ``wr_release_valid``, ``wr_release_tag``
+     - in
+     - release of a tag
 
 A fetch holds its entry in the order queue until the last beat of its response is taken, so at most 16
 descriptor reads are outstanding. A response is taken only while the check register is free, and the check
@@ -2491,6 +2667,38 @@ and hands every client its bytes in request order. Its parameters are ``NUM_CLIE
    * - ``cln_rdma_arb``
      - round-robin arbiter, used for bursts, reads and responses
 
+.. list-table:: ``cln_rdma``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``rdma_req_valid[c]``, ``rdma_req_ready[c]``, ``rdma_req_addr[64c +: 64]``, ``rdma_req_len[20c +: 20]``
+     - in, out, in, in
+     - client requests, as in the table of read DMA clients
+   * - ``rdma_rsp_valid[c]``, ``rdma_rsp_ready[c]``
+     - out, in
+     - response handshake of each client
+   * - ``rdma_rsp_data[DATA_W-1:0]``, ``rdma_rsp_bytes[5:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - out
+     - response beat, shared by the clients
+   * - ``m_axi_arid[ID_W-1:0]``, ``m_axi_araddr[ADDR_W-1:0]``, ``m_axi_arlen[7:0]``, ``m_axi_arsize[2:0]``,
+       ``m_axi_arburst[1:0]``, ``m_axi_arlock``, ``m_axi_arcache[3:0]``, ``m_axi_arprot[2:0]``,
+       ``m_axi_arvalid``
+     - out
+     - AXI4 read address
+   * - ``m_axi_arready``
+     - in
+     - AXI4 read address ready
+   * - ``m_axi_rid[ID_W-1:0]``, ``m_axi_rdata[DATA_W-1:0]``, ``m_axi_rresp[1:0]``, ``m_axi_rlast``,
+       ``m_axi_rvalid``, ``m_axi_rready``
+     - in, in, in, in, in, out
+     - AXI4 read data, of which RLAST is not used
+
 A request is split into bursts that cover the aligned 32-byte beats holding its bytes. A burst never
 crosses a 128-byte line, so it has at most 4 beats and never crosses a 4 KB page. The first burst starts at
 the beat of the first byte, and every later burst starts on a line. Each client splits one request at a
@@ -2585,7 +2793,52 @@ and releases job tags.
    * - ``cln_wr_lane``
      - one per engine: word intake, buffer setup, beat assembly
 
+.. list-table:: ``cln_wr``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``regs_cq_base[64q +: 64]``, ``regs_cq_size[4q +: 4]``
+     - in
+     - completion ring addresses and log2 sizes
+   * - ``eng_res_*``, ``wr_res_ready``, ``eng_cig_*``, ``wr_cig_ready``
+     - in, out, in, out
+     - results and CIGAR words, as in the table of results and completions
+   * - ``disp_cpl_*``, ``wr_cpl_ready``
+     - in, out
+     - completions without an engine
+   * - ``wr_tag_rd_tag[4:0]``, ``disp_tag_*``
+     - out, in
+     - tag table read, and the abort and squash marks
+   * - ``disp_q_reset_done[q]``
+     - in
+     - the end of a queue reset
+   * - ``wr_release_valid``, ``wr_release_tag[4:0]``, ``wr_cq_tail[16q +: 16]``, ``wr_cq_phase[q]``,
+       ``wr_cpl_done[q]``, ``wr_q_fatal[q]``
+     - out
+     - releases and completion ring state, as in the table of results and completions
+   * - ``m_axi_awid[4:0]``, ``m_axi_awaddr[63:0]``, ``m_axi_awlen[7:0]``, ``m_axi_awsize[2:0]``,
+       ``m_axi_awburst[1:0]``, ``m_axi_awlock``, ``m_axi_awcache[3:0]``, ``m_axi_awprot[2:0]``,
+       ``m_axi_awvalid``
+     - out
+     - AXI4 write address
+   * - ``m_axi_awready``
+     - in
+     - AXI4 write address ready
+   * - ``m_axi_wdata[255:0]``, ``m_axi_wstrb[31:0]``, ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - out, out, out, out, in
+     - AXI4 write data
+   * - ``m_axi_bresp[1:0]``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in, in, out
+     - AXI4 write response
+
 A lane waits for the first word of a job before it accepts it, reads the job's result address and size
+
 from the tag table and forms the address of buffer word W − 1 in the three cycles after the read. The upper 32 address bits
 are kept apart and change only when the buffer crosses a 4 GB boundary. The lane then accepts one word per
 cycle and places each word one slot below the one before, so word n lands at result address + 4 (W − 1 − n).
@@ -2638,8 +2891,91 @@ without a write. Because the intake has already waited for the job's payload res
 sees the release, and with it the end of a queue reset, while a payload write of that job is in flight. An
 entry that was issued before its tag was squashed releases the tag on its own response, as before.
 
+Common blocks
+-------------
+
+``cln_fifo`` is a queue of ``DEPTH`` entries in flops whose head is offered without a register stage.
+``cln_ram_1p`` and ``cln_ram_1r1w`` are RAMs with a registered read, built from flops or, with
+``CLN_ASAP7_MACROS`` defined, from SRAM macros where the size warrants it. ``cln_reset_sync`` releases the
+reset two clock edges after ``rst_n_in`` rises.
+
+.. list-table:: ``cln_fifo``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``in_valid``, ``in_ready``, ``in_data[DATA_W-1:0]``
+     - in, out, in
+     - push, ready while an entry is free
+   * - ``out_valid``, ``out_ready``, ``out_data[DATA_W-1:0]``
+     - out, in, out
+     - the oldest entry, and its pop
+   * - ``count[$clog2(DEPTH+1)-1:0]``
+     - out
+     - entries held
+
+.. list-table:: ``cln_ram_1p``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``
+     - in
+     - clock
+   * - ``en``, ``we``, ``addr[ADDR_W-1:0]``
+     - in
+     - access enable, write, and the word
+   * - ``wr_data[DATA_W-1:0]``
+     - in
+     - data of a write
+   * - ``rd_data[DATA_W-1:0]``
+     - out
+     - data of a read, in the cycle after it
+
+.. list-table:: ``cln_ram_1r1w``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``
+     - in
+     - clock
+   * - ``wr_en``, ``wr_addr[ADDR_W-1:0]``, ``wr_data[DATA_W-1:0]``
+     - in
+     - write port
+   * - ``rd_en``, ``rd_addr[ADDR_W-1:0]``
+     - in
+     - read port
+   * - ``rd_data[DATA_W-1:0]``
+     - out
+     - data of a read, in the cycle after it
+
+.. list-table:: ``cln_reset_sync``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n_in``
+     - in
+     - clock and the reset pin
+   * - ``rst_n_out``
+     - out
+     - reset of every flop below the top, asserted with ``rst_n_in`` and released on the clock
+
 Timing
 ------
+
 
 The cell loop closes in one cycle on 9-bit quantities. The diagonal term and the substitution lookup are
 formed a cycle ahead, because both depend only on values of the step before. The 24-bit residue is updated
