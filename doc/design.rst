@@ -2774,6 +2774,144 @@ A request must not run past the top of the 64-bit address space. The line addres
 the upper half switches to a precomputed increment when the lower part wraps, to keep the 57-bit add out
 of the burst loop. The rotate works on the RAM output register and the merge on the following stage.
 
+Inside the read DMA, a burst is described by its client, its beats minus one (``len``), whether it is the
+first and the last burst of its request, the request's byte offset (``addr[4:0]``), the bytes of its last
+output beat (``tail``, 1 to 32) and whether its bytes span one more aligned beat than it has output beats
+(``extra``). The sequencer hands each beat to the packer as a step.
+
+.. list-table:: ``cln_rdma_issue``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``issue_run``
+     - in
+     - requests are taken, from the second cycle after reset
+   * - ``rdma_req_valid[c]``, ``rdma_req_ready[c]``, ``rdma_req_addr[64c +: 64]``, ``rdma_req_len[20c +: 20]``
+     - in, out, in, in
+     - client requests
+   * - ``issue_slot_free``, ``issue_slot[ID_W-1:0]``
+     - in
+     - a reorder buffer slot is free, and the lowest free slot
+   * - ``issue_queue_ready[c]``
+     - in
+     - the client holds fewer than 8 slots
+   * - ``issue_alloc``, ``issue_alloc_client[c]``
+     - out
+     - a burst of that client is issued and takes the slot
+   * - ``issue_alloc_len[1:0]``, ``issue_alloc_first``, ``issue_alloc_last``, ``issue_alloc_offset[4:0]``,
+       ``issue_alloc_tail[5:0]``, ``issue_alloc_extra``
+     - out
+     - the burst, for the client's burst queue
+   * - ``m_axi_arid[ID_W-1:0]``, ``m_axi_araddr[ADDR_W-1:0]``, ``m_axi_arlen[7:0]``, ``m_axi_arsize[2:0]``,
+       ``m_axi_arburst[1:0]``, ``m_axi_arlock``, ``m_axi_arcache[3:0]``, ``m_axi_arprot[2:0]``,
+       ``m_axi_arvalid``, ``m_axi_arready``
+     - out, out, out, out, out, out, out, out, out, in
+     - AXI4 read address, from the AR queue
+
+.. list-table:: ``cln_rdma_seq``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``seq_push``, ``seq_push_client[c]``, ``seq_push_slot[ID_W-1:0]``
+     - in
+     - an issued burst, pushed into the client's burst queue with its slot
+   * - ``seq_push_len[1:0]``, ``seq_push_first``, ``seq_push_last``, ``seq_push_offset[4:0]``,
+       ``seq_push_tail[5:0]``, ``seq_push_extra``
+     - in
+     - the burst
+   * - ``seq_held[4c +: 4]``
+     - out
+     - slots that the client holds
+   * - ``seq_arrived[3*(1<<ID_W)-1:0]``
+     - in
+     - beats of each slot that have arrived, slot s in bits [3s +: 3]
+   * - ``seq_credit_return[c]``
+     - in
+     - a beat left the client's staging queue
+   * - ``seq_release``, ``seq_release_slot[ID_W-1:0]``
+     - out
+     - the last beat of the slot was read, so the slot is free
+   * - ``seq_rd_en``, ``seq_rd_addr[ID_W+1:0]``
+     - out
+     - reorder buffer read at slot and beat
+   * - ``seq_step_valid``, ``seq_step_client[c]``
+     - out
+     - a step of that client
+   * - ``seq_step_read``
+     - out
+     - the step reads a beat, which a flush alone does not
+   * - ``seq_step_hold``
+     - out
+     - the held beat supplies the low bytes of the output, for an unaligned request after its first beat
+   * - ``seq_step_flush``
+     - out
+     - the held beat is sent alone
+   * - ``seq_step_start``
+     - out
+     - the first beat of a request
+   * - ``seq_step_out``
+     - out
+     - the step gives an output beat, which the first read of an unaligned request does not
+   * - ``seq_step_offset[4:0]``, ``seq_step_bytes[5:0]``, ``seq_step_last``
+     - out
+     - the request's offset, the bytes of the output beat, and its last beat
+
+.. list-table:: ``cln_rdma_pack``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``pack_step_*``
+     - in
+     - the step, as at ``cln_rdma_seq``
+   * - ``pack_rd_data[DATA_W-1:0]``, ``pack_rd_error``
+     - in
+     - the beat read for the step and its error bit
+   * - ``pack_credit_return[c]``
+     - out
+     - a beat left the client's staging queue
+   * - ``rdma_rsp_valid[c]``, ``rdma_rsp_ready[c]``
+     - out, in
+     - response handshake of each client
+   * - ``rdma_rsp_data[DATA_W-1:0]``, ``rdma_rsp_bytes[5:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - out
+     - response beat
+
+.. list-table:: ``cln_rdma_arb``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``arb_request[N-1:0]``, ``arb_grant[N-1:0]``
+     - in, out
+     - requests, and the one-hot grant to the first requester after the last winner
+   * - ``arb_advance``
+     - in
+     - the grant is used, so the requesters after it go first in the next cycle
+
+
 Result writer
 ~~~~~~~~~~~~~
 
@@ -2849,7 +2987,46 @@ words that do not complete a beat.
 Words past the room are accepted and dropped. The first word of a job is accepted 6 cycles after it is
 presented when the tag table port is free.
 
+.. list-table:: ``cln_wr_lane``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``eng_cig_valid``, ``wr_cig_ready``
+     - in, out
+     - CIGAR word handshake of the lane's engine
+   * - ``eng_cig_tag[4:0]``, ``eng_cig_first``, ``eng_cig_word[31:0]``
+     - in
+     - the job, its first word and the word
+   * - ``eng_res_valid``, ``eng_res_tag[4:0]``
+     - in
+     - the engine's result on offer, which ends the job's last beat
+   * - ``lane_res_clear``
+     - out
+     - no word of the result's job is on the stream, under assembly or waiting for the channel
+   * - ``lane_rd_req``, ``lane_rd_tag[4:0]``, ``lane_rd_grant``
+     - out, out, in
+     - tag table lookup of the job's buffer
+   * - ``disp_tag_raddr[63:0]``, ``disp_tag_rsize[31:0]``
+     - in
+     - result address and size, in the cycle after the grant
+   * - ``lane_kill[31:0]``
+     - in
+     - tags whose words are dropped (aborted, squashed or with a payload write error)
+   * - ``lane_out_valid``, ``lane_out_take``
+     - out, in
+     - payload beat handshake with the issue arbiter
+   * - ``lane_out_tag[4:0]``, ``lane_out_addr[63:0]``, ``lane_out_data[255:0]``, ``lane_out_strb[31:0]``
+     - out
+     - tag, 32-byte aligned address, data and byte strobes of the beat
+
 The tag table has one read port. A lane lookup takes it ahead of stage 1, which reads again in the next free
+
 cycle. A lane looks up once per job, so stage 1 is delayed by a few cycles at most.
 
 Every write is a single-beat burst under ID 0, so a payload beat can leave as soon as it is assembled, no

@@ -1753,11 +1753,10 @@ another and without coverage.
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on the default build and the three reduced builds, and
 ``dv/doc_ports.py``. That script reads the port list of every module in ``rtl/`` and every port table of
-:doc:`design`, and it fails on a port missing from the table of its module, on a row that names no port, and
-on a direction or a given width that differs from the RTL. A table between units is checked only for ports
-that exist with its direction and width in some module. The modules without a table of their own
-(``cln_top``, ``cln_regs``, ``cln_disp``, the read DMA, the writer and the common blocks) are listed by
-``dv/doc_ports.py --all``.
+:doc:`design`, and it fails on a module outside ``rtl/checkers`` without a table, on a port missing from the
+table of its module, on a row that names no port, and on a direction or a given width that differs from the
+RTL. A table between units is checked only for signals that exist with its direction and width in some
+module.
 
 The top-level tests run in up to eight simulator processes that share one build (``SHARDS`` in
 ``dv/tests/config.py``, capped by ``dv/run.py -j``). Each process writes its log to ``shard_N.log`` in the

@@ -257,7 +257,6 @@ def check(modules, tables, consts, required, doc_name):
 def main():
     parser = argparse.ArgumentParser(description="compare the port tables of doc/design.rst with the RTL")
     parser.add_argument("--doc", default=str(ROOT / "doc/design.rst"))
-    parser.add_argument("--all", action="store_true", help="require a table for every design module")
     parser.add_argument("--dump", action="store_true", help="print the port lists of the RTL")
     args = parser.parse_args()
 
@@ -271,9 +270,8 @@ def main():
         return 0
 
     tables = parse_tables(Path(args.doc))
-    design = [name for name, module in modules.items() if "checkers" not in module["path"].parts]
-    captioned = {match.group(1) for match in (TOKEN_RE.fullmatch(table["caption"]) for table in tables) if match}
-    required = design if args.all else [name for name in design if name in captioned]
+    # every module but the checkers needs its own table
+    required = [name for name, module in modules.items() if "checkers" not in module["path"].parts]
     problems = check(modules, tables, consts, required, Path(args.doc).name)
     for problem in problems:
         print(problem)
