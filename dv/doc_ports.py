@@ -231,9 +231,9 @@ def check(modules, tables, consts, required, doc_name):
                     continue
                 if owner:
                     covered.setdefault(owner, set()).update(port[0] for _, port in candidates)
-                    wrong = [port[0] for _, port in candidates if port[1] != direction]
-                    for name in wrong:
-                        problems.append(f"{where}: {name} is {direction} in the table but not in the RTL")
+                    for _, port in candidates:
+                        if port[1] != direction:
+                            problems.append(f"{where}: {port[0]} is {direction} in the table but {port[1]} in the RTL")
                 elif not any(port[1] == direction for _, port in candidates):
                     problems.append(f"{where}: {signal['name']} is {direction} in the table but no module has "
                                     f"it as {direction}")
@@ -270,6 +270,9 @@ def main():
         return 0
 
     tables = parse_tables(Path(args.doc))
+    if not modules or not tables:
+        print(f"found {len(modules)} modules and {len(tables)} port tables, so nothing was compared")
+        return 1
     # every module but the checkers needs its own table
     required = [name for name, module in modules.items() if "checkers" not in module["path"].parts]
     problems = check(modules, tables, consts, required, Path(args.doc).name)
