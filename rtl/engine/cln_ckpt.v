@@ -1,5 +1,5 @@
 module cln_ckpt #(
-    parameter DATA_W = 5099,
+    parameter DATA_W = 6379,
     parameter LATE_W = 7
 ) (
     input  wire              clk,
