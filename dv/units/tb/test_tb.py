@@ -13,11 +13,13 @@ SRC_DIAG, SRC_INS, SRC_DEL, SRC_ZERO = 0, 1, 2, 3
 DEL_OPEN, INS_OPEN = 4, 8
 TWO_ROWS = 512
 TILE_STEPS, TILE_STEPS_TWO = 1024, 512
+GROUP_STEPS = 8192
+CKPT_ENTRIES = 32
 SRC2_DIAG, SRC2_INS1, SRC2_INS2, SRC2_DEL1, SRC2_DEL2, SRC2_ZERO = range(6)
 OPEN2 = {SRC2_INS1: 1 << 3, SRC2_INS2: 1 << 4, SRC2_DEL1: 1 << 5, SRC2_DEL2: 1 << 6}
 NEG = float("-inf")
 OP_M, OP_I, OP_D = 0, 1, 2
-ST_OK, ST_BELOW_MIN, ST_ABORTED = 0x00, 0x01, 0x02
+ST_OK, ST_BELOW_MIN, ST_ABORTED, ST_SEQ_READ_ERR = 0x00, 0x01, 0x02, 0x21
 WATCHDOG_CYCLES = 200000
 # cycles from the kill mark to the result taken, with the writer taking words and results at random
 KILL_CYCLES = 32
@@ -91,6 +93,7 @@ def reference_walk(job):
     i, j = job.end
     state = "H"
     ops = []
+    job.walk_steps = []
     while (i, j) != (-1, -1):
         t = i + j
         if t == -1:
@@ -103,6 +106,7 @@ def reference_walk(job):
                 break
             if src == SRC_DIAG:
                 ops.append(OP_M)
+                job.walk_steps.append((OP_M, t))
                 i, j = i - 1, j - 1
                 continue
             state = "I" if src == SRC_INS else "D"
@@ -114,6 +118,7 @@ def reference_walk(job):
             ops.append(OP_D)
             state = "H" if ptr & DEL_OPEN else "D"
             j -= 1
+        job.walk_steps.append((ops[-1], t))
     runs = []
     for op in reversed(ops):
         if runs and runs[-1][0] == op:
@@ -430,9 +435,20 @@ class Bench:
         self.stall_cycles = 0
         self.job_stalls = {}
         self.recomputed = {}
-        # tag and cycles after its walk starts at which the job is killed, and the cycles to its result
+        # tag and cycles after its walk starts at which the job is killed, and the cycles to its result,
+        # or with a third field the cycles after the last recomputed row of that tile
         self.kill = None
         self.kill_cycles = None
+        self.kills = []
+        self.kill_report = {}
+        self.killed = set()
+        # read error of a recompute by tag: tile and row within it, or None for the load of the tile
+        self.errors = {}
+        self.errored = {}
+        self.stops = {}
+        self.refills = {}
+        self.tile_end = {}
+        self.cycle = 0
 
     def fail(self, text):
         raise AssertionError(f"{text} (seed {self.seed})")
@@ -477,16 +493,23 @@ class Bench:
         dut.term_res_two.value = int(job.two)
         dut.term_res_edge2.value = int(job.edge2)
 
-    def check_killed(self, job, fields, words):
+    def check_killed(self, job, fields, words, status=ST_ABORTED):
         want_words = job.expected_words()
         got = [word for word, _, _ in words]
-        if got != want_words[:len(got)] or len(got) == len(want_words):
+        if status == ST_SEQ_READ_ERR:
+            # the words of a job ended by a read error are undefined, only their count is bounded
+            if len(got) >= len(want_words):
+                self.fail(f"job {job.tag}: {len(got)} words after a read error, of its {len(want_words)}")
+        elif got != want_words[:len(got)] or len(got) == len(want_words):
             self.fail(f"killed job {job.tag}: {len(got)} words, not a strict prefix of its {len(want_words)}")
-        want = {"tag": job.tag, "status": ST_ABORTED, "flags": 0, "score": 0, "qstart": 0, "qend": 0,
+        for index, (_, tag, first) in enumerate(words):
+            if tag != job.tag or first != int(index == 0):
+                self.fail(f"job {job.tag}: word {index} has tag {tag} and first {first}")
+        want = {"tag": job.tag, "status": status, "flags": 0, "score": 0, "qstart": 0, "qend": 0,
                 "tstart": 0, "tend": 0, "words": 0}
         for name, value in want.items():
             if fields[name] != value:
-                self.fail(f"killed job {job.tag}: result {name} {fields[name]}, expected {value}")
+                self.fail(f"job {job.tag}: result {name} {fields[name]} after its cut, expected {value}")
 
     def check_result(self, job, fields, words):
         want_words = job.expected_words()
@@ -530,6 +553,10 @@ class Bench:
         while done < len(jobs):
             await FallingEdge(dut.clk)
             cycle += 1
+            self.cycle = cycle
+            if self.kill is None and self.kills:
+                self.kill = self.kills.pop(0)
+                kill_cycle = None
             if cycle > WATCHDOG_CYCLES:
                 self.fail(f"watchdog, {done} of {len(jobs)} results")
             stall = int(dut.tb_row_stall.value)
@@ -538,6 +565,8 @@ class Bench:
             bwd_valid = int(dut.tb_bwd_valid.value)
             bwd_walk = int(dut.tb_bwd_walk.value)
             bwd_stop = int(dut.tb_bwd_stop.value)
+            if bwd_stop and (back is None or back["phase"] == "hold"):
+                self.fail("backward-pass stop while the band holds no backward pass")
 
             # result taken by the unit at the last edge
             if term_head is not None and term_ready:
@@ -565,10 +594,16 @@ class Bench:
                 if len(job_words) != len(words):
                     self.fail(f"job {job.tag}: words of another job in its stream")
                 if self.kill is not None and job.tag == self.kill[0]:
+                    if kill_cycle is None:
+                        self.fail(f"job {job.tag}: result before its kill")
                     self.check_killed(job, fields, words)
                     self.kill_cycles = cycle - kill_cycle
+                    self.kill_report[job.tag] = (self.kill_cycles, walked_to(job, words))
                     dut.eng_tag_kill.value = 0
                     self.kill = None
+                elif job.tag in self.errored:
+                    self.check_killed(job, fields, words, ST_SEQ_READ_ERR)
+                    self.errored[job.tag] = walked_to(job, words)
                 else:
                     self.check_result(job, fields, words)
                 if job.tag in walk_start:
@@ -577,10 +612,13 @@ class Bench:
                 done += 1
 
             # kill during the walk
-            if self.kill is not None and kill_cycle is None and self.kill[0] in walk_start and \
-                    cycle == walk_start[self.kill[0]] + self.kill[1]:
-                dut.eng_tag_kill.value = 1 << self.kill[0]
-                kill_cycle = cycle
+            if self.kill is not None and kill_cycle is None and self.kill[0] in walk_start:
+                tag, delay, *tile = self.kill
+                mark = walk_start[tag] if not tile else self.tile_end.get((tag, tile[0]))
+                if mark is not None and cycle == mark + delay:
+                    dut.eng_tag_kill.value = 1 << tag
+                    self.killed.add(tag)
+                    kill_cycle = cycle
 
             # term side, results in job order after their latency
             if term_head is None and result_queue and result_queue[0][0] <= cycle:
@@ -592,6 +630,7 @@ class Bench:
 
             # rows, one cycle after the step advanced
             dut.band_bwd_end.value = 0
+            dut.band_bwd_err.value = 0
             if row_next is not None:
                 job, t, first, last, forward = row_next
                 dut.tb_row_valid.value = 1
@@ -653,9 +692,16 @@ class Bench:
                     else:
                         band_job = None
             elif band_job is not None and band_job.tiled:
+                # the band samples the kill a cycle after the mark and ends its backward pass
+                if band_job.tag in self.killed and back["phase"] not in ("hold", "done", "end") and \
+                        kill_cycle is not None and cycle > kill_cycle:
+                    self.stops.setdefault(band_job.tag, ("kill", back["phase"], back.get("tile")))
+                    back.update(phase="done", delay=rng.randint(2, 4))
                 back = self.backward_step(band_job, back, bwd_valid, bwd_walk, bwd_stop, tile_ok, stall)
                 if "row" in back:
                     row_next = back.pop("row")
+                if back.pop("err", False):
+                    dut.band_bwd_err.value = 1
                 if back["phase"] == "end":
                     self.recomputed[band_job.tag] = back.get("tiles", 0)
                     dut.band_bwd_end.value = 1
@@ -686,6 +732,7 @@ class Bench:
         size = TILE_STEPS_TWO if job.two else TILE_STEPS
         end_step = sum(job.end)
         phase = back["phase"]
+        error = self.errors.get(job.tag)
         if phase == "hold":
             if bwd_valid:
                 keep = job.keep is not None and job.walk and end_step // size == job.keep
@@ -693,19 +740,25 @@ class Bench:
                     self.fail(f"job {job.tag}: keep {int(self.dut.tb_bwd_keep.value)} for a result in tile "
                               f"{end_step // size} with tile {job.keep} kept, expected {int(keep)}")
                 back = {"phase": "wait" if bwd_walk else "done", "tile": end_step // size, "stop": False,
-                        "delay": 2}
+                        "delay": 2, "top": True}
                 if keep and back["tile"] == 0:
                     back["phase"] = "done"
                 elif keep:
                     back["tile"] -= 1
             return back
         if bwd_stop and not back["stop"]:
+            self.stops.setdefault(job.tag, ("stop", phase, back["tile"]))
             back.update(stop=True, phase="done", delay=rng.randint(2, 4))
         elif phase == "wait" and tile_ok:
-            back.update(phase="load", delay=rng.randint(3, 70))
+            refill = refill_steps(job, back["tile"], back.pop("top", False))
+            if refill:
+                self.refills[job.tag] = self.refills.get(job.tag, 0) + 1
+            back.update(phase="load", delay=rng.randint(3, 70) + refill)
         elif phase == "load":
             back["delay"] -= 1
-            if back["delay"] == 0:
+            if error == (back["tile"], None) and back["delay"] == 1:
+                back["phase"] = "error"
+            elif back["delay"] == 0:
                 back.update(phase="rows", step=back["tile"] * size,
                             last=min(end_step, back["tile"] * size + size - 1))
         elif phase == "rows":
@@ -714,18 +767,46 @@ class Bench:
             elif rng.random() >= self.row_idle:
                 back["row"] = (job, back["step"], back["step"] == back["tile"] * size, back["step"] == back["last"],
                                False)
+                if error == (back["tile"], back["step"] - back["tile"] * size):
+                    back["phase"] = "error"
+                    return back
                 back["step"] += 1
                 if back["step"] > back["last"]:
                     back["tiles"] = back.get("tiles", 0) + 1
+                    self.tile_end[(job.tag, back["tile"])] = self.cycle
                     if back["tile"] == 0:
                         back.update(phase="done", delay=rng.randint(2, 4))
                     else:
                         back.update(phase="wait", tile=back["tile"] - 1)
+        elif phase == "error":
+            # the mark is seen with the step that used the symbol, and no further step is taken
+            self.errored[job.tag] = None
+            back.update(err=True, phase="done", delay=rng.randint(2, 4))
         elif phase == "done":
             back["delay"] -= 1
             if back["delay"] == 0:
                 back["phase"] = "end"
         return back
+
+
+def refill_steps(job, tile, top):
+    """Steps that the band runs without rows to refill the group of a tile before its recompute."""
+    size = TILE_STEPS_TWO if job.two else TILE_STEPS
+    per_group = GROUP_STEPS // size
+    if job.last // size + 1 <= CKPT_ENTRIES or tile % per_group == 0:
+        return 0
+    if not top and tile % per_group != per_group - 1:
+        return 0
+    return (tile % per_group) * size
+
+
+def walked_to(job, words):
+    """Step of the cell that the walk reached with the moves of the words it sent."""
+    moves = sum(word >> 4 for word, _, _ in words)
+    if moves == 0:
+        return sum(job.end)
+    op, t = job.walk_steps[moves - 1]
+    return t - (2 if op == OP_M else 1)
 
 
 def runs_for(rng, kind, budget):
@@ -807,18 +888,38 @@ def random_job_two(rng, tag, max_steps, local_rate=0.3, below_rate=0.05, score_o
                edge2=rng.random() < 0.5, tiled=tiled)
 
 
-def kept_job(rng, tag, runs, two=False, keep=None, last=None, **kwargs):
-    """A tiled job whose forward pass sends rows up to tile keep, the tile of its last step by default."""
+def kept_tile(job, mode):
+    """Tile whose rows the forward pass leaves in the store, by the rule of its mode."""
+    size = TILE_STEPS_TWO if job.two else TILE_STEPS
+    if mode == "semi":
+        # no rows after the tile of the first step whose band holds a matrix cell of row N - 1
+        row = job.end[0]
+        for t in range(job.last + 1):
+            if job.i0[t] <= row < job.i0[t] + NUM_CELLS and t >= row:
+                return t // size
+    return job.last // size
+
+
+def kept_job(rng, tag, runs, two=False, mode=None, keep=None, last=None, stopped=False, wander=0.2, **kwargs):
+    """A tiled job whose forward pass ends at step last and sends its rows up to the tile it keeps.
+
+    The kept tile follows from the mode, and a keep given here is checked against it. A stopped job ends
+    its forward pass by Z-drop, within tile 0 if need be.
+    """
     size = TILE_STEPS_TWO if two else TILE_STEPS
+    mode = mode or ("local" if kwargs.get("local") else "global")
     if two:
         runs = with_pieces(rng, runs)
-    probe = Job(rng, tag, runs, two=two, tiled=True, wander=0.2, **kwargs)
+    probe = Job(rng, tag, runs, two=two, tiled=True, wander=wander, **kwargs)
     if last is not None:
         extra = last - sum(probe.end)
         assert extra >= 0, f"job {tag}: result step {sum(probe.end)} beyond step {last}"
-        probe = Job(rng, tag, runs, two=two, tiled=True, wander=0.2, extra=extra, **kwargs)
-    assert probe.last >= size, f"job {tag}: {probe.last + 1} steps fit one tile"
-    probe.keep = probe.last // size if keep is None else keep
+        probe = Job(rng, tag, runs, two=two, tiled=True, wander=wander, extra=extra, **kwargs)
+    assert stopped or probe.last >= size, f"job {tag}: {probe.last + 1} steps fit one tile"
+    assert (mode == "local") == probe.local, f"job {tag}: {mode} mode with local {probe.local}"
+    assert mode != "global" or probe.last == sum(probe.end), f"job {tag}: global result before the last step"
+    probe.keep = kept_tile(probe, mode)
+    assert keep is None or keep == probe.keep, f"job {tag}: {mode} mode keeps tile {probe.keep}, not {keep}"
     return probe
 
 
@@ -1107,17 +1208,22 @@ async def test_kept_tile_walk(dut):
 
 @cocotb.test()
 async def test_kept_tile_zero(dut):
-    """Tiled jobs that keep tile 0 with their result in it, so the walk needs no recompute."""
+    """Tiled jobs that keep tile 0 with their result in it, so the walk needs no recompute.
+
+    Semi-global jobs whose last row enters the band in tile 0 run on into tile 1, and local jobs stop by
+    Z-drop within tile 0.
+    """
     bench = await start_bench(dut, 36, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
     jobs = [
-        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(500, 950)), keep=0, last=rng.randint(1024, 1300)),
-        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(250, 470)), two=True, edge2=rng.random() < 0.5, keep=0,
-                 last=rng.randint(512, 700)),
-        kept_job(rng, 3, runs_for(rng, "mixed", rng.randint(300, 500)), keep=0, last=rng.randint(1024, 1100),
-                 local=True, start=(200, 150)),
+        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(500, 950)), mode="semi", keep=0,
+                 last=rng.randint(1024, 1300)),
+        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(250, 470)), two=True, edge2=rng.random() < 0.5,
+                 mode="semi", keep=0, last=rng.randint(512, 700)),
+        kept_job(rng, 3, runs_for(rng, "mixed", rng.randint(300, 500)), keep=0, last=rng.randint(900, 1023),
+                 stopped=True, local=True, start=(200, 150)),
         kept_job(rng, 4, runs_for(rng, "mixed", rng.randint(200, 400)), two=True, keep=0,
-                 last=rng.randint(512, 600), local=True, start=(40, 60)),
+                 last=rng.randint(500, 511), stopped=True, local=True, start=(40, 60)),
     ]
     cycles = await bench.run(jobs)
     log_tiles(dut, bench, jobs, cycles)
@@ -1127,13 +1233,18 @@ async def test_kept_tile_zero(dut):
 
 @cocotb.test()
 async def test_kept_tile_outside(dut):
-    """Results above the kept tile, and one not walked, free the forward pass's end and recompute as before."""
+    """Results above the kept tile, and one not walked, free the forward pass's end and recompute as before.
+
+    The results above the kept tile are semi-global ones, whose last row enters the band while their path
+    runs along a deletion a few rows above it.
+    """
     bench = await start_bench(dut, 37, row_idle=0.05, cig_ready=0.7, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
     jobs = [
-        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(2200, 2700)), keep=1, last=2900),
-        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(1100, 1300)), two=True, edge2=rng.random() < 0.5,
-                 keep=0, last=1400),
+        kept_job(rng, 1, runs_for(rng, "mixed", rng.randint(1800, 1950)) + [(OP_D, 250), (OP_M, 20)],
+                 mode="semi", keep=1, last=2900, wander=0.0),
+        kept_job(rng, 2, runs_for(rng, "choppy", rng.randint(300, 400)) + [(OP_D, 250), (OP_M, 20)], two=True,
+                 edge2=rng.random() < 0.5, mode="semi", keep=0, last=1400, wander=0.0),
         kept_job(rng, 3, runs_for(rng, "mixed", rng.randint(1300, 1800)), keep=1, walk=False),
         random_job_two(rng, 4, 500, score_only_rate=0.0, below_rate=0.0),
         kept_job(rng, 5, runs_for(rng, "mixed", rng.randint(600, 900)), two=True, keep=1, walk=False),
@@ -1153,7 +1264,8 @@ async def test_kept_tile_other_model(dut):
     bench = await start_bench(dut, 38, row_idle=0.0, cig_ready=0.15, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
     jobs = [
-        kept_job(rng, 1, runs_for(rng, "choppy", rng.randint(960, 1020)), keep=0, last=rng.randint(1024, 1100)),
+        kept_job(rng, 1, runs_for(rng, "choppy", rng.randint(960, 1020)), mode="semi", keep=0,
+                 last=rng.randint(1024, 1100)),
         Job(rng, 2, with_pieces(rng, runs_for(rng, "mixed", 505)), extra=3, wander=0.2, two=True,
             edge2=rng.random() < 0.5),
         kept_job(rng, 3, runs_for(rng, "choppy", rng.randint(960, 1020)), two=True, edge2=rng.random() < 0.5),
@@ -1169,3 +1281,134 @@ async def test_kept_tile_other_model(dut):
         dut._log.info(f"job {tag}: {bench.job_stalls.get(tag, 0)} stalled steps")
     for tag in (2, 3, 4, 6):
         assert bench.job_stalls.get(tag, 0) > 0, f"job {tag} never stalled on the walk before it"
+
+
+def log_stops(dut, bench, jobs):
+    for job in jobs:
+        if job.tiled:
+            dut._log.info(f"job {job.tag}: pass ended by {bench.stops.get(job.tag)}, "
+                          f"{bench.refills.get(job.tag, 0)} refills, kill {bench.kill_report.get(job.tag)}, "
+                          f"read error at step {bench.errored.get(job.tag, '-')}")
+
+
+@cocotb.test()
+async def test_kept_tile_group(dut):
+    """A kept tile 32 opens a group, so the tiles below it are recomputed after a refill of the group below.
+
+    The two-piece walk ends at a zero floor in tile 30 while tile 29 is recomputed. The single-piece job
+    meets a read error in the refill.
+    """
+    bench = await start_bench(dut, 39, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "choppy", 800), two=True, edge2=rng.random() < 0.5, local=True,
+                 start=(7860, 7850)),
+        random_job(rng, 2, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 3, runs_for(rng, "choppy", 1400), local=True, start=(15720, 15720)),
+        random_job_two(rng, 4, 500, score_only_rate=0.0, below_rate=0.0),
+    ]
+    bench.errors[3] = (31, None)
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    for job in (jobs[0], jobs[2]):
+        size = TILE_STEPS_TWO if job.two else TILE_STEPS
+        assert job.keep == 32 and sum(job.end) // size == 32, f"job {job.tag}: result not in kept tile 32"
+        assert job.last // size + 1 > CKPT_ENTRIES, f"job {job.tag}: not grouped"
+        assert bench.refills.get(job.tag) == 1, f"job {job.tag}: {bench.refills.get(job.tag)} refills"
+    assert sum(jobs[0].start_cell) // TILE_STEPS_TWO == 30
+    assert bench.stops.get(1) is not None and bench.stops[1][0] == "stop" and bench.stops[1][1] in ("load", "rows") \
+        and bench.stops[1][2] == 29, f"job 1: pass ended by {bench.stops.get(1)}, not a stop in tile 29"
+    assert bench.recomputed[1] == 2, f"job 1: {bench.recomputed[1]} tiles recomputed, expected 31 and 30"
+    assert 3 in bench.errored, "job 3: no read error"
+    assert bench.errored[3] >= 32 * TILE_STEPS, f"job 3: walk reached step {bench.errored[3]} below its kept tile"
+
+
+@cocotb.test()
+async def test_kept_tile_kill(dut):
+    """Kills in the walk of a kept tile and of the first tile recomputed below it, each followed by a clean job."""
+    bench = await start_bench(dut, 40, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "choppy", 1800)),
+        random_job_two(rng, 2, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 3, runs_for(rng, "choppy", 1300), two=True, edge2=rng.random() < 0.5),
+        random_job(rng, 4, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 5, runs_for(rng, "choppy", 700), two=True, local=True, start=(200, 230)),
+        random_job(rng, 6, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 7, runs_for(rng, "choppy", 1500)),
+        kept_job(rng, 8, runs_for(rng, "choppy", 900), two=True, edge2=rng.random() < 0.5),
+        random_job_two(rng, 9, 500, score_only_rate=0.0, below_rate=0.0),
+    ]
+    # in the kept tile's walk, then in tile 1 while tile 0 is recomputed and in tile 0 after the pass
+    bench.kills = [(1, 80), (3, 60, 1), (5, 40), (7, 60, 0)]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    for tag, kept_walk in ((1, True), (3, False), (5, True), (7, False)):
+        job = jobs[tag - 1]
+        size = TILE_STEPS_TWO if job.two else TILE_STEPS
+        assert tag in bench.kill_report, f"job {tag}: never killed"
+        latency, reached = bench.kill_report[tag]
+        assert latency <= KILL_CYCLES, f"job {tag}: killed walk reported after {latency} cycles"
+        if kept_walk:
+            assert job.keep * size + 16 <= reached < sum(job.end), f"job {tag}: killed at step {reached}"
+        else:
+            assert (job.keep - 1) * size <= reached < job.keep * size, f"job {tag}: killed at step {reached}"
+    for tag in (1, 3, 5):
+        assert bench.stops.get(tag, ("",))[0] == "kill", f"job {tag}: pass ended by {bench.stops.get(tag)}"
+    assert 7 not in bench.stops, f"job 7: pass ended by {bench.stops.get(7)} after its last tile"
+
+
+@cocotb.test()
+async def test_kept_tile_read_error(dut):
+    """Read errors in the recomputes below a kept tile, and in a forward pass, each followed by a clean job."""
+    bench = await start_bench(dut, 41, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "choppy", 2600)),
+        random_job_two(rng, 2, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 3, runs_for(rng, "choppy", 1300), two=True, edge2=rng.random() < 0.5),
+        random_job(rng, 4, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 5, runs_for(rng, "mixed", 1500), walk=False),
+        kept_job(rng, 6, runs_for(rng, "choppy", 700), two=True, local=True, start=(150, 120)),
+    ]
+    jobs[4].status = ST_SEQ_READ_ERR
+    # a row of tile 1 while the kept tile 2 is walked, and the load of tile 0 while tile 1 is walked
+    bench.errors = {1: (1, 300), 3: (0, None)}
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    assert sorted(bench.errored) == [1, 3], f"read errors in jobs {sorted(bench.errored)}"
+    assert bench.errored[1] >= 2 * TILE_STEPS, f"job 1: walk reached step {bench.errored[1]} below its kept tile"
+    assert TILE_STEPS_TWO <= bench.errored[3] < 2 * TILE_STEPS_TWO, f"job 3: walk reached step {bench.errored[3]}"
+
+
+@cocotb.test()
+async def test_kept_tile_stop(dut):
+    """Local walks from a kept tile end at a zero floor while the band recomputes the tile below the end."""
+    bench = await start_bench(dut, 42, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "choppy", 420), local=True, start=(960, 940)),
+        random_job_two(rng, 2, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 3, runs_for(rng, "choppy", 300), two=True, local=True, start=(300, 310)),
+        random_job(rng, 4, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 5, runs_for(rng, "choppy", 230), two=True, edge2=True, local=True, start=(470, 480)),
+        kept_job(rng, 6, runs_for(rng, "choppy", 600), local=True, start=(600, 620)),
+        random_job_two(rng, 7, 500, score_only_rate=0.0, below_rate=0.0),
+    ]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    for job in jobs:
+        if not job.tiled:
+            continue
+        size = TILE_STEPS_TWO if job.two else TILE_STEPS
+        floor_tile = sum(job.start_cell) // size
+        assert 0 < floor_tile <= job.keep == sum(job.end) // size, f"job {job.tag}: zero floor in tile {floor_tile}"
+        stop = bench.stops.get(job.tag)
+        assert stop is not None and stop[0] == "stop" and stop[1] in ("load", "rows") and stop[2] == floor_tile - 1, (
+            f"job {job.tag}: pass ended by {stop}, not a stop in the recompute of tile {floor_tile - 1}")
+        assert bench.recomputed[job.tag] == job.keep - floor_tile, (
+            f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, expected {job.keep - floor_tile}")
