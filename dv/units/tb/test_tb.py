@@ -135,12 +135,13 @@ class Job:
     keep = None
 
     def __init__(self, rng, tag, runs, local=False, start=(-1, -1), extra=0, wander=0.0, walk=True,
-                 rows=True, two=False, edge2=False, tiled=False):
+                 rows=True, two=False, edge2=False, tiled=False, fast_fill=False):
         self.tag = tag
         self.local = local
         self.two = two
         self.edge2 = edge2
         self.tiled = tiled
+        self.fast_fill = fast_fill
         if tiled:
             self.forward = rng.randint(10, 60)
         self.walk = walk
@@ -266,7 +267,14 @@ class Job:
         return True
 
     def fill_rows(self, rng):
-        if self.two:
+        # jobs of tens of thousands of steps draw their random cells in bulk, which gives other values
+        if self.fast_fill and self.two:
+            self.rows = [[source | (flags << 3) for source, flags in
+                          zip(rng.choices(range(6), k=NUM_CELLS), rng.choices(range(16), k=NUM_CELLS))]
+                         for _ in range(self.last + 1)]
+        elif self.fast_fill:
+            self.rows = [rng.choices(range(16), k=NUM_CELLS) for _ in range(self.last + 1)]
+        elif self.two:
             self.rows = [[rng.randrange(6) | (rng.randrange(16) << 3) for _ in range(NUM_CELLS)]
                          for _ in range(self.last + 1)]
         else:
@@ -615,7 +623,7 @@ class Bench:
             if self.kill is not None and kill_cycle is None and self.kill[0] in walk_start:
                 tag, delay, *tile = self.kill
                 mark = walk_start[tag] if not tile else self.tile_end.get((tag, tile[0]))
-                if mark is not None and cycle == mark + delay:
+                if mark is not None and cycle >= mark + delay:
                     dut.eng_tag_kill.value = 1 << tag
                     self.killed.add(tag)
                     kill_cycle = cycle
@@ -753,7 +761,8 @@ class Bench:
             refill = refill_steps(job, back["tile"], back.pop("top", False))
             if refill:
                 self.refills[job.tag] = self.refills.get(job.tag, 0) + 1
-            back.update(phase="load", delay=rng.randint(3, 70) + refill)
+            # a refill sends no rows, so an eighth of its steps is wait enough for the unit and saves run time
+            back.update(phase="load", delay=rng.randint(3, 70) + refill // 8)
         elif phase == "load":
             back["delay"] -= 1
             if error == (back["tile"], None) and back["delay"] == 1:
@@ -1295,23 +1304,28 @@ def log_stops(dut, bench, jobs):
 async def test_kept_tile_group(dut):
     """A kept tile 32 opens a group, so the tiles below it are recomputed after a refill of the group below.
 
-    The two-piece walk ends at a zero floor in tile 30 while tile 29 is recomputed. The single-piece job
-    meets a read error in the refill.
+    The first two-piece walk ends at a zero floor in tile 30 while tile 29 is recomputed. The single-piece
+    job meets a read error in the refill, and the second two-piece job, whose result lies on the first steps
+    of tile 32, is killed in it.
     """
     bench = await start_bench(dut, 39, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
     jobs = [
         kept_job(rng, 1, runs_for(rng, "choppy", 800), two=True, edge2=rng.random() < 0.5, local=True,
-                 start=(7860, 7850)),
+                 start=(7860, 7850), fast_fill=True),
         random_job(rng, 2, 1000, score_only_rate=0.0, below_rate=0.0),
-        kept_job(rng, 3, runs_for(rng, "choppy", 1400), local=True, start=(15720, 15720)),
+        kept_job(rng, 3, runs_for(rng, "choppy", 1400), local=True, start=(15720, 15720), fast_fill=True),
         random_job_two(rng, 4, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 5, runs_for(rng, "choppy", 285), two=True, edge2=rng.random() < 0.5, local=True,
+                 start=(8000, 8100), fast_fill=True),
+        random_job(rng, 6, 1000, score_only_rate=0.0, below_rate=0.0),
     ]
     bench.errors[3] = (31, None)
+    bench.kills = [(5, 300)]
     cycles = await bench.run(jobs)
     log_tiles(dut, bench, jobs, cycles)
     log_stops(dut, bench, jobs)
-    for job in (jobs[0], jobs[2]):
+    for job in (jobs[0], jobs[2], jobs[4]):
         size = TILE_STEPS_TWO if job.two else TILE_STEPS
         assert job.keep == 32 and sum(job.end) // size == 32, f"job {job.tag}: result not in kept tile 32"
         assert job.last // size + 1 > CKPT_ENTRIES, f"job {job.tag}: not grouped"
@@ -1322,6 +1336,9 @@ async def test_kept_tile_group(dut):
     assert bench.recomputed[1] == 2, f"job 1: {bench.recomputed[1]} tiles recomputed, expected 31 and 30"
     assert 3 in bench.errored, "job 3: no read error"
     assert bench.errored[3] >= 32 * TILE_STEPS, f"job 3: walk reached step {bench.errored[3]} below its kept tile"
+    assert sum(jobs[4].end) - 32 * TILE_STEPS_TWO < 4, f"job 5: result at step {sum(jobs[4].end)}"
+    assert bench.stops.get(5) == ("kill", "load", 31), f"job 5: pass ended by {bench.stops.get(5)}, not in the refill"
+    assert bench.kill_report[5][0] <= KILL_CYCLES, f"job 5: killed walk reported after {bench.kill_report[5][0]} cycles"
 
 
 @cocotb.test()
@@ -1412,3 +1429,52 @@ async def test_kept_tile_stop(dut):
             f"job {job.tag}: pass ended by {stop}, not a stop in the recompute of tile {floor_tile - 1}")
         assert bench.recomputed[job.tag] == job.keep - floor_tile, (
             f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, expected {job.keep - floor_tile}")
+
+
+@cocotb.test()
+async def test_kept_tile_cuts(dut):
+    """Two-tile kept jobs cut at random points of their walk and backward pass, each followed by a job."""
+    bench = await start_bench(dut, 43, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    cuts = ["walk", "walk", "wait", "below", "row", "load", "floor", "none"] * 2
+    rng.shuffle(cuts)
+    jobs = []
+    # every job has a tag of its own, because kills and read errors are planned by tag
+    for index, cut in enumerate(cuts):
+        tag = 2 * index
+        two = index % 3 != 0
+        size = TILE_STEPS_TWO if two else TILE_STEPS
+        if cut == "floor":
+            start_step = rng.randint(size // 2, size + size // 2)
+            start = (start_step // 2, start_step - start_step // 2)
+            runs = runs_for(rng, "choppy", rng.randint(size + 2, 2 * size - 10) - start_step)
+            job = kept_job(rng, tag, runs, two=two, edge2=rng.random() < 0.5, local=True, start=start)
+        else:
+            runs = runs_for(rng, "choppy", rng.randint(2 * size - 200, 2 * size - 10))
+            job = kept_job(rng, tag, runs, two=two, edge2=rng.random() < 0.5)
+        job.cut = cut
+        jobs.append(job)
+        if cut == "walk":
+            bench.kills.append((tag, rng.choice([0, 1, 2, 3, rng.randint(4, 150)])))
+        elif cut == "wait":
+            bench.kills.append((tag, rng.randint(300, 420)))
+        elif cut == "below":
+            bench.kills.append((tag, rng.choice([0, 1, 2, rng.randint(3, 100)]), 0))
+        elif cut == "row":
+            bench.errors[tag] = (0, rng.randrange(size))
+        elif cut == "load":
+            bench.errors[tag] = (0, None)
+        follow = random_job_two(rng, tag + 1, 500, score_only_rate=0.1) if rng.random() < 0.5 else \
+            random_job(rng, tag + 1, 1000, score_only_rate=0.1)
+        jobs.append(follow)
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    for job in jobs:
+        if not job.tiled:
+            continue
+        if job.cut in ("walk", "wait", "below"):
+            latency, reached = bench.kill_report[job.tag]
+            assert latency <= KILL_CYCLES, f"job {job.tag}: killed walk reported after {latency} cycles"
+        if job.cut in ("row", "load"):
+            assert job.tag in bench.errored, f"job {job.tag}: no read error"
