@@ -1177,8 +1177,15 @@ waits for the tile being written there (``no_row_on_walk_end``) and that a kept 
 that still holds it (``kept_end_held``), and ``cln_band_checker`` that the kept tile is the tile of the last
 forward step and holds the result step (``kept_tile_is_last``). The traceback testbench drives kept tiles of
 both models itself (``test_kept_tile_*``): a result in a kept top tile walked into the tiles recomputed below
-it, a kept tile 0 with no recompute, a result above the kept tile and results that are not walked, and
-kept-tile walks that a single-pass job of the other model at the other end stalls on. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
+it, a kept tile 0 with no recompute, a result above the kept tile and results that are not walked,
+kept-tile walks that a single-pass job of the other model at the other end stalls on, and a kept tile 32
+that opens a group, so that the tile below it waits for the refill of the group below. Kills and read errors
+land in the walk of a kept tile, in the walk of the first tile recomputed below it and in a group refill,
+and local walks reach a zero floor while the band recomputes the tile below. Every job that is cut is
+followed by one that is checked against the reference. The testbench derives the kept tile of each job from
+the rule of its mode in :doc:`algorithm` rather than setting it by hand. Its band is a model of its own, so
+the tile that the RTL band keeps is checked at the top level only. The words of a job that a read error ends
+are not compared, because the interface leaves them undefined. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
 register with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::
