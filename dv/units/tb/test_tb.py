@@ -444,18 +444,21 @@ class Bench:
         self.job_stalls = {}
         self.recomputed = {}
         # tag and cycles after its walk starts at which the job is killed, and the cycles to its result,
-        # or with a third field the cycles after the last recomputed row of that tile
+        # or with a third field the cycles after the last recomputed row of that tile or after the forward
+        # pass ("forward")
         self.kill = None
         self.kill_cycles = None
         self.kills = []
         self.kill_report = {}
         self.killed = set()
+        self.kill_before_take = {}
         # read error of a recompute by tag: tile and row within it, or None for the load of the tile
         self.errors = {}
         self.errored = {}
         self.stops = {}
         self.refills = {}
         self.tile_end = {}
+        self.forward_end = {}
         self.cycle = 0
 
     def fail(self, text):
@@ -619,13 +622,19 @@ class Bench:
                 words = []
                 done += 1
 
-            # kill during the walk
-            if self.kill is not None and kill_cycle is None and self.kill[0] in walk_start:
-                tag, delay, *tile = self.kill
-                mark = walk_start[tag] if not tile else self.tile_end.get((tag, tile[0]))
+            # kill during the walk, or before its result is taken
+            if self.kill is not None and kill_cycle is None:
+                tag, delay, *after = self.kill
+                if not after:
+                    mark = walk_start.get(tag)
+                elif after[0] == "forward":
+                    mark = self.forward_end.get(tag)
+                else:
+                    mark = self.tile_end.get((tag, after[0]))
                 if mark is not None and cycle >= mark + delay:
                     dut.eng_tag_kill.value = 1 << tag
                     self.killed.add(tag)
+                    self.kill_before_take[tag] = tag not in walk_start
                     kill_cycle = cycle
 
             # term side, results in job order after their latency
@@ -688,6 +697,7 @@ class Bench:
                     band_step += 1
                     if band_step > job.last:
                         result_queue.append((cycle + rng.randint(*self.term_lat), job))
+                        self.forward_end[job.tag] = cycle
                         back = {"phase": "hold"}
             elif band_job is not None and (not band_job.has_rows or (band_job.tiled and back is None)):
                 # a score-only job or the forward pass of a tiled job, which send no rows
@@ -1436,7 +1446,7 @@ async def test_kept_tile_cuts(dut):
     """Two-tile kept jobs cut at random points of their walk and backward pass, each followed by a job."""
     bench = await start_bench(dut, 43, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
-    cuts = ["walk", "walk", "wait", "below", "row", "load", "floor", "none"] * 2
+    cuts = ["early", "walk", "walk", "wait", "below", "row", "load", "floor"] * 2
     rng.shuffle(cuts)
     jobs = []
     # every job has a tag of its own, because kills and read errors are planned by tag
@@ -1454,7 +1464,9 @@ async def test_kept_tile_cuts(dut):
             job = kept_job(rng, tag, runs, two=two, edge2=rng.random() < 0.5)
         job.cut = cut
         jobs.append(job)
-        if cut == "walk":
+        if cut == "early":
+            bench.kills.append((tag, rng.randint(0, 14), "forward"))
+        elif cut == "walk":
             bench.kills.append((tag, rng.choice([0, 1, 2, 3, rng.randint(4, 150)])))
         elif cut == "wait":
             bench.kills.append((tag, rng.randint(300, 420)))
@@ -1470,11 +1482,55 @@ async def test_kept_tile_cuts(dut):
     cycles = await bench.run(jobs)
     log_tiles(dut, bench, jobs, cycles)
     log_stops(dut, bench, jobs)
+    early = 0
     for job in jobs:
         if not job.tiled:
             continue
+        if job.cut == "early":
+            assert job.tag in bench.kill_report, f"job {job.tag}: never killed"
+            early += bench.kill_before_take[job.tag]
         if job.cut in ("walk", "wait", "below"):
             latency, reached = bench.kill_report[job.tag]
             assert latency <= KILL_CYCLES, f"job {job.tag}: killed walk reported after {latency} cycles"
         if job.cut in ("row", "load"):
             assert job.tag in bench.errored, f"job {job.tag}: no read error"
+    dut._log.info(f"{early} of 2 early kills marked before the result was taken")
+    assert early > 0, "no kill marked before its result was taken"
+
+
+@cocotb.test()
+async def test_kept_tile_stop_edge(dut):
+    """Zero floors on the first step of a kept tile and on the last step of the tile below it.
+
+    A walk that ends on the first step of the kept tile needs no row of the tile below, so the band must stop
+    in that tile's recompute. A walk that ends on the last step of the tile below needs that tile only.
+    """
+    bench = await start_bench(dut, 44, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = [
+        kept_job(rng, 1, runs_for(rng, "choppy", 180), two=True, local=True, start=(512, 512)),
+        random_job(rng, 2, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 3, runs_for(rng, "choppy", 180), two=True, edge2=True, local=True, start=(511, 512)),
+        kept_job(rng, 4, runs_for(rng, "choppy", 200), local=True, start=(1024, 1024)),
+        random_job_two(rng, 5, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 6, runs_for(rng, "choppy", 200), local=True, start=(1023, 1024)),
+        random_job_two(rng, 7, 500, score_only_rate=0.0, below_rate=0.0),
+    ]
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    errors = []
+    for job in jobs:
+        if not job.tiled:
+            continue
+        size = TILE_STEPS_TWO if job.two else TILE_STEPS
+        floor_tile = sum(job.start_cell) // size
+        assert job.keep == 2 and sum(job.start_cell) in (2 * size - 1, 2 * size), f"job {job.tag}: floor misplaced"
+        stop = bench.stops.get(job.tag)
+        if stop is None or stop[0] != "stop" or stop[2] != floor_tile - 1:
+            errors.append(f"job {job.tag}: zero floor at step {sum(job.start_cell)}, pass ended by {stop}, "
+                          f"not in tile {floor_tile - 1}")
+        if bench.recomputed[job.tag] != job.keep - floor_tile:
+            errors.append(f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, "
+                          f"expected {job.keep - floor_tile}")
+    assert not errors, "; ".join(errors)
