@@ -1178,14 +1178,15 @@ that still holds it (``kept_end_held``), and ``cln_band_checker`` that the kept 
 forward step and holds the result step (``kept_tile_is_last``). The traceback testbench drives kept tiles of
 both models itself (``test_kept_tile_*``): a result in a kept top tile walked into the tiles recomputed below
 it, a kept tile 0 with no recompute, a result above the kept tile and results that are not walked,
-kept-tile walks that a single-pass job of the other model at the other end stalls on, and a kept tile 32
-that opens a group, so that the tile below it waits for the refill of the group below. Kills and read errors
-land in the walk of a kept tile, in the walk of the first tile recomputed below it and in a group refill,
-and local walks reach a zero floor while the band recomputes the tile below. Every job that is cut is
-followed by one that is checked against the reference. The testbench derives the kept tile of each job from
-the rule of its mode in :doc:`algorithm` rather than setting it by hand. Its band is a model of its own, so
-the tile that the RTL band keeps is checked at the top level only. The words of a job that a read error ends
-are not compared, because the interface leaves them undefined. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
+kept-tile walks that a single-pass job of the other model at the other end stalls on, and a kept tile 32 that
+opens a group, so that the tile below it waits for the refill of the group below. Kills land before the result
+of a kept tile is taken, in its walk, in the walk of the first tile recomputed below it and in a group refill,
+and read errors in the recomputes below a kept tile and in a refill. Local walks reach a zero floor while the
+band recomputes the tile below, also on the first step of a kept tile and the last step of the tile below it.
+Every job that is cut is followed by one that is checked against the reference. The testbench derives the kept
+tile of each job from the rule of its mode in :doc:`algorithm` rather than setting it by hand. Its band is a
+model of its own, so the tile that the RTL band keeps is checked at the top level only. The words of a job
+that a read error ends are not compared, because the interface leaves them undefined. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
 register with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::
