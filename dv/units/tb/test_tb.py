@@ -1353,7 +1353,11 @@ async def test_kept_tile_group(dut):
 
 @cocotb.test()
 async def test_kept_tile_kill(dut):
-    """Kills in the walk of a kept tile and of the first tile recomputed below it, each followed by a clean job."""
+    """Kills in the walk of a kept tile and of the first tile recomputed below it, each followed by a clean job.
+
+    Job 10 keeps tile 0 and is killed while its result tile 1 is recomputed, and job 12 is killed in the walk
+    of a kept tile 0.
+    """
     bench = await start_bench(dut, 40, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
     jobs = [
@@ -1366,9 +1370,14 @@ async def test_kept_tile_kill(dut):
         kept_job(rng, 7, runs_for(rng, "choppy", 1500)),
         kept_job(rng, 8, runs_for(rng, "choppy", 900), two=True, edge2=rng.random() < 0.5),
         random_job_two(rng, 9, 500, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 10, runs_for(rng, "choppy", 350) + [(OP_D, 250), (OP_M, 20)], two=True, mode="semi",
+                 keep=0, last=1100, wander=0.0),
+        random_job(rng, 11, 1000, score_only_rate=0.0, below_rate=0.0),
+        kept_job(rng, 12, runs_for(rng, "choppy", 470), two=True, mode="semi", keep=0, last=560),
+        random_job_two(rng, 13, 500, score_only_rate=0.0, below_rate=0.0),
     ]
     # in the kept tile's walk, then in tile 1 while tile 0 is recomputed and in tile 0 after the pass
-    bench.kills = [(1, 80), (3, 60, 1), (5, 40), (7, 60, 0)]
+    bench.kills = [(1, 80), (3, 60, 1), (5, 40), (7, 60, 0), (10, 100), (12, 40)]
     cycles = await bench.run(jobs)
     log_tiles(dut, bench, jobs, cycles)
     log_stops(dut, bench, jobs)
@@ -1382,14 +1391,22 @@ async def test_kept_tile_kill(dut):
             assert job.keep * size + 16 <= reached < sum(job.end), f"job {tag}: killed at step {reached}"
         else:
             assert (job.keep - 1) * size <= reached < job.keep * size, f"job {tag}: killed at step {reached}"
-    for tag in (1, 3, 5):
+    for tag in (10, 12):
+        assert bench.kill_report.get(tag, (KILL_CYCLES + 1,))[0] <= KILL_CYCLES, (
+            f"job {tag}: killed walk reported as {bench.kill_report.get(tag)}")
+    assert sum(jobs[9].end) // TILE_STEPS_TWO == 1, f"job 10: result at step {sum(jobs[9].end)}"
+    for tag in (1, 3, 5, 10):
         assert bench.stops.get(tag, ("",))[0] == "kill", f"job {tag}: pass ended by {bench.stops.get(tag)}"
-    assert 7 not in bench.stops, f"job 7: pass ended by {bench.stops.get(7)} after its last tile"
+    for tag in (7, 12):
+        assert tag not in bench.stops, f"job {tag}: pass ended by {bench.stops.get(tag)} after its last tile"
 
 
 @cocotb.test()
 async def test_kept_tile_read_error(dut):
-    """Read errors in the recomputes below a kept tile, and in a forward pass, each followed by a clean job."""
+    """Read errors in the recomputes below a kept tile, and in a forward pass, each followed by a clean job.
+
+    Job 7 keeps tile 0 and meets its read error while its result tile 1 is recomputed.
+    """
     bench = await start_bench(dut, 41, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
     rng = random.Random(bench.seed * 7919)
     jobs = [
@@ -1399,14 +1416,17 @@ async def test_kept_tile_read_error(dut):
         random_job(rng, 4, 1000, score_only_rate=0.0, below_rate=0.0),
         kept_job(rng, 5, runs_for(rng, "mixed", 1500), walk=False),
         kept_job(rng, 6, runs_for(rng, "choppy", 700), two=True, local=True, start=(150, 120)),
+        kept_job(rng, 7, runs_for(rng, "choppy", 350) + [(OP_D, 250), (OP_M, 20)], two=True, mode="semi",
+                 keep=0, last=1100, wander=0.0),
+        random_job(rng, 8, 1000, score_only_rate=0.0, below_rate=0.0),
     ]
     jobs[4].status = ST_SEQ_READ_ERR
-    # a row of tile 1 while the kept tile 2 is walked, and the load of tile 0 while tile 1 is walked
-    bench.errors = {1: (1, 300), 3: (0, None)}
+    # a row of tile 1 while the kept tile 2 is walked, and a row of tile 0 while tile 1 is walked
+    bench.errors = {1: (1, 300), 3: (0, 100), 7: (1, 50)}
     cycles = await bench.run(jobs)
     log_tiles(dut, bench, jobs, cycles)
     log_stops(dut, bench, jobs)
-    assert sorted(bench.errored) == [1, 3], f"read errors in jobs {sorted(bench.errored)}"
+    assert sorted(bench.errored) == [1, 3, 7], f"read errors in jobs {sorted(bench.errored)}"
     assert bench.errored[1] >= 2 * TILE_STEPS, f"job 1: walk reached step {bench.errored[1]} below its kept tile"
     assert TILE_STEPS_TWO <= bench.errored[3] < 2 * TILE_STEPS_TWO, f"job 3: walk reached step {bench.errored[3]}"
 
