@@ -1180,13 +1180,14 @@ both models itself (``test_kept_tile_*``): a result in a kept top tile walked in
 it, a kept tile 0 with no recompute, a result above the kept tile and results that are not walked,
 kept-tile walks that a single-pass job of the other model at the other end stalls on, and a kept tile 32 that
 opens a group, so that the tile below it waits for the refill of the group below. Kills land before the result
-of a kept tile is taken, in its walk, in the walk of the first tile recomputed below it and in a group refill,
-and read errors in the recomputes below a kept tile and in a refill. Local walks reach a zero floor while the
-band recomputes the tile below, also on the first step of a kept tile and the last step of the tile below it.
-Every job that is cut is followed by one that is checked against the reference. The testbench derives the kept
-tile of each job from the rule of its mode in :doc:`algorithm` rather than setting it by hand. Its band is a
-model of its own, so the tile that the RTL band keeps is checked at the top level only. The words of a job
-that a read error ends are not compared, because the interface leaves them undefined. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
+of a kept tile is taken, in its walk, in the walk of the first tile recomputed below it, in a group refill and
+while a result tile above a kept tile 0 is recomputed. Read errors land in the same recomputes and refills.
+Local walks reach a zero floor while the band recomputes the tile below, also on the first step of a kept tile
+and the last step of the tile below it. Every job that is cut is followed by one that is checked against the
+reference. The testbench derives the kept tile of each job from the rule of its mode in :doc:`algorithm`
+rather than setting it by hand. Its band is a model of its own, so the tile that the RTL band keeps is checked
+at the top level only. The words of a job that a read error ends are not compared, because the interface
+leaves them undefined. ``cln_ckpt_checker`` keeps every saved checkpoint and compares the staging
 register with it whenever a load is answered (``load_data``), whether the entry was read or was already held.
 
 .. list-table::
