@@ -15,11 +15,11 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 set neighbour_latencies {
   cln_engine 455
   cln_unpack 269
-  cln_band 78
-  cln_array 126
+  cln_band 81
+  cln_array 151
   cln_term 115
-  cln_ckpt 125
-  cln_tb 172
+  cln_ckpt 167
+  cln_tb 160
 }
 set neighbour_name clk_neighbour
 set neighbour_latency [dict get $neighbour_latencies $::env(DESIGN_NAME)]
