@@ -2328,6 +2328,13 @@ gap move when the walk starts from the upper row of a group, and one diagonal mo
 two-piece diagonal moves, and one of 509 insertions or deletions, each take 262 cycles from result taken to
 result offered.
 
+In the first group of a tile above tile 0 the group below belongs to the tile below, whose rows may not
+have been recomputed yet. There the walker moves without that group as long as its moves read only rows and
+move bits of its own group. It takes the first move of a cycle from any step of the group except the lowest,
+and the second move only from the top row of a single-piece group. A zero-floor cell in that group therefore
+ends the walk without waiting for the tile below. In every other group the walker waits for the group below
+before it moves.
+
 The walker has the states H, I1, I2, D1 and D2. A single-piece pointer is read as a two-piece pointer on the
 first piece, so a single-piece walk uses H, I1 and D1 only and keeps its CIGAR and timing. Runs merge on the
 CIGAR operation, so adjacent gaps of the two pieces make one run. The walker keeps the cell as its row, its
@@ -2623,8 +2630,10 @@ moves to the top group of the tile below at the other end and frees the end it l
 a diagonal move across the boundary needs nothing of the tile above once it has been read. The recompute
 of tile k − 1 runs while tile k is walked and stalls only on words of tile k that the walker has still to
 read. Runs merge across tile boundaries as within a tile. The walk ends at the origin or at a zero-floor
-cell, and ``tb_bwd_stop`` then ends the backward pass, so lower tiles are not recomputed. The result is the
-forward pass's, with the start cell and word count of the walk.
+cell, and ``tb_bwd_stop`` then ends the backward pass, so lower tiles are not recomputed. A zero-floor cell
+on the first steps of a tile is reached without the tile below, so the pass stops while that tile is
+recomputed.
+The result is the forward pass's, with the start cell and word count of the walk.
 
 A recompute that takes a symbol with a read-error mark ends the backward pass and the walk. The result
 then completes with ``SEQ_READ_ERR``, flags, score, spans and words 0. The ends that hold tiles are free

@@ -186,13 +186,19 @@ module cln_tb_walk #(
   // steps -1 and -2 exist below tile 0 only, a higher tile continues in the one below
   wire walk_low = walk_tile_q == {TILE_W{1'b0}};
   wire walk_neg = walk_t_q[T_W-1];
-  wire walk_bottom = walk_low && (walk_h == {(T_W - 2) {1'b0}});
+  wire walk_first = walk_h == {(T_W - 2) {1'b0}};
+  wire walk_bottom = walk_low && walk_first;
   wire [3:0] edge_moves = walk_two_q ? 4'b1100 : 4'b1000;
   wire [3:0] hi_moves = walk_neg ? edge_moves : slot_moves_q[0];
   wire [3:0] lo_moves = walk_bottom ? edge_moves : slot_moves_q[1];
   wire [9*ROW_W-1:0] win_rows = {{ROW_W{1'b0}}, slot_rows_q[0], slot_rows_q[1]};
   wire [7:0] win_moves = {hi_moves, lo_moves};
-  wire win_ok = walk_neg || (slot_valid_q[0] && (slot_valid_q[1] || walk_bottom));
+  // below the first group of a higher tile lies a tile that may not be recomputed yet, so the walk goes on
+  // while it reads only its own group, the first move from above its lowest step and the second from its top
+  wire below_ok = slot_valid_q[1] || walk_bottom;
+  wire win_ok = walk_neg || (slot_valid_q[0] && (slot_valid_q[1] || walk_first));
+  wire hold_a = below_ok || (walk_u != 2'd0);
+  wire hold_b = below_ok || (walk_u == 2'd3);
 
   // window position of step t - n in single-piece rows, a two-piece row spans two
   wire [2:0] idx_t0 = walk_two_q ? {1'b1, walk_u[0], 1'b0} : {1'b1, walk_u};
@@ -356,7 +362,7 @@ module cln_tb_walk #(
   // one word per cycle, so the second move waits when it would close a second run
   // two-piece moves must end in the group below at the lowest, which two diagonals never do
   wire fit_b = !walk_two_q || (!(diag_a && diag_b) && (walk_u[0] || !(diag_a || diag_b)));
-  wire take_b = !end_b && fit_b && ((cig_b == cig_a) || !push_a);
+  wire take_b = !end_b && fit_b && hold_b && ((cig_b == cig_a) || !push_a);
   wire push_b = take_b && (cig_b != cig_a);
 
   // a killed walk is cut after at most one more move and its result is reported as aborted
@@ -364,7 +370,7 @@ module cln_tb_walk #(
 
   // walker step
   wire walk_go = walk_run && !walk_err_q && win_ok && cig_ready;
-  wire walk_move = walk_go && !end_a;
+  wire walk_move = walk_go && !end_a && hold_a;
   assign walk_done  = walk_go && end_a;
   assign walk_abort = walk_run && walk_err_q;
   wire [T_W-1:0] t_step = take_b ? t_b : t_a;

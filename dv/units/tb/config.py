@@ -27,8 +27,3 @@ PARAMETERS = {"NUM_CELLS": 64}
 DEFINES = {}
 BUILD_ARGS = ["-Irtl/include"]
 TEST_MODULE = "test_tb"
-
-# specified behaviour that the design does not carry yet
-KNOWN_FAIL = [
-    "test_kept_tile_stop_edge",
-]
