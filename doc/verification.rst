@@ -1183,7 +1183,8 @@ opens a group, so that the tile below it waits for the refill of the group below
 of a kept tile is taken, in its walk, in the walk of the first tile recomputed below it, in a group refill and
 while a result tile above a kept tile 0 is recomputed. Read errors land in the same recomputes and refills.
 Local walks reach a zero floor while the band recomputes the tile below, also on the first step of a kept tile
-and the last step of the tile below it. Every job that is cut is followed by one that is checked against the
+and the last step of the tile below it, and on each of the first four single-piece or two two-piece steps of a
+kept or recomputed tile and the two steps above them. Every job that is cut is followed by one that is checked against the
 reference. The testbench derives the kept tile of each job from the rule of its mode in :doc:`algorithm`
 rather than setting it by hand. Its band is a model of its own, so the tile that the RTL band keeps is checked
 at the top level only. The words of a job that a read error ends are not compared, because the interface

@@ -1554,3 +1554,47 @@ async def test_kept_tile_stop_edge(dut):
             errors.append(f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, "
                           f"expected {job.keep - floor_tile}")
     assert not errors, "; ".join(errors)
+
+
+@cocotb.test()
+async def test_tile_first_steps_stop(dut):
+    """Zero floors on each of the first steps of a tile above tile 0, kept or recomputed, in both models.
+
+    The floors on the first group of a tile lie above the group that the tile below fills, and those of the
+    next group above it, so every walk must end while the band recomputes the tile below the floor.
+    """
+    bench = await start_bench(dut, 45, row_idle=0.0, cig_ready=0.8, res_ready=0.7)
+    rng = random.Random(bench.seed * 7919)
+    jobs = []
+    for two, offsets in ((True, range(4)), (False, range(6))):
+        size = TILE_STEPS_TWO if two else TILE_STEPS
+        for offset in offsets:
+            for keep in (2, 3):
+                step = 2 * size + offset
+                budget = (keep - 2) * size + rng.randint(120, 220)
+                tag = len(jobs) % 32
+                job = kept_job(rng, tag, runs_for(rng, "choppy", budget), two=two, local=True,
+                               edge2=two and rng.random() < 0.5, start=(step // 2, step - step // 2), keep=keep)
+                jobs.append(job)
+                if rng.random() < 0.5 or (not two and offset == 5 and keep == 3):
+                    tag = len(jobs) % 32
+                    jobs.append(random_job_two(rng, tag, 500, score_only_rate=0.0, below_rate=0.0) if two else
+                                random_job(rng, tag, 1000, score_only_rate=0.0, below_rate=0.0))
+    cycles = await bench.run(jobs)
+    log_tiles(dut, bench, jobs, cycles)
+    log_stops(dut, bench, jobs)
+    errors = []
+    for job in jobs:
+        if not job.tiled:
+            continue
+        size = TILE_STEPS_TWO if job.two else TILE_STEPS
+        floor_tile = sum(job.start_cell) // size
+        assert floor_tile == 2 and sum(job.end) // size == job.keep, f"job {job.tag}: floor or result misplaced"
+        stop = bench.stops.get(job.tag)
+        if stop is None or stop[0] != "stop" or stop[2] != floor_tile - 1:
+            errors.append(f"job {job.tag}: zero floor at step {sum(job.start_cell)}, pass ended by {stop}, "
+                          f"not in tile {floor_tile - 1}")
+        if bench.recomputed[job.tag] != job.keep - floor_tile:
+            errors.append(f"job {job.tag}: {bench.recomputed[job.tag]} tiles recomputed, "
+                          f"expected {job.keep - floor_tile}")
+    assert not errors, "; ".join(errors)
