@@ -200,8 +200,15 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 
 - The units that the two-piece gap model and the kept tile change (cell, array, band, termination,
   checkpoint store and traceback unit) have not been laid out with them, so their routed figures are those
-  of the release RTL. Only the unpacker's second run is on the two-piece RTL. Whether the cell loop closes
-  at 480 MHz after placement is therefore not shown; before placement it has +804.2 ps (`make synth`).
+  of the release RTL. Only the unpacker's second run is on the two-piece RTL. A second run of the flow on
+  the two-piece RTL, with the neighbour latencies now in `syn/pnr/constraint.sdc`, reached global routing
+  and was stopped there, before detailed routing: worst setup slack at WC after global routing +33.50 ps on
+  `cln_array` (4 cells, 1,620 hold buffers at clock tree synthesis), +73.83 ps on `cln_band` (116),
+  +681.21 ps on `cln_ckpt` (993) and +229.35 ps on `cln_term` (307), read from the global route reports of
+  the flow that `make pnr-unit` runs; their hold slacks were not read. `cln_tb` did not get past its
+  floorplan. So the cell loop meets setup at 480 MHz after placement and global routing of the array at 4
+  cells, and no routed figure of the two-piece RTL exists; before placement the loop has +804.2 ps
+  (`make synth`).
 - A semi-global job keeps the tile in which its last query row enters the band, where its result cell
   most often lies. A result in a later tile is recomputed from its own tile, as before, so such jobs gain
   nothing from the kept tile.
