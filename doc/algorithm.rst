@@ -371,3 +371,138 @@ Under the paper's shortest-path DNA matrix (match 1, mismatch 2, gap 1 per symbo
 has a shortest path of 10. The engine uses the negated matrix (match −1, mismatch −2, gap open 0, gap
 extend 1), for which the global score is −10. Under that matrix every global score equals the longest common
 subsequence minus the two lengths, as long as the band holds the optimal path.
+
+Read mapping
+------------
+
+A map job finds where a DNA read lies on a reference and extends each place it keeps with a local job. The
+read is reduced to its minimizers, the minimizers are looked up in an index of the reference, the hits are
+sorted and chained, and the best chains are extended. The method is the usual minimizer chaining of
+read mappers. The sections below fix every value, so the reference model and the stage agree exactly.
+The index format and the fields of the index header are given in :doc:`interface`.
+
+Minimizers
+~~~~~~~~~~
+
+The read x has n symbols with codes 0 to 4 (A, C, G, T, N) after decoding. For a position i with
+i ≥ k − 1 the k-mer of i is x[i − k + 1] to x[i]. It is valid when none of its symbols is N. A valid k-mer
+has the forward value and the reverse-complement value
+
+::
+
+   fwd(i) = sum over m = 0 .. k-1 of  x[i-k+1+m] * 4^(k-1-m)
+   rev(i) = sum over m = 0 .. k-1 of  (3 - x[i-m]) * 4^(k-1-m)
+
+Its canonical value is c(i) = min(fwd, rev), and its strand s(i) is 1 when rev < fwd and 0 otherwise, so a
+k-mer equal to its own reverse complement has strand 0. Its hash h(i) is the 64-bit invertible integer hash
+customary for minimizer indexes, applied to c(i) with the mask M = 2^(2k) − 1 and every step taken modulo
+2^64 before the mask:
+
+::
+
+   h = (~c + (c << 21)) & M
+   h = h ^ (h >> 24)
+   h = (h + (h << 3) + (h << 8)) & M
+   h = h ^ (h >> 14)
+   h = (h + (h << 2) + (h << 4)) & M
+   h = h ^ (h >> 28)
+   h = (h + (h << 31)) & M
+
+A segment is a maximal run of consecutive positions whose k-mers are all valid, so an N ends a segment and
+the next segment starts k positions after it. In a segment [a, b] of L = b − a + 1 positions the windows
+are [p − w + 1, p] for p = a + w − 1 to b when L ≥ w, and the single window [a, b] when L < w. The minimizer
+of a window is its position with the smallest hash, ties to the smallest position. The read's minimizers are
+the distinct minimizer positions of all windows in increasing position order, each with its hash h, its
+query position q = i (the k-mer's last symbol) and its strand s. A read shorter than k, or without a
+valid k-mer, has no minimizer.
+
+Lookup
+~~~~~~
+
+With b bucket bits, the bucket of a minimizer is h mod 2^b and its key is (h >> b) mod 2^31. The bucket
+entry gives an offset o and a count c into the position table. A bucket with c = 0 or c above the repeat
+limit gives no hit. Otherwise entries o to o + c − 1 are read, and an entry is a hit when its key equals
+the minimizer's key and its reference position r is below the reference length. A hit of an entry with
+strand s_r makes an anchor with strand t = s XOR s_r, reference position r and query position
+
+::
+
+   q' = q                 when t = 0
+   q' = n + k - 2 - q     when t = 1
+
+so that a minus-strand anchor is placed in the coordinates of the read's reverse complement, where the
+k-mer's last symbol lies at n + k − 2 − q and matches reference position r. Hits are numbered in arrival
+order, which is minimizer order and, within a minimizer, position table order. The first 4,096 hits become
+the job's anchors. When a later hit is dropped the job's anchors-truncated flag is set.
+
+Sort
+~~~~
+
+Anchors are sorted in ascending order of the key (t, r, q'), and anchors with equal keys keep their
+arrival order. The stage uses a natural merge sort, which is stable, so the model may use any stable
+sort.
+
+Chaining
+~~~~~~~~
+
+For the sorted anchors a[0] to a[N − 1], anchor i takes its candidates among a[j] for
+max(0, i − 64) ≤ j < i. A candidate has the same strand as a[i] and
+
+::
+
+   dr = r_i - r_j,  dq = q'_i - q'_j,  0 < dr <= max distance,  0 < dq <= max distance,
+   g = |dr - dq| <= max gap
+
+With the linear weight Wl and the logarithmic weight Wg of the index header, the gap cost is
+
+::
+
+   beta(g) = ((Wl * g) >> 6) + ((Wg * bitlen(g)) >> 1)
+
+where bitlen(0) = 0 and bitlen(g) = floor(log2 g) + 1 for g > 0. A candidate scores
+sc(j) = f(j) + min(dq, dr, k) − beta(g). When some candidate has sc(j) > k, f(i) is the largest sc(j) and
+the predecessor p(i) is that candidate, ties to the largest j. Otherwise f(i) = k and a[i] has no
+predecessor. Every f is between k and 4,096 · k, below 2^17.
+
+An anchor is a chain end when no later anchor has it as its predecessor.
+
+Chain selection
+~~~~~~~~~~~~~~~
+
+The chain ends are ordered by f, highest first, ties to the lower index, and at most the first 16 of them
+are tried, in that order, until the header's number of chains R is kept. A try walks back from its end e
+through the predecessors and marks every anchor it visits as used. The walk stops at an anchor without a
+predecessor, after marking it, or before an anchor that is already used. The chain is the anchors marked by
+this walk. Its score is f(e) when the walk ended at an anchor without a predecessor, and f(e) − f(u) when it
+stopped before a used anchor u. The chain is kept when its score reaches the header's minimum chain score
+and its anchor count reaches the minimum anchor count. A chain that is not kept leaves its marks. Kept chains
+are numbered 0 to R − 1 in the order they are kept, and their extensions run in that order.
+
+The first anchor of a chain, (r0, q0), is the last one its walk marked, and its last anchor, (r1, q1), is
+its end. Both are in the coordinates of the chain's strand t.
+
+Extension window
+~~~~~~~~~~~~~~~~
+
+Chain c is extended by a local job of the read (its reverse complement when t = 1) against a reference
+window. With read length n, margin m and reference length Lr:
+
+::
+
+   ws0 = r0 - q0 - m                      window start before the clip, signed
+   we0 = r1 + (n - 1 - q1) + m            window end before the clip, inclusive
+   ws  = max(ws0, 0)
+   qoff = max(0, q0 - r0)   when ws0 < 0,   else 0
+   we  = min(we0, Lr - 1, ws + 65534)
+
+The job's query is symbols qoff to n − 1 of the read in the chain's strand, n − qoff symbols, and its target
+is reference symbols ws to we, we − ws + 1 symbols. Without a clip the chain lies m diagonals right of the
+job's diagonal 0. When the start is clipped, the query starts at the symbol that puts the chain's first anchor
+on the job's diagonal 0, or at symbol 0 when the chain lies right of that diagonal already. The record
+flags a clip at the start (ws0 < 0) and a clip at the end (we < we0). The margin may be at most half the
+band width of the pinned profile, rounded down, so the chain's diagonal lies inside the band at step 0.
+
+The extension is an ordinary local job under the map job's pinned profile, with a CIGAR when the map job
+asks for one, and its score, spans, status, flags and CIGAR follow the rest of this document. Its spans are
+in the coordinates of the job, so the read symbol of query position i is qoff + i in the chain's strand and
+the reference symbol of target position j is ws + j.

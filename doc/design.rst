@@ -3174,3 +3174,350 @@ band, so the live and matrix masks and the edge rules of the moves are compares 
 constants. The range flags of a start band fill position are registered with the position, so the stream
 handshakes of a fill start at a flop. Absolute scores, Z-drop and
 rejection bounds are 32-bit quantities in pipeline stages of their own.
+
+Map stage
+~~~~~~~~~
+
+The map stage (``cln_map``) takes map jobs from the dispatcher, computes their chains and hands one
+extension job at a time per map job back to the dispatcher, which binds it to an engine under the map job's
+tag. The writer writes each extension's CIGAR words and chain record and reports the extension's end to the
+stage, and the stage finally asks the writer for the map job's completion entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - module
+     - file
+     - contents
+   * - ``cln_map``
+     - ``rtl/map/cln_map.v``
+     - map table of eight jobs, intake queue, two contexts, header read and checks, anchor banks and their
+       roles, starts and cancels of the parts, chain records, extension issue, completions
+   * - ``cln_map_seed``
+     - ``rtl/map/cln_map_seed.v``
+     - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
+   * - ``cln_map_lookup``
+     - ``rtl/map/cln_map_lookup.v``
+     - bucket reads, up to 16 in flight, repeat filter, position reads, key filter, anchor writes
+   * - ``cln_map_sort``
+     - ``rtl/map/cln_map_sort.v``
+     - natural merge sort between two banks, one anchor per cycle per pass
+   * - ``cln_map_chain``
+     - ``rtl/map/cln_map_chain.v``
+     - chaining DP over 64 predecessors, scores and predecessors into a third bank
+   * - ``cln_map_pick``
+     - ``rtl/map/cln_map_pick.v``
+     - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
+
+Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
+prefix ``CLN_MAP_``. Every anchor bank is a ``cln_ram_1r1w`` of 4,096 words of 64 bits, whose read data
+follows ``rd_en`` by one cycle. The parts see banks through the read and write ports of their own tables,
+and ``cln_map`` routes each port to the physical bank that the part's job holds in that role.
+
+An anchor word holds the query position q' in [15:0], the reference position r in [47:16] and the strand in
+[48], with [63:49] zero, so its sort key is bits [48:0] as an unsigned number. A DP word holds f in [19:0],
+the predecessor index in [31:20] and a valid predecessor in [32], with [63:33] zero.
+
+Roles of the banks
+^^^^^^^^^^^^^^^^^^
+
+A job's lookup fills a free bank, its sort runs between that bank and a second free bank and ends in one of
+them, and its chainer writes DP words into the other one. Chain selection reads both. The two banks of a
+job are freed when its chain selection ends. The third bank is therefore free for the lookup of the other
+context while a job sorts, chains and picks, and the sort of that job starts once a second bank is free.
+No bank is written by one job while another job holds it.
+
+Map table and contexts
+^^^^^^^^^^^^^^^^^^^^^^
+
+The map table has one entry per map job holding a tag, eight in all, so the intake never stalls the
+dispatcher. An entry holds the job's descriptor fields, the header fields that its chains and extensions
+need, and up to four chains with their windows. A context is the part of a job from its header read to the
+end of its chain selection. Each context runs its header read, seeding and lookup, then its sort, chaining
+and selection, and contexts take these parts in intake order, one job per part at a time. After chain
+selection the entry issues its extensions one at a time, oldest entry first when several are ready.
+
+Ports of the parts
+^^^^^^^^^^^^^^^^^^
+
+Each start handshake takes its fields in the cycle it completes, and each part is idle again after its
+done handshake. A cancel pulse stops the part's current job at the next cycle boundary: it makes no further
+request or write, takes and drops the responses of its requests that are still in flight, and then offers
+its done handshake with the error flags it has seen.
+
+.. list-table:: ``cln_map_seed``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_seed_start_valid``, ``seed_start_ready``
+     - in, out
+     - start of one read
+   * - ``map_seed_addr[63:0]``, ``map_seed_len[15:0]``, ``map_seed_enc``, ``map_seed_off[1:0]``
+     - in
+     - read address, symbols, encoding (1 four-bit) and symbol offset, as in the descriptor
+   * - ``map_seed_k[4:0]``, ``map_seed_w[5:0]``
+     - in
+     - k-mer length and window
+   * - ``map_seed_cancel``
+     - in
+     - stop the current read
+   * - ``seed_rdma_req_valid``, ``rdma_req_ready``, ``seed_rdma_req_addr[63:0]``,
+       ``seed_rdma_req_len[19:0]``
+     - out, in, out, out
+     - read requests of its read client
+   * - ``rdma_rsp_valid``, ``seed_rdma_rsp_ready``, ``rdma_rsp_data[255:0]``, ``rdma_rsp_bytes[5:0]``,
+       ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in, out, in, in, in, in
+     - response stream of its read client
+   * - ``seed_min_valid``, ``look_min_ready``
+     - out, in
+     - minimizer stream, in increasing position order
+   * - ``seed_min_hash[55:0]``, ``seed_min_pos[15:0]``, ``seed_min_strand``
+     - out
+     - hash h, query position q (the k-mer's last symbol) and strand s
+   * - ``seed_min_end``, ``seed_min_error``, ``seed_min_count[15:0]``
+     - out
+     - the beat ends the read and carries no minimizer, with the fetch's error and the minimizer count,
+       saturating at 65,535. The end beat is the seeder's done handshake
+
+.. list-table:: ``cln_map_lookup``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_look_start_valid``, ``look_start_ready``
+     - in, out
+     - start of one job's lookup
+   * - ``map_look_bucket_addr[63:0]``, ``map_look_pos_addr[63:0]``, ``map_look_bits[4:0]``,
+       ``map_look_repeat[15:0]``, ``map_look_reflen[31:0]``, ``map_look_qlen[15:0]``, ``map_look_k[4:0]``
+     - in
+     - header fields, read length and k
+   * - ``map_look_cancel``
+     - in
+     - stop the current lookup
+   * - ``seed_min_*``, ``look_min_ready``
+     - in, out
+     - the seeder's minimizer stream, taken up to and including its end beat
+   * - ``look_bkt_rdma_req_*``, ``look_bkt_rdma_rsp_ready``, ``rdma_bkt_rsp_*``
+     - out, out, in
+     - bucket reads of its own read client, 8 bytes each, up to 16 in flight
+   * - ``look_pos_rdma_req_*``, ``look_pos_rdma_rsp_ready``, ``rdma_pos_rsp_*``
+     - out, out, in
+     - position reads of its own read client, 8c bytes per bucket, in minimizer order
+   * - ``look_anc_wr_en``, ``look_anc_wr_addr[11:0]``, ``look_anc_wr_data[63:0]``
+     - out
+     - anchor writes, hits 0 to 4,095 at their hit numbers
+   * - ``look_done_valid``, ``map_look_done_ready``
+     - out, in
+     - end of the lookup, after the seeder's end beat and every read's last beat
+   * - ``look_done_anchors[12:0]``, ``look_done_truncated``, ``look_done_minimizers[15:0]``
+     - out
+     - anchors written, a hit was dropped, and the seeder's minimizer count
+   * - ``look_done_index_error``, ``look_done_seq_error``
+     - out
+     - a bucket or position read failed, and the seeder's fetch failed
+
+.. list-table:: ``cln_map_sort``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_sort_start_valid``, ``sort_start_ready``, ``map_sort_count[12:0]``
+     - in, out, in
+     - start, with the anchors in words 0 to count − 1 of logical bank 0
+   * - ``sort_rd_en``, ``sort_rd_sel``, ``sort_rd_addr[11:0]``, ``map_sort_rd_data[63:0]``
+     - out, out, out, in
+     - read of logical bank 0 or 1, data one cycle after ``sort_rd_en``
+   * - ``sort_wr_en``, ``sort_wr_sel``, ``sort_wr_addr[11:0]``, ``sort_wr_data[63:0]``
+     - out
+     - write of logical bank 0 or 1
+   * - ``sort_done_valid``, ``map_sort_done_ready``, ``sort_done_sel``
+     - out, in, out
+     - end of the sort, with the logical bank that holds the sorted anchors in words 0 to count − 1
+
+.. list-table:: ``cln_map_chain``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_chain_start_valid``, ``chain_start_ready``, ``map_chain_count[12:0]``
+     - in, out, in
+     - start, with the sorted anchors in words 0 to count − 1
+   * - ``map_chain_k[4:0]``, ``map_chain_maxdist[15:0]``, ``map_chain_maxgap[15:0]``,
+       ``map_chain_wlin[7:0]``, ``map_chain_wlog[7:0]``
+     - in
+     - chaining parameters
+   * - ``chain_rd_en``, ``chain_rd_addr[11:0]``, ``map_chain_rd_data[63:0]``
+     - out, out, in
+     - anchor reads, data one cycle after ``chain_rd_en``
+   * - ``chain_wr_en``, ``chain_wr_addr[11:0]``, ``chain_wr_data[63:0]``
+     - out
+     - DP word of anchor i at word i
+   * - ``chain_done_valid``, ``map_chain_done_ready``
+     - out, in
+     - end of the DP, after the last DP write
+
+.. list-table:: ``cln_map_pick``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_pick_start_valid``, ``pick_start_ready``, ``map_pick_count[12:0]``
+     - in, out, in
+     - start, with the sorted anchors and their DP words in words 0 to count − 1
+   * - ``map_pick_chains[2:0]``, ``map_pick_min_score[15:0]``, ``map_pick_min_anchors[7:0]``
+     - in
+     - chains R and the minimums, the score signed
+   * - ``map_pick_qlen[15:0]``, ``map_pick_margin[15:0]``, ``map_pick_reflen[31:0]``
+     - in
+     - read length, margin and reference length for the windows
+   * - ``pick_anc_rd_en``, ``pick_anc_rd_addr[11:0]``, ``map_pick_anc_rd_data[63:0]``
+     - out, out, in
+     - anchor reads, data one cycle after the enable
+   * - ``pick_dp_rd_en``, ``pick_dp_rd_addr[11:0]``, ``map_pick_dp_rd_data[63:0]``
+     - out, out, in
+     - DP word reads, data one cycle after the enable
+   * - ``pick_chain_valid``, ``map_pick_chain_ready``
+     - out, in
+     - a kept chain, in the order kept
+   * - ``pick_chain_strand``, ``pick_chain_r0[31:0]``, ``pick_chain_q0[15:0]``, ``pick_chain_r1[31:0]``,
+       ``pick_chain_q1[15:0]``
+     - out
+     - strand and first and last anchor
+   * - ``pick_chain_score[20:0]``, ``pick_chain_anchors[12:0]``
+     - out
+     - chain score, signed, and anchor count
+   * - ``pick_chain_ws[31:0]``, ``pick_chain_tlen[15:0]``, ``pick_chain_qoff[15:0]``,
+       ``pick_chain_clip_start``, ``pick_chain_clip_end``
+     - out
+     - window start, target length, query offset and clips
+   * - ``pick_done_valid``, ``map_pick_done_ready``, ``pick_done_chains[2:0]``
+     - out, in, out
+     - end of selection, after the last chain, with the number kept
+
+Ports of the stage
+^^^^^^^^^^^^^^^^^^
+
+Directions are at ``cln_map``. Its read clients are numbered after the lanes: header reads at
+``CLN_RDMA_CLI_LANE0 + NUM_ENGINES``, the seeder one above it, then the bucket reads and the position
+reads. The bucket and position clients may have 16 bursts in flight each.
+
+.. list-table:: ``cln_map``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``disp_map_valid``, ``map_ready``
+     - in, out
+     - a map job that passed its checks and pinned its slot. ``map_ready`` is high while the map table has a
+       free entry, which the dispatcher's limit of eight map jobs guarantees
+   * - ``disp_map_tag[4:0]``, ``disp_map_qaddr[63:0]``, ``disp_map_qlen[15:0]``, ``disp_map_qenc``,
+       ``disp_map_qoff[1:0]``
+     - in
+     - tag and read
+   * - ``disp_map_taddr[63:0]``, ``disp_map_raddr[63:0]``, ``disp_map_rsize[31:0]``, ``disp_map_cigar``,
+       ``disp_map_slot[2:0]``, ``disp_map_copy``
+     - in
+     - index header address, result buffer, CIGAR bit, and the pinned slot and copy
+   * - ``map_tbl_req_valid``, ``prof_map_tbl_req_ready``, ``map_tbl_req_slot[2:0]``, ``map_tbl_req_copy``
+     - out, in, out, out
+     - read of header row 32 of the pinned copy, for the band width of the margin check
+   * - ``prof_map_tbl_rsp_valid``, ``prof_tbl_rsp_data[255:0]``
+     - in
+     - the header row, as the profile store answers an engine
+   * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
+     - in
+     - per tag, the queue was aborted or reset
+   * - ``map_hdr_rdma_*``, ``seed_rdma_*``, ``look_bkt_rdma_*``, ``look_pos_rdma_*``
+     - out
+     - requests and response ready of the four read clients
+   * - ``rdma_rsp_*``
+     - in
+     - response beats of the read DMA, with one valid per client
+   * - ``map_ext_valid``, ``disp_ext_ready``
+     - out, in
+     - an extension job to bind, at most one per map job in flight
+   * - ``map_ext_tag[4:0]``, ``map_ext_cigar``, ``map_ext_slot[2:0]``, ``map_ext_copy``
+     - out
+     - the map job's tag, CIGAR bit and pinned slot and copy
+   * - ``map_ext_qaddr[63:0]``, ``map_ext_qoff[1:0]``, ``map_ext_qenc``, ``map_ext_qrc``,
+       ``map_ext_qlen[15:0]``
+     - out
+     - the extension's query, with reverse complement for a minus-strand chain
+   * - ``map_ext_taddr[63:0]``, ``map_ext_toff[1:0]``, ``map_ext_tenc``, ``map_ext_tlen[15:0]``
+     - out
+     - the extension's target window
+   * - ``map_ext_raddr[63:0]``, ``map_ext_rsize[31:0]``
+     - out
+     - the chain's CIGAR share, which the dispatcher writes into the tag table as the result buffer
+   * - ``wr_ext_done_valid``, ``wr_ext_done_tag[4:0]``, ``wr_ext_done_status[7:0]``,
+       ``wr_ext_done_score[31:0]``
+     - in
+     - an extension has ended and its record and CIGAR words have their responses, taken in the cycle
+       offered. For a squashed tag nothing was written
+   * - ``wr_rec_rd_tag[4:0]``, ``map_rec_addr[63:0]``, ``map_rec_data[255:0]``
+     - in, out, out
+     - record address and the chain half of the record of the tag's current extension, one cycle after
+       the tag
+   * - ``map_cpl_valid``, ``wr_map_cpl_ready``
+     - out, in
+     - the map job's completion
+   * - ``map_cpl_tag[4:0]``, ``map_cpl_status[7:0]``, ``map_cpl_score[31:0]``,
+       ``map_cpl_minimizers[15:0]``, ``map_cpl_anchors[12:0]``, ``map_cpl_chains[2:0]``,
+       ``map_cpl_flags[7:0]``
+     - out
+     - its fields, already zero for a status other than ``OK``
+   * - ``map_busy``
+     - out
+     - the stage holds a map job in its table
+
+Changes to the host units
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The dispatcher checks a mode 3 descriptor as the interface specifies. One that passes pins its slot as a
+first binding would, writes its tag table entry with a map bit, and goes to ``cln_map`` instead of the job
+queue. The dispatcher counts the tags that carry the map bit. A map descriptor whose data arrives while the
+count is eight is dropped: its tag and credit are freed, its queue's fetch index returns to its ring index,
+the queue's later descriptors in flight are dropped as they arrive, and the queue is not eligible until the
+count falls. An extension is bound from ``map_ext_*`` behind the return register and ahead of the job queue,
+takes no pin, rewrites the tag table's engine and result buffer, and writes the job table so that a
+hand-back binds it again.
+
+The writer treats an engine result whose tag carries the map bit as an extension. It writes the CIGAR words
+into the buffer of the tag table as for any job, then the 64-byte record at ``map_rec_addr`` with the chain
+half from ``map_rec_data`` and the result half in the layout of a completion entry, and after every
+response offers ``wr_ext_done`` instead of a completion. It writes the map job's completion entry from
+``map_cpl_*`` and the tag table, and releases the tag as for any job. A squashed map tag has its writes
+dropped and still gets its ``wr_ext_done``.

@@ -284,7 +284,7 @@ Descriptors and all other memory structures are little-endian.
      - meaning
    * - [1:0]
      - mode
-     - 0 global, 1 semi-global extension, 2 local, 3 invalid
+     - 0 global, 1 semi-global extension, 2 local, 3 map (see Map jobs)
    * - [2]
      - alphabet
      - 0 DNA, 1 protein
@@ -341,13 +341,14 @@ status that applies. It makes no further read for that descriptor.
    * - status
      - condition
    * - ``BAD_MODE``
-     - mode 3, or reverse complement with the protein alphabet
+     - the protein alphabet with reverse complement or with mode 3
    * - ``BAD_LENGTH``
-     - query or target length 0 or over 65,535
+     - query length 0 or over 65,535, or for modes 0 to 2 target length 0 or over 65,535
    * - ``BAD_PROFILE``
      - the slot is empty (its generation is 0)
    * - ``BAD_BUFFER``
-     - a CIGAR job whose result address is not 4-byte aligned or whose result size is under 4
+     - a CIGAR job of modes 0 to 2 whose result address is not 4-byte aligned or whose result size is
+       under 4, or a map job whose result address is not 32-byte aligned or whose result size is under 64
    * - ``UNSUPPORTED``
      - the build lacks a feature the descriptor asks for (CIGAR without traceback, protein without
        the protein alphabet)
@@ -447,6 +448,9 @@ local jobs report query start and target start as 0 because no traceback locates
    * - 0x14
      - ``UNSUPPORTED``
      - the build or the current engine lacks the feature
+   * - 0x15
+     - ``BAD_INDEX``
+     - a map job's index header is out of range, see Map jobs
    * - 0x20
      - ``DESC_READ_ERR``
      - the descriptor read returned an error
@@ -462,6 +466,9 @@ local jobs report query start and target start as 0 because no traceback locates
    * - 0x24
      - ``END_UNREACHABLE``
      - the global end cell held no score when the band reached it
+   * - 0x25
+     - ``INDEX_READ_ERR``
+     - a read of a map job's index header, bucket table or position table returned an error
 
 CIGAR words
 -----------
@@ -676,3 +683,302 @@ Concurrent requests
        the first read that sees ``PROF_STATUS[0]`` clear shows the commit's result
    * - base or size write while enabled
      - ignored
+
+Map jobs
+--------
+
+A descriptor with mode 3 is a map job. The block computes the read's minimizers, looks them up in an index
+of a reference in host memory, chains the hits and runs one local extension job per kept chain on the
+engines. The map job gets one completion entry once every extension has ended and every write of its
+result buffer has its response. The arithmetic is given under Read mapping in :doc:`algorithm`.
+
+.. list-table:: Map descriptor fields
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - use in a map job
+   * - cookie
+     - returned in the map job's completion entry and in every chain record
+   * - query address, query length, control [8], control [17:16]
+     - the read, DNA in either encoding at any symbol offset, 1 to 65,535 symbols
+   * - target address
+     - byte address of the 64-byte index header
+   * - result address, result size
+     - the result buffer, 32-byte aligned, at least 64 bytes
+   * - control [3]
+     - extension jobs produce CIGARs
+   * - control [6:4]
+     - profile slot that scores every extension job
+   * - target length, control [7], [9] and [19:18]
+     - ignored
+
+The map job pins the active copy of its slot when it passes its descriptor checks, and keeps that pin,
+copy and generation until its completion entry's write response returns. Every extension job runs with
+that copy, so a commit to the slot affects only later jobs.
+
+Index
+~~~~~
+
+The index is built by host software. Its header is read once per map job.
+
+.. list-table:: Index header, 64 bytes
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - byte
+     - field
+     - range and meaning
+   * - 0
+     - reference address (64)
+     - byte address of reference symbol 0
+   * - 8
+     - reference length (32)
+     - symbols, 1 to 2^32 − 1
+   * - 12
+     - reference encoding (8)
+     - [0]: 0 two-bit, 1 four-bit, as for sequences. Other bits are ignored
+   * - 13
+     - k (8)
+     - k-mer length, 10 to 28
+   * - 14
+     - w (8)
+     - window, 1 to 32 k-mers
+   * - 15
+     - bucket bits b (8)
+     - 8 to 28, at most 2k
+   * - 16
+     - bucket table address (64)
+     - byte address of bucket 0
+   * - 24
+     - position table address (64)
+     - byte address of position entry 0
+   * - 32
+     - repeat limit (16)
+     - 1 to 65,535, a bucket with more entries gives no hit
+   * - 34
+     - maximum gap (16)
+     - 0 to 65,535
+   * - 36
+     - maximum distance (16)
+     - 1 to 65,535
+   * - 38
+     - linear gap weight Wl (8)
+     - any value, in 1/64 per gap symbol
+   * - 39
+     - logarithmic gap weight Wg (8)
+     - any value, in 1/2 per bit of the gap
+   * - 40
+     - minimum chain score (16)
+     - signed
+   * - 42
+     - minimum anchors (8)
+     - 1 to 255
+   * - 43
+     - chains R (8)
+     - 1 to 4
+   * - 44
+     - margin (16)
+     - 0 to half the band width of the pinned profile, rounded down
+   * - 46
+     - reserved (144)
+     - ignored
+
+.. list-table:: Bucket table entry, 8 bytes, 2^b entries, entry v at bucket table address + 8v
+   :header-rows: 1
+   :widths: 14 86
+
+   * - bits
+     - field
+   * - [31:0]
+     - offset o of the bucket's first position entry
+   * - [63:32]
+     - count c of the bucket's position entries
+
+.. list-table:: Position table entry, 8 bytes, entry e at position table address + 8e
+   :header-rows: 1
+   :widths: 14 86
+
+   * - bits
+     - field
+   * - [31:0]
+     - reference position r of the k-mer's last symbol
+   * - [62:32]
+     - key, (h >> b) mod 2^31 of the k-mer's canonical hash h
+   * - [63]
+     - strand, 1 when the k-mer's reverse complement is its canonical form
+
+A k-mer of the reference with canonical hash h is listed in bucket h mod 2^b. The entries of a bucket may
+come in any order, and the stage takes them in table order.
+
+Result buffer
+~~~~~~~~~~~~~
+
+With R chains, the buffer holds R chain records of 64 bytes at the result address A, followed by R CIGAR
+shares of Wc words each, where
+
+::
+
+   Wc = floor( floor((result size - 64 R) / 4) / R )
+
+Record c lies at A + 64c and share c at A + 64R + 4c·Wc. A map job whose buffer is smaller than 64R bytes, or
+for a CIGAR job smaller than 64R + 4R bytes, completes with ``BAD_BUFFER`` after its header is read. Chain
+c's extension writes its CIGAR into share c exactly as a job of modes 0 to 2 writes into a result buffer of
+4·Wc bytes at its address, ending at the end of the share, with ``CIGAR_OVERFLOW`` when it does not fit.
+
+.. list-table:: Chain record, 64 bytes
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - byte
+     - bits
+     - field
+   * - 0
+     - 31:0
+     - window start ws on the reference
+   * - 4
+     - 47:32
+     - window length we − ws + 1, the extension's target length
+   * - 6
+     - 63:48
+     - query offset qoff
+   * - 8
+     - 95:64
+     - first anchor reference position r0
+   * - 12
+     - 111:96
+     - first anchor query position q0, in the chain's strand
+   * - 14
+     - 127:112
+     - last anchor query position q1, in the chain's strand
+   * - 16
+     - 159:128
+     - last anchor reference position r1
+   * - 20
+     - 191:160
+     - chain score, signed
+   * - 24
+     - 207:192
+     - anchors in the chain
+   * - 26
+     - 215:208
+     - flags: [0] minus strand, [1] window start clipped, [2] window end clipped
+   * - 27
+     - 223:216
+     - chain index c
+   * - 28
+     - 255:224
+     - share words Wc
+   * - 32
+     - 511:256
+     - the extension's result in the layout of a completion entry, with phase 0
+
+The result half carries the map job's cookie, submission ring index, queue, slot and generation, and the
+extension's score, spans (in the extension job's coordinates), CIGAR words, status, flags and engine. A
+record is written after its extension ends and after every CIGAR word write of that extension has its
+response.
+
+Map completion
+~~~~~~~~~~~~~~
+
+.. list-table:: Fields of a map job's completion entry that differ from other jobs
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - byte
+     - bits
+     - field
+   * - 8
+     - 95:64
+     - best score among the chains whose extension ended with ``OK``, 0 if none
+   * - 12
+     - 127:96
+     - 0
+   * - 16
+     - 143:128
+     - minimizers of the read, saturating at 65,535
+   * - 18
+     - 159:144
+     - anchors kept, 0 to 4,096
+   * - 20
+     - 191:160
+     - chains kept, 0 to R, each with its record
+   * - 25
+     - 207:200
+     - flags: [4] no chain kept, [5] anchors truncated, [6] a window was clipped
+   * - 31
+     - 249:248
+     - 0
+
+A map job with a status other than ``OK`` reports score, counts, chains and flags as 0, and the contents of
+its result buffer are undefined. Extension statuses other than ``SEQ_READ_ERR``, ``WRITE_ERR``,
+``UNSUPPORTED`` and ``ABORTED`` stay in the chain record, and the map job continues with its next chain.
+
+.. list-table:: Map job statuses, first that applies
+   :header-rows: 1
+   :widths: 24 76
+
+   * - status
+     - condition
+   * - descriptor checks
+     - as for every descriptor, see Descriptor checks
+   * - ``INDEX_READ_ERR``
+     - the header read returned an error
+   * - ``BAD_INDEX``
+     - a header field is outside its range
+   * - ``BAD_BUFFER``
+     - the buffer is smaller than the records and shares need
+   * - ``SEQ_READ_ERR``
+     - the read's fetch returned an error. No extension is issued
+   * - ``INDEX_READ_ERR``
+     - a bucket or position read returned an error. No extension is issued
+   * - ``SEQ_READ_ERR``, ``WRITE_ERR``, ``UNSUPPORTED``
+     - the first extension that ends with one of these, after which no further extension is issued
+   * - ``WRITE_ERR``
+     - a chain record write returned an error
+   * - ``ABORTED``
+     - the queue was aborted while the map job was in flight
+   * - ``OK``
+     - otherwise, including a read that keeps no chain (flag [4])
+
+A read error in the seeding and one in the lookup can both occur. The status is that of the earlier read
+in the order of the table.
+
+Limits and ordering
+~~~~~~~~~~~~~~~~~~~
+
+The stage holds two map jobs from their header read to the end of their chain selection, and every map job
+past that point waits for or runs its extensions. At most eight map jobs hold job tags at once, counting
+those that wait for the stage, those in the stage and those in their extensions, so host jobs always keep 24
+tags. A map descriptor whose data arrives while eight map jobs hold tags is dropped with its tag and its
+credit. Its queue's ``SQ_HEAD`` does not move past it, every later descriptor of that queue whose read is in
+flight is dropped in the same way, and the queue is fetched from again, starting at that descriptor, once a
+map job releases its tag. Other queues are not held. A map job that waits for the stage never holds back a
+host job.
+
+An extension job is bound to an engine like a host job, under the map job's tag, with priority over jobs
+that have not been bound yet and behind jobs that a park handed back. It takes no tag, credit or pin of its
+own. The extensions of one map job run one after the other, and those of different map jobs may run side by
+side. ``STATUS`` counts a map job as one job in flight, and ``ENG_STATUS`` counts an engine that runs an
+extension as holding a job.
+
+.. list-table:: A map job meets another request
+   :header-rows: 1
+   :widths: 35 65
+
+   * - request
+     - outcome
+   * - abort, map job waiting for the stage or in it
+     - the map job stops issuing reads, drops its reads as they return and completes with ``ABORTED``
+   * - abort, map job in an extension
+     - the extension stops as any job does, and the map job completes with ``ABORTED`` once the extension
+       has left its engine. No further extension is issued
+   * - queue reset, map job in any phase
+     - the map job and its extension are squashed without a completion and release the pin, tag and credit
+       once every read and write of the map job has returned
+   * - park of the engine that holds an extension that has not started
+     - the extension is handed back and bound again, as any job
+   * - commit to the map job's slot
+     - refused with ``BUSY`` while the map job pins the shadow copy, as for any pin
+   * - write error on a CIGAR word or a chain record
+     - the map job completes with ``WRITE_ERR`` once the writes issued so far have their responses

@@ -134,16 +134,21 @@ localparam [7:0] CLN_ST_BAD_LENGTH = 8'h11;
 localparam [7:0] CLN_ST_BAD_PROFILE = 8'h12;
 localparam [7:0] CLN_ST_BAD_BUFFER = 8'h13;
 localparam [7:0] CLN_ST_UNSUPPORTED = 8'h14;
+localparam [7:0] CLN_ST_BAD_INDEX = 8'h15;
 localparam [7:0] CLN_ST_DESC_READ_ERR = 8'h20;
 localparam [7:0] CLN_ST_SEQ_READ_ERR = 8'h21;
 localparam [7:0] CLN_ST_WRITE_ERR = 8'h22;
 localparam [7:0] CLN_ST_CIGAR_OVERFLOW = 8'h23;
 localparam [7:0] CLN_ST_END_UNREACHABLE = 8'h24;
+localparam [7:0] CLN_ST_INDEX_READ_ERR = 8'h25;
 
 // completion flags
 localparam CLN_FLAG_CLIPPED = 0;
 localparam CLN_FLAG_REJECTED = 1;
 localparam CLN_FLAG_ZDROP = 2;
+localparam CLN_FLAG_NO_CHAIN = 4;
+localparam CLN_FLAG_TRUNCATED = 5;
+localparam CLN_FLAG_WINDOW_CLIPPED = 6;
 
 // descriptor layout, 64 bytes, bit offsets
 localparam CLN_DESC_BYTES = 64;
@@ -264,3 +269,87 @@ localparam [3:0] CLN_PRES_READ_ERR = 4'd4;
 localparam CLN_IRQ_COMMIT_DONE = 8;
 localparam CLN_IRQ_COMMIT_FAIL = 9;
 localparam CLN_IRQ_FATAL = 10;
+
+// map stage
+localparam [1:0] CLN_MODE_MAP = 2'd3;
+localparam CLN_MAP_JOBS = 8;
+localparam CLN_MAP_JOB_W = 3;
+localparam CLN_MAP_CONTEXTS = 2;
+localparam CLN_MAP_BANKS = 3;
+localparam CLN_MAP_ANCHORS = 4096;
+localparam CLN_MAP_ANC_IDX_W = 12;
+localparam CLN_MAP_ANC_CNT_W = 13;
+localparam CLN_MAP_WORD_W = 64;
+localparam CLN_MAP_HASH_W = 56;
+localparam CLN_MAP_KEY_W = 31;
+localparam CLN_MAP_K_MIN = 10;
+localparam CLN_MAP_K_MAX = 28;
+localparam CLN_MAP_W_MAX = 32;
+localparam CLN_MAP_BITS_MIN = 8;
+localparam CLN_MAP_BITS_MAX = 28;
+localparam CLN_MAP_PREDS = 64;
+localparam CLN_MAP_ENDS = 16;
+localparam CLN_MAP_CHAINS = 4;
+localparam CLN_MAP_CHAIN_W = 3;
+localparam CLN_MAP_BURSTS = 16;
+localparam CLN_MAP_F_W = 20;
+localparam CLN_MAP_CHAIN_SCORE_W = 21;
+localparam CLN_MAP_WINDOW_MAX = 65535;
+localparam CLN_MAP_REC_BYTES = 64;
+localparam CLN_MAP_BKT_BYTES = 8;
+localparam CLN_MAP_POS_BYTES = 8;
+
+// map read clients, after the lanes
+localparam CLN_RDMA_CLI_MAP_HDR_OFS = 0;
+localparam CLN_RDMA_CLI_MAP_SEED_OFS = 1;
+localparam CLN_RDMA_CLI_MAP_BKT_OFS = 2;
+localparam CLN_RDMA_CLI_MAP_POS_OFS = 3;
+localparam CLN_RDMA_MAP_CLIENTS = 4;
+
+// anchor word
+localparam CLN_MAP_ANC_Q_LSB = 0;
+localparam CLN_MAP_ANC_R_LSB = 16;
+localparam CLN_MAP_ANC_STRAND = 48;
+localparam CLN_MAP_SORT_KEY_W = 49;
+
+// dp word
+localparam CLN_MAP_DP_F_LSB = 0;
+localparam CLN_MAP_DP_PRED_LSB = 20;
+localparam CLN_MAP_DP_PRED_VALID = 32;
+
+// index header, 64 bytes, bit offsets
+localparam CLN_MAP_HDR_BYTES = 64;
+localparam CLN_MAP_HDR_REF_ADDR_LSB = 0;
+localparam CLN_MAP_HDR_REF_LEN_LSB = 64;
+localparam CLN_MAP_HDR_REF_ENC_LSB = 96;
+localparam CLN_MAP_HDR_K_LSB = 104;
+localparam CLN_MAP_HDR_W_LSB = 112;
+localparam CLN_MAP_HDR_BITS_LSB = 120;
+localparam CLN_MAP_HDR_BKT_ADDR_LSB = 128;
+localparam CLN_MAP_HDR_POS_ADDR_LSB = 192;
+localparam CLN_MAP_HDR_REPEAT_LSB = 256;
+localparam CLN_MAP_HDR_MAX_GAP_LSB = 272;
+localparam CLN_MAP_HDR_MAX_DIST_LSB = 288;
+localparam CLN_MAP_HDR_WLIN_LSB = 304;
+localparam CLN_MAP_HDR_WLOG_LSB = 312;
+localparam CLN_MAP_HDR_MIN_SCORE_LSB = 320;
+localparam CLN_MAP_HDR_MIN_ANCHORS_LSB = 336;
+localparam CLN_MAP_HDR_CHAINS_LSB = 344;
+localparam CLN_MAP_HDR_MARGIN_LSB = 352;
+
+// chain record, first half, bit offsets
+localparam CLN_MAP_REC_WS_LSB = 0;
+localparam CLN_MAP_REC_TLEN_LSB = 32;
+localparam CLN_MAP_REC_QOFF_LSB = 48;
+localparam CLN_MAP_REC_R0_LSB = 64;
+localparam CLN_MAP_REC_Q0_LSB = 96;
+localparam CLN_MAP_REC_Q1_LSB = 112;
+localparam CLN_MAP_REC_R1_LSB = 128;
+localparam CLN_MAP_REC_SCORE_LSB = 160;
+localparam CLN_MAP_REC_ANCHORS_LSB = 192;
+localparam CLN_MAP_REC_FLAGS_LSB = 208;
+localparam CLN_MAP_REC_INDEX_LSB = 216;
+localparam CLN_MAP_REC_WORDS_LSB = 224;
+localparam CLN_MAP_REC_MINUS = 0;
+localparam CLN_MAP_REC_CLIP_START = 1;
+localparam CLN_MAP_REC_CLIP_END = 2;
