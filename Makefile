@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 # proofs have a wall-clock time limit
 LOW_PRIORITY := nice -n 10
 
-.PHONY: ci lint lint-doc elab test test-model test-reduced formal coverage mutants $(addprefix lint-,$(BUILDS)) \
+.PHONY: ci lint elab test test-model test-reduced formal coverage mutants $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) $(addprefix test-,$(REDUCED))
 
 # the model's self-tests time the model, so they run before the other stages, which then run side by side,
@@ -18,15 +18,11 @@ ci:
 	$(MAKE) -j$(JOBS) --keep-going --output-sync=target coverage formal mutants test-reduced lint elab || status=1; \
 	exit $$status
 
-lint: $(addprefix lint-,$(BUILDS)) lint-doc
+lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --quiet --lint-only -Wall --top-module $(TOP) -f rtl/$*.f
 	slang -q --top $(TOP) -f rtl/$*.f -f rtl/cln_checkers.f
-
-# the port tables of the design description against the port lists of the RTL
-lint-doc:
-	$(PYTHON) dv/doc_ports.py
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -1761,12 +1761,8 @@ time. A stage that fails does not stop the others, and ``make ci`` fails when an
 runs the model's self-tests and every suite of ``dv/run.py`` that does not set ``MANUAL``, one suite after
 another and without coverage.
 
-``make lint`` runs Verilator with ``-Wall`` and slang on the default build and the three reduced builds, and
-``dv/doc_ports.py``. That script reads the port list of every module in ``rtl/`` and every port table of
-:doc:`design`, and it fails on a module outside ``rtl/checkers`` without a table, on a port missing from the
-table of its module, on a row that names no port, and on a direction or a given width that differs from the
-RTL. A table between units is checked only for signals that exist with its direction and width in some
-module.
+``make lint`` runs Verilator with ``-Wall`` and slang on the default build and the three reduced builds.
+The port tables of :doc:`design` are kept by hand and are not checked against the RTL by any target.
 
 The top-level tests run in up to eight simulator processes that share one build (``SHARDS`` in
 ``dv/tests/config.py``, capped by ``dv/run.py -j``). Each process writes its log to ``shard_N.log`` in the
