@@ -98,8 +98,8 @@ export MACRO_PLACE_HALO = 2 2
 # The checkpoint store's RAM macro takes its write data and address straight from flip-flops, with a 50 ps hold
 # time. Hold repair after clock tree synthesis and global routing sees estimated parasitics, and on the routed
 # clock tree those inputs lost 3.7 ps at the BC corner (31 endpoints), and still 0.4 ps with a 10 ps margin, so
-# cln_ckpt repairs hold to a 30 ps margin.
-PNR_HOLD_MARGIN_cln_ckpt ?= 30
+# cln_ckpt repairs hold to a 15 ps margin. A margin of 30 ps ran into the repair's buffer limit.
+PNR_HOLD_MARGIN_cln_ckpt ?= 15
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(CLN_UNIT)),0)
 
 # floorplan

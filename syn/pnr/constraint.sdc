@@ -21,25 +21,27 @@ set neighbour_latencies {
   cln_ckpt 167
   cln_tb 160
 }
-# Routing shortens the trees that clock tree synthesis estimates, so a neighbour on the routed engine tree can
-# launch well before the CTS figure. Hold is therefore timed against an early latency at half the CTS value
-# (the unpacker's tree, 269 ps at CTS, routed at 66 to 157 ps, so it gets 60 ps), while setup keeps the CTS
-# value as the late latency. Hold repair then buffers the inputs for the tree that routing gives.
-set neighbour_early_latencies {
-  cln_engine 228
-  cln_unpack 60
-  cln_band 40
-  cln_array 75
-  cln_term 57
-  cln_ckpt 83
-  cln_tb 80
+
+# hold guard band
+# Routing makes a unit's tree shorter than the CTS estimate above, so a neighbour on the routed tree can launch
+# earlier than the virtual clock says. Each unit's input minimum delay is therefore lowered by the gap between
+# its CTS value and the shortest BC insertion delay of its last routed tree (the unpacker's from global
+# routing), so hold repair buffers the inputs for the tree that routing gives. The whole engine has no
+# routed tree and keeps no guard band.
+set hold_guard_bands {
+  cln_engine 0
+  cln_unpack 203
+  cln_band 19
+  cln_array 58
+  cln_term 29
+  cln_ckpt 58
+  cln_tb 35
 }
 set neighbour_name clk_neighbour
 set neighbour_latency [dict get $neighbour_latencies $::env(DESIGN_NAME)]
-set neighbour_early [dict get $neighbour_early_latencies $::env(DESIGN_NAME)]
+set hold_guard_band [dict get $hold_guard_bands $::env(DESIGN_NAME)]
 create_clock -name $neighbour_name -period $clk_period
-set_clock_latency -source -late $neighbour_latency [get_clocks $neighbour_name]
-set_clock_latency -source -early $neighbour_early [get_clocks $neighbour_name]
+set_clock_latency -source $neighbour_latency [get_clocks $neighbour_name]
 
 # before the tree is built the unit's registers see the same delay, so both ends start alike, and the
 # value changes no path before clock tree synthesis
@@ -56,6 +58,6 @@ set out_min_delay -10
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $io_max_delay -clock $neighbour_name $data_inputs
-set_input_delay -min $in_min_delay -clock $neighbour_name $data_inputs
+set_input_delay -min [expr {$in_min_delay - $hold_guard_band}] -clock $neighbour_name $data_inputs
 set_output_delay -max $io_max_delay -clock $neighbour_name [all_outputs]
 set_output_delay -min $out_min_delay -clock $neighbour_name [all_outputs]
