@@ -496,7 +496,9 @@ window. With read length n, margin m and reference length Lr:
    we  = min(we0, Lr - 1, ws + 65534)
 
 The job's query is symbols qoff to n − 1 of the read in the chain's strand, n − qoff symbols, and its target
-is reference symbols ws to we, we − ws + 1 symbols. Without a clip the chain lies m diagonals right of the
+is reference symbols ws to we, we − ws + 1 symbols. For t = 0 the job reads the stored read from symbol qoff
+on, and for t = 1 it reads stored symbols 0 to n − qoff − 1 with reverse complement. A four-bit read takes
+its symbol offset from bit 16 of the descriptor alone, as for other jobs. Without a clip the chain lies m diagonals right of the
 job's diagonal 0. When the start is clipped, the query starts at the symbol that puts the chain's first anchor
 on the job's diagonal 0, or at symbol 0 when the chain lies right of that diagonal already. The record
 flags a clip at the start (ws0 < 0) and a clip at the end (we < we0). The margin may be at most half the

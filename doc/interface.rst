@@ -809,7 +809,9 @@ The index is built by host software. Its header is read once per map job.
      - strand, 1 when the k-mer's reverse complement is its canonical form
 
 A k-mer of the reference with canonical hash h is listed in bucket h mod 2^b. The entries of a bucket may
-come in any order, and the stage takes them in table order.
+come in any order, and the stage takes them in table order. The stage looks up only the read's minimizers,
+so the index normally lists the minimizers of the reference, found with the header's k and w exactly as for
+a read.
 
 Result buffer
 ~~~~~~~~~~~~~
@@ -822,7 +824,8 @@ shares of Wc words each, where
    Wc = floor( floor((result size - 64 R) / 4) / R )
 
 Record c lies at A + 64c and share c at A + 64R + 4c·Wc. A map job whose buffer is smaller than 64R bytes, or
-for a CIGAR job smaller than 64R + 4R bytes, completes with ``BAD_BUFFER`` after its header is read. Chain
+for a CIGAR job smaller than 64R + 4R bytes, completes with ``BAD_BUFFER`` after its header is read. A
+score-only map job writes no CIGAR words, and its records still give Wc as computed above, which may be 0. Chain
 c's extension writes its CIGAR into share c exactly as a job of modes 0 to 2 writes into a result buffer of
 4·Wc bytes at its address, ending at the end of the share, with ``CIGAR_OVERFLOW`` when it does not fit.
 

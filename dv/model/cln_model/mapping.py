@@ -36,7 +36,8 @@ MapResult = namedtuple("MapResult", "minimizers anchors_arrival truncated anchor
 
 
 class ExpectedMap(namedtuple("ExpectedMap", "completion records cigar")):
-    # mapping, extensions and descriptors are set as attributes for tests that want the steps
+    # mapping, extensions and descriptors are set as attributes. A record's engine field (bits 249:248) is
+    # predicted as 0, because the model does not know which engine runs the extension
     pass
 
 
@@ -100,7 +101,7 @@ def _kmers(symbols, k):
     return np.minimum(forward, reverse), strand, valid
 
 
-def _window_minima(hashes, w, chunk=1 << 20):
+def _window_minima(hashes, w, chunk=1 << 16):
     # argmin of every window of w, first index on ties
     count = hashes.size - w + 1
     out = np.empty(max(count, 0), dtype=np.int64)
