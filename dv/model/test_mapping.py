@@ -7,7 +7,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cln_model import defs, host, profile, seq  # noqa: E402
+from cln_model import checks, defs, host, profile, seq  # noqa: E402
 from cln_model import mapping as mp  # noqa: E402
 
 U64 = (1 << 64) - 1
@@ -762,3 +762,84 @@ def test_map_read_speed():
     assert time.perf_counter() - start < 5.0
     assert result.truncated and len(result.anchors_sorted) == 4096
     assert result.chains[0].strand == 0
+
+
+def test_chain_dp_on_mapped_reads():
+    rng = np.random.default_rng(71)
+    reference = seq.random_dna(rng, 20000)
+    repeat = seq.random_dna(rng, 300)
+    for start in range(2000, 20000, 3000):
+        copy = mutate(rng, repeat, 0.02)[:300]
+        reference[start:start + len(copy)] = copy
+    k, w, bits = 12, 4, 14
+    buckets, positions = mp.build_index(reference, k, w, bits)
+    h = header_for(reference, k, w, bits, max_gap=20, max_dist=200, wlin=40, wlog=7)
+    for start, minus in ((1900, False), (8000, True), (13950, False)):
+        read = mutate(rng, reference[start:start + 500], 0.05)
+        if minus:
+            read = seq.revcomp(read)
+        result = mp.map_read(read, h, buckets, positions)
+        args = (result.anchors_sorted, k, h.max_dist, h.max_gap, h.wlin, h.wlog)
+        assert (result.f, result.pred) == mp.chain_dp_brute(*args)
+        assert result.chains and result.chains[0].strand == int(minus)
+        # chain scores follow from f along the walk
+        for chain in result.chains:
+            end = [i for i, a in enumerate(result.anchors_sorted) if (a.strand, a.r, a.q) ==
+                   (chain.strand, chain.r1, chain.q1)][0]
+            assert chain.score <= result.f[end]
+
+
+def test_chain_dp_largest_f():
+    k = 28
+    anchors = [mp.Anchor(0, 1000 + 30 * i, 30 * i) for i in range(4096)]
+    f, pred = mp.chain_dp(anchors, k, 100, 0, 0, 0)
+    assert f[-1] == 4096 * k and pred[-1] == 4094
+    assert mp.unpack_dp_word(mp.dp_word(f[-1], pred[-1])) == (f[-1], pred[-1])
+    chains = mp.pick_chains(anchors, f, pred, 4, 0, 1)
+    assert chains == [mp.Chain(0, 1000, 0, 1000 + 30 * 4095, 30 * 4095, 4096 * k, 4096)]
+
+
+def test_map_job_cigar_shares():
+    rng = np.random.default_rng(81)
+    reference = seq.random_dna(rng, 4000)
+    k, w, bits = 13, 5, 12
+    buckets, positions = mp.build_index(reference, k, w, bits)
+    prof = profile.dna_profile(2, -4, 4, 2, band_width=32)
+    h = header_for(reference, k, w, bits, chains=2, margin=12, min_anchors=2, ref_enc=1)
+    read = np.concatenate((mutate(rng, reference[300:600], 0.05), seq.revcomp(mutate(rng, reference[2500:2800],
+                                                                                       0.05))))
+    for words in (1, 3, 200):
+        rsize = 64 * 2 + 4 * 2 * words
+        desc = host.Descriptor(cookie=5, raddr=0x4000, rsize=rsize, qlen=len(read), mode=defs.MODE_MAP,
+                               cigar=True, slot=0)
+        packed = seq.encode_4bit(reference)
+        expected = mp.expected_map_job(desc, h, read, packed, buckets, positions, prof, 2, 0, 0)
+        assert expected.completion["status"] == defs.ST_OK
+        assert len(expected.records) == 2
+        _, shares, share_words = mp.map_layout(0x4000, rsize, 2, True)
+        assert share_words == words
+        placed = dict(expected.cigar)
+        for index, (_, data) in enumerate(expected.records):
+            half, result = mp.unpack_record(data)
+            job = expected.extensions[index]
+            window = expected.mapping.windows[index]
+            chain = expected.mapping.chains[index]
+            need = len(job.cigar_words)
+            assert result["words"] == need > 1
+            status = defs.ST_OK if need <= words else defs.ST_CIGAR_OVERFLOW
+            assert result["status"] == status
+            kept = job.cigar_words[-words:]
+            first = shares[index] + 4 * (words - len(kept))
+            assert placed[first] == kept
+
+            # the whole CIGAR rescores to the extension's result
+            query = (seq.revcomp(read) if chain.strand else read)[window.qoff:]
+            target = reference[window.ws:window.ws + window.tlen]
+            cigar = [(word & 15, word >> 4) for word in job.cigar_words]
+            rescored = checks.rescore_cigar(query, target, prof, cigar, result["qstart"], result["tstart"],
+                                            defs.MODE_LOCAL)
+            assert rescored == (result["score"], result["qend"], result["tend"])
+        if words == 200:
+            assert expected.completion["score"] == max(mp.unpack_record(d)[1]["score"] for _, d in expected.records)
+        else:
+            assert expected.completion["score"] == 0
