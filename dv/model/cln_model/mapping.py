@@ -56,6 +56,7 @@ def _signed(value, width):
 # hash
 
 def kmer_hash(value, k):
+    value = int(value)
     mask = _mask(2 * k)
     h = (~value + (value << 21)) & mask
     h ^= h >> 24
@@ -257,7 +258,8 @@ def build_index(reference, k, w, bits, order=None):
 
 
 def _words(table):
-    if isinstance(table, np.ndarray):
+    # tables as bytes, byte arrays or arrays of 64-bit entries
+    if isinstance(table, np.ndarray) and table.dtype.itemsize == 8:
         return table.astype(np.uint64, copy=False).reshape(-1)
     return np.frombuffer(bytes(table), dtype="<u8")
 
