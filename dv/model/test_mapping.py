@@ -591,20 +591,23 @@ def test_map_job_extension_symbols(four_bit):
     place(memory, ref_addr, pack_read(reference, four_bit, 0))
 
     strands = set()
+    shifted = set()
     clips = 0
     cases = [(False, 500, 300), (True, 2000, 250), (False, 0, 200), (True, 0, 200), (False, 5850, 150),
              (True, 5800, 200), (False, 3000, 1), (True, 4000, 12)]
     for index, (minus, start, length) in enumerate(cases):
-        offset = int(rng.integers(0, 2 if four_bit else 4))
+        # four-bit reads ignore bit 17 of the offset
+        offset = int(rng.integers(0, 4))
+        stored_offset = offset & 1 if four_bit else offset
         before = 30 if start == 0 else 0
         after = 40 if start + length >= len(reference) else 0
         read = map_read_case(rng, reference, minus, four_bit, start, length, before, after)
         qaddr = 0x1000 + 0x1000 * index + 5
-        place(memory, qaddr, pack_read(read, four_bit, offset))
+        place(memory, qaddr, pack_read(read, four_bit, stored_offset))
         desc = host.Descriptor(cookie=0x100 + index, qaddr=qaddr, raddr=0x80000, rsize=64 * 2 + 4 * 2 * 600,
                                qlen=len(read), mode=defs.MODE_MAP, cigar=True, slot=2, qenc=int(four_bit),
                                qoff=offset)
-        stored = fetch(memory, qaddr, seq.packed_bytes(len(read), four_bit, offset))
+        stored = fetch(memory, qaddr, seq.packed_bytes(len(read), four_bit, stored_offset))
         expected = mp.expected_map_job(desc, h, stored, reference, buckets, positions, prof, 9, 40 + index, 3)
         entry = expected.completion
         assert entry["status"] == defs.ST_OK
@@ -618,6 +621,8 @@ def test_map_job_extension_symbols(four_bit):
         for chain, window, ext in zip(expected.mapping.chains, expected.mapping.windows, expected.descriptors):
             strands.add(chain.strand)
             clips += window.clip_start or window.clip_end
+            if window.qoff:
+                shifted.add(chain.strand)
             assert ext.mode == defs.MODE_LOCAL and ext.qrc == bool(chain.strand) and ext.cigar
             assert ext.qenc == int(four_bit) and ext.tenc == int(four_bit) and ext.slot == 2
             assert ext.qlen == len(read) - window.qoff and ext.tlen == window.tlen
@@ -630,8 +635,8 @@ def test_map_job_extension_symbols(four_bit):
             assert np.array_equal(target, reference[window.ws:window.ws + window.tlen])
             # the chain's anchors lie in the window at the margin's diagonal or left of it
             assert chain.r0 - window.ws - (chain.q0 - window.qoff) <= h.margin
-    assert strands == {0, 1}
-    assert clips >= 2
+    assert strands == shifted == {0, 1}
+    assert clips >= 4
 
 
 def test_map_job_records_and_completion():
@@ -675,7 +680,7 @@ def test_map_job_records_and_completion():
             best = max(best, result["score"])
     assert entry["score"] == best > 0
 
-    # a 200-symbol exact match needs more than 10 words only when it overflows
+    # every CIGAR ends at the end of its share
     for address, words in expected.cigar:
         index = [i for i, share in enumerate(shares) if share <= address < share + 40][0]
         assert address + 4 * len(words) == shares[index] + 40
