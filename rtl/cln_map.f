@@ -1,0 +1,1 @@
+rtl/map/cln_map_sort.v
