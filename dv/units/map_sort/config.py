@@ -6,6 +6,8 @@ SOURCES = [
     "rtl/map/cln_map_sort.v",
     "rtl/checkers/cln_fifo_checker.sv",
     "rtl/checkers/cln_bind_common.sv",
+    "rtl/checkers/cln_map_sort_checker.sv",
+    "rtl/checkers/cln_bind_map_sort.sv",
 ]
 PARAMETERS = {}
 DEFINES = {}
