@@ -37,7 +37,12 @@ module cln_map_sort_checker (
     input logic        left_desc_valid,
     input logic        right_desc_valid,
     input logic [ 1:0] pair_state_q,
-    input logic        find_out_valid_q
+    input logic        find_out_valid_q,
+    input logic [63:0] find_todo_q,
+    input logic        find_addr_valid_q,
+    input logic [ 5:0] find_addr_q,
+    input logic        mark_write_q,
+    input logic [ 5:0] mark_addr_q
 );
 
   localparam int WORDS = 4096;
@@ -193,6 +198,11 @@ module cln_map_sort_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_end_q |-> left_occ_q == 0 && right_occ_q == 0 && !left_run_q && !right_run_q && !left_desc_valid &&
       !right_desc_valid && pair_state_q == 2'd0 && !find_out_valid_q);
+
+  // a merge pass overwrites a mark word only after the finder has read its marks
+  marks_read_before_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_write_q && merge |-> !find_todo_q[mark_addr_q] && !(find_addr_valid_q && find_addr_q == mark_addr_q));
 
   scan_reads_only :
   assert property (@(posedge clk) disable iff (!rst_n)

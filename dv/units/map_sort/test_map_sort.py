@@ -8,8 +8,9 @@ WORDS = 4096
 KEY_BITS = 49
 KEY_MASK = (1 << KEY_BITS) - 1
 TAG_LSB = KEY_BITS
-# cycles a pass may take beyond one per anchor
-PASS_OVERHEAD = 24
+# cycles of the scan and of each merge pass beyond one per anchor, as the design description bounds them
+SCAN_OVERHEAD = 4
+PASS_OVERHEAD = 16
 
 
 def anchor_word(strand, r, q, tag=0):
@@ -159,15 +160,17 @@ class Bench:
             assert addrs == list(range(count)), f"{label}: pass {number + 1} wrote words out of order"
         assert sel == passes % 2, f"{label}: result in bank {sel} after {passes} passes"
 
-        sweeps = passes + 1 if count > 1 else 0
-        if sweeps:
-            per_anchor = cycles / (sweeps * count)
-            overhead = (cycles - sweeps * count) / sweeps
+        if count > 1:
+            per_anchor = cycles / ((passes + 1) * count)
+            overhead = (cycles - (passes + 1) * count - SCAN_OVERHEAD) / passes if passes else 0.0
             dut._log.info(f"{label}: {count} anchors, scan and {passes} passes in {cycles} cycles, "
-                          f"{per_anchor:.3f} cycles per anchor per pass, {overhead:.1f} cycles of overhead per pass")
-            assert cycles <= sweeps * (count + PASS_OVERHEAD), f"{label}: {cycles} cycles"
+                          f"{per_anchor:.3f} cycles per anchor per pass, {overhead:.2f} cycles beyond one per "
+                          f"anchor per merge pass")
+            limit = count + SCAN_OVERHEAD + passes * (count + PASS_OVERHEAD)
+            assert cycles <= limit, f"{label}: {cycles} cycles, limit {limit}"
         else:
             dut._log.info(f"{label}: {count} anchors in {cycles} cycles")
+            assert cycles == 1, f"{label}: {cycles} cycles"
         self.stats.append((label, count, passes, cycles))
         return cycles
 
@@ -201,7 +204,7 @@ async def test_sorted(dut):
     await bench.start()
     words = sorted(random_words(bench.rng, WORDS), key=lambda word: word & KEY_MASK)
     cycles = await bench.sort(tagged(words), label="sorted")
-    assert cycles <= WORDS + PASS_OVERHEAD
+    assert cycles == WORDS + SCAN_OVERHEAD, f"{cycles} cycles"
 
 
 @cocotb.test()
