@@ -3238,6 +3238,45 @@ end of its chain selection. Each context runs its header read, seeding and looku
 and selection, and contexts take these parts in intake order, one job per part at a time. After chain
 selection the entry issues its extensions one at a time, oldest entry first when several are ready.
 
+Anchor sort
+^^^^^^^^^^^
+
+``cln_map_sort`` sorts a job's anchors with a natural merge sort between logical banks 0 and 1. A run is a
+maximal stretch of words in address order whose keys never fall. The sort compares the keys in bits [48:0]
+and moves whole words, so bits [63:49] stay with their key.
+
+The sort first scans bank 0 in address order and marks the first word of every run. When the scan finds one
+run, the anchors are already sorted and stay in bank 0. Otherwise the sort runs merge passes. Each pass reads
+the bank that the previous pass wrote (bank 0 for the first) and merges runs 0 and 1, 2 and 3 and so on into
+words 0 to count − 1 of the other bank, taking the word of the left run when two keys are equal. A last run
+without a partner is copied. Each pass marks the runs of the words it writes, and the sort ends after the
+first pass that writes a single run, with ``sort_done_sel`` naming the bank that this pass wrote. After P
+merge passes the anchors are therefore in bank P mod 2. A count of 0 or 1 raises ``sort_done_valid`` in the
+cycle after the start and names bank 0.
+
+The marks are kept in a ``cln_ram_1r1w`` of 64 words of 64 bits, one bit per anchor, and a register of one
+bit per mark word shows which words hold a mark. A pass reads only those words, so it finds the end of a run
+within a few cycles of its start however long the run is, and it overwrites a mark word only after reading
+it. The scan and each merge pass read every word once, one per cycle, and each merge pass writes every word
+once in address order. The two runs of a merge share the read port of their bank. Each run has a prefetch
+buffer of four words, counting a read in flight, and every cycle the read goes to the run with fewer words.
+This keeps one word per cycle flowing out of the merge, also across the ends of runs. The time from the start
+handshake to ``sort_done_valid`` is the sum of the steps below for n ≥ 2 anchors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - step
+     - cycles
+   * - scan
+     - n + 4
+   * - each merge pass
+     - at most n + 16
+
+A random order of 4,096 anchors has about 2,048 runs, so it takes 11 or 12 merge passes and about 53,400
+cycles. The sort has no cancel and always runs to its done handshake.
+
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^
 
