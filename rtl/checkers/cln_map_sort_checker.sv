@@ -38,6 +38,8 @@ module cln_map_sort_checker (
     input logic        right_desc_valid,
     input logic [ 1:0] pair_state_q,
     input logic        find_out_valid_q,
+    input logic        merge_left_done_q,
+    input logic        merge_right_done_q,
     input logic [63:0] find_todo_q,
     input logic        find_addr_valid_q,
     input logic [ 5:0] find_addr_q,
@@ -197,7 +199,7 @@ module cln_map_sort_checker (
   pass_end_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_end_q |-> left_occ_q == 0 && right_occ_q == 0 && !left_run_q && !right_run_q && !left_desc_valid &&
-      !right_desc_valid && pair_state_q == 2'd0 && !find_out_valid_q);
+      !right_desc_valid && pair_state_q == 2'd0 && !find_out_valid_q && !merge_left_done_q && !merge_right_done_q);
 
   // a merge pass overwrites a mark word only after the finder has read its marks
   marks_read_before_written :

@@ -244,6 +244,7 @@ module cln_map_sort (
       end else if (find_read) begin
         find_addr_valid_q <= 1'b0;
       end
+      // the mark bank holds its read data until the next read, so the word waiting there needs no register
       if (find_read) begin
         find_next_word_q <= find_addr_q;
       end
