@@ -220,7 +220,7 @@ async def test_equal_keys(dut):
     bench = Bench(dut, 4, 80_000)
     await bench.start()
     rng = bench.rng
-    await bench.sort(tagged([anchor_word(1, 1234, 56)] * 1000), label="all equal")
+    await bench.sort(tagged([anchor_word(1, 1234, 56)] * WORDS), label="all equal")
     # few distinct keys, so that most merges compare equal keys
     await bench.sort(tagged(random_words(rng, 3000, r_range=3, q_range=2)), label="few keys")
 
@@ -242,6 +242,19 @@ async def test_short_runs(dut):
         length = min(rng.choice((1, 1, 2, 3, 4, 8)), WORDS - len(words))
         words += sorted(random_words(rng, length, r_range=1 << 12), key=lambda word: word & KEY_MASK)
     await bench.sort(tagged(words), label="short runs")
+
+
+@cocotb.test()
+async def test_mixed_runs(dut):
+    bench = Bench(dut, 9, 70_000)
+    await bench.start()
+    rng = bench.rng
+    # long runs beside single words, so that one stream of a merge runs far ahead of the other
+    words = []
+    while len(words) < WORDS:
+        length = min(rng.choice((1, 1, 2, 300, 1000)), WORDS - len(words))
+        words += sorted(random_words(rng, length), key=lambda word: word & KEY_MASK)
+    await bench.sort(tagged(words), label="mixed runs")
 
 
 @cocotb.test()
