@@ -126,6 +126,9 @@ module cln_map_sort_checker (
   end
 
   // start and done handshakes
+  count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> map_sort_count <= 13'(WORDS));
+
   start_leaves_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !sort_start_ready);
 
