@@ -3254,8 +3254,9 @@ first pass that writes a single run, with ``sort_done_sel`` naming the bank that
 merge passes the anchors are therefore in bank P mod 2. A count of 0 or 1 raises ``sort_done_valid`` in the
 cycle after the start and names bank 0.
 
-The marks are kept in a ``cln_ram_1r1w`` of 64 words of 64 bits, one bit per anchor, and a register of one
-bit per mark word shows which words hold a mark. A pass reads only those words, so it finds the end of a run
+The marks are kept one bit per anchor in words 0 to 63 of a ``cln_ram_1r1w`` of 128 words of 64 bits, which
+the wrapper places as a register file macro, and a register of one bit per mark word shows which words hold a
+mark. A pass reads only those words, so it finds the end of a run
 within a few cycles of its start however long the run is, and it overwrites a mark word only after reading
 it. The scan and each merge pass read every word once, one per cycle, and each merge pass writes every word
 once in address order. The two runs of a merge share the read port of their bank. Each run has a prefetch

@@ -36,6 +36,10 @@ module cln_map_sort (
   localparam BIT_W = 6;
   localparam MARK_ADDR_W = IDX_W - BIT_W;
   localparam MARK_WORDS = CLN_MAP_ANCHORS / MARK_W;
+  // the mark bank is declared at twice its words, because the wrapper keeps 4,096 bits or fewer in flops and
+  // the register file macro of 128 words takes about a tenth of their area
+  localparam MARK_DEPTH = 2 * MARK_WORDS;
+  localparam MARK_RAM_ADDR_W = MARK_ADDR_W + 1;
 
   // words of one run that are in flight or buffered, the head register included
   localparam PREFETCH = 4;
@@ -648,15 +652,15 @@ module cln_map_sort (
 
   cln_ram_1r1w #(
       .DATA_W(MARK_W),
-      .DEPTH (MARK_WORDS),
-      .ADDR_W(MARK_ADDR_W)
+      .DEPTH (MARK_DEPTH),
+      .ADDR_W(MARK_RAM_ADDR_W)
   ) u_marks (
       .clk    (clk),
       .wr_en  (mark_write_q),
-      .wr_addr(mark_addr_q),
+      .wr_addr({1'b0, mark_addr_q}),
       .wr_data(mark_bits_q),
       .rd_en  (find_read),
-      .rd_addr(find_addr_q),
+      .rd_addr({1'b0, find_addr_q}),
       .rd_data(mark_rd_data)
   );
 
