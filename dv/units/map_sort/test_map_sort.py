@@ -8,7 +8,7 @@ WORDS = 4096
 KEY_BITS = 49
 KEY_MASK = (1 << KEY_BITS) - 1
 TAG_LSB = KEY_BITS
-# cycles of the scan and of each merge pass beyond one per anchor, as the design description bounds them
+# cycles of the scan and at most of each merge pass beyond one per anchor
 SCAN_OVERHEAD = 4
 PASS_OVERHEAD = 16
 
@@ -69,7 +69,6 @@ class Bench:
         self.pending = None
         self.count = 0
         self.pass_writes = []
-        self.stats = []
 
     async def start(self):
         dut = self.dut
@@ -171,7 +170,6 @@ class Bench:
         else:
             dut._log.info(f"{label}: {count} anchors in {cycles} cycles")
             assert cycles == 1, f"{label}: {cycles} cycles"
-        self.stats.append((label, count, passes, cycles))
         return cycles
 
 
