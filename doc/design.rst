@@ -3256,13 +3256,13 @@ cycle after the start and names bank 0.
 
 The marks are kept one bit per anchor in words 0 to 63 of a ``cln_ram_1r1w`` of 128 words of 64 bits, which
 the wrapper places as a register file macro, and a register of one bit per mark word shows which words hold a
-mark. A pass reads only those words, so it finds the end of a run
-within a few cycles of its start however long the run is, and it overwrites a mark word only after reading
-it. The scan and each merge pass read every word once, one per cycle, and each merge pass writes every word
-once in address order. The two runs of a merge share the read port of their bank. Each run has a prefetch
-buffer of four words, counting a read in flight, and every cycle the read goes to the run with fewer words.
-This keeps one word per cycle flowing out of the merge, also across the ends of runs. The time from the start
-handshake to ``sort_done_valid`` is the sum of the steps below for n ≥ 2 anchors.
+mark. A pass reads only those words, so it finds the end of a run within a few cycles of its start however
+long the run is, and it overwrites a mark word only after reading it. The scan and each merge pass read every
+word once, one per cycle, and each merge pass writes every word once in address order. The two runs of a
+merge share the read port of their bank. Each run has a prefetch buffer of four words, counting a read in
+flight, and every cycle the read goes to the run with fewer words. This keeps one word per cycle flowing out
+of the merge, also across the ends of runs. The time from the start handshake to ``sort_done_valid`` is the
+sum of the steps below for n ≥ 2 anchors.
 
 .. list-table::
    :header-rows: 1
