@@ -1,0 +1,245 @@
+import cocotb
+
+from cln_model import mapping
+from map_chain_bench import Bench, Params, locus_anchors, noise_anchors
+
+MINUS_LIMIT = 1 << 32
+
+
+def random_set(rng, loci, noise, r_max=2_000_000, q_max=3000, step=(8, 40), indel=3):
+    anchors = []
+    for _ in range(loci):
+        strand = rng.randint(0, 1)
+        anchors += locus_anchors(rng, strand, rng.randint(0, r_max), rng.randint(0, q_max // 2),
+                                 rng.randint(2, 60), step=step, indel=indel, qlen=q_max)
+    return anchors + noise_anchors(rng, noise, r_max, q_max)
+
+
+def stopped(chains, f, anchors):
+    """Chains whose walk stopped before a used anchor, so their score is not f of their end."""
+    ends = {(a.strand, a.r, a.q): i for i, a in enumerate(anchors)}
+    return [c for c in chains if c.score != f[ends[(c.strand, c.r1, c.q1)]]]
+
+
+@cocotb.test()
+async def test_random_sets(dut):
+    bench = Bench(dut, 101)
+    await bench.start()
+    rng = bench.rng
+    stops = 0
+    for case in range(10):
+        anchors = random_set(rng, rng.randint(1, 12), rng.randint(0, 120))
+        params = Params(k=rng.randint(10, 28), max_dist=rng.choice((500, 2000, 5000, 65535)),
+                        max_gap=rng.choice((5, 50, 500)), wlin=rng.randint(0, 255), wlog=rng.randint(0, 255),
+                        chains=rng.randint(1, 4), min_score=rng.randint(-50, 200), min_anchors=rng.randint(1, 6),
+                        margin=rng.randint(0, 300))
+        f, pred, chains, _, cycles = await bench.check_both(anchors, params, f"case {case}")
+        stops += len(stopped(chains, f, mapping.sort_anchors(anchors)))
+    dut._log.info(f"{stops} kept chains stopped before a used anchor")
+
+
+@cocotb.test()
+async def test_zero_and_one_anchor(dut):
+    bench = Bench(dut, 102)
+    await bench.start()
+    await bench.check_both([], Params(qlen=100, ref_len=1000), "no anchor")
+    for strand in (0, 1):
+        anchor = mapping.Anchor(strand, 500, 40)
+        _, _, chains, windows, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=15, k=15),
+                                                          f"one anchor, strand {strand}")
+        assert len(chains) == 1 and chains[0].score == 15, f"{chains}"
+        _, _, chains, _, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=16, k=15),
+                                                    f"one anchor below the minimum, strand {strand}")
+        assert not chains
+    # the start ahead of the done of the previous job
+    await bench.check_both([], Params(qlen=1, ref_len=1), "no anchor again")
+
+
+@cocotb.test()
+async def test_full_store(dut):
+    bench = Bench(dut, 103)
+    await bench.start()
+    rng = bench.rng
+    anchors = random_set(rng, 90, 800, r_max=5_000_000, q_max=60000)
+    while len(anchors) < mapping.ANCHORS_MAX:
+        anchors += noise_anchors(rng, mapping.ANCHORS_MAX - len(anchors), 5_000_000, 60000)
+    assert len(anchors) >= mapping.ANCHORS_MAX
+    params = Params(k=19, max_dist=5000, max_gap=500, wlin=80, wlog=20, chains=4, min_score=20, min_anchors=2)
+    _, _, chains, _, cycles = await bench.check_both(anchors, params, "4,096 anchors")
+    assert len(chains) == 4
+    dut._log.info(f"chainer: {cycles} cycles for 4,096 anchors, {cycles / 4096:.3f} cycles per anchor")
+    assert cycles <= 4 * 4096 + 40, f"chainer takes {cycles} cycles for 4,096 anchors"
+
+
+@cocotb.test()
+async def test_distance_and_gap_limits(dut):
+    bench = Bench(dut, 104)
+    await bench.start()
+    rng = bench.rng
+    # max gap 0 keeps exact diagonals only
+    anchors = []
+    for strand in (0, 1):
+        anchors += locus_anchors(rng, strand, 10_000 * (strand + 1), 5, 30, step=(5, 20), indel=1)
+    await bench.check_both(anchors, Params(max_gap=0, min_anchors=1), "max gap 0")
+
+    # distances at the limit and one above it, on r and on q
+    for max_dist in (1, 17, 1000, 65535):
+        anchors = []
+        for strand in (0, 1):
+            base_r, base_q = 100_000 * (strand + 1), 100
+            for dr, dq in ((max_dist, max_dist), (max_dist + 1, max_dist), (max_dist, max_dist + 1),
+                           (max_dist - 1, max_dist - 1)):
+                if dr < 1 or dq < 1 or base_q + dq > 65535:
+                    continue
+                anchors.append(mapping.Anchor(strand, base_r, base_q))
+                anchors.append(mapping.Anchor(strand, base_r + dr, base_q + dq))
+                base_r += 300_000
+        params = Params(max_dist=max_dist, max_gap=65535, wlin=0, wlog=0, k=10, min_anchors=1, min_score=-32768)
+        await bench.check_both(anchors, params, f"max distance {max_dist}")
+
+    # reference distances above 16 bits and across the strand boundary
+    anchors = [mapping.Anchor(0, 5, 10), mapping.Anchor(0, 5 + 65536 + 3, 13), mapping.Anchor(0, (1 << 32) - 3, 20),
+               mapping.Anchor(1, 0, 30), mapping.Anchor(1, 40, 70), mapping.Anchor(1, (1 << 32) - 2, 90)]
+    await bench.check_both(anchors, Params(max_dist=65535, max_gap=65535, wlin=0, wlog=0, min_anchors=1,
+                                           ref_len=(1 << 32) - 1), "wide distances")
+    # equal r or equal q is never a candidate
+    anchors = [mapping.Anchor(0, 100, 10), mapping.Anchor(0, 100, 30), mapping.Anchor(0, 120, 30),
+               mapping.Anchor(0, 140, 50)]
+    await bench.check_both(anchors, Params(min_anchors=1), "equal positions")
+
+
+@cocotb.test()
+async def test_weights(dut):
+    bench = Bench(dut, 105)
+    await bench.start()
+    rng = bench.rng
+    for wlin, wlog in ((0, 0), (255, 255), (0, 255), (255, 0), (1, 1)):
+        anchors = random_set(rng, 8, 60, r_max=200_000, q_max=20000, step=(20, 400), indel=300)
+        params = Params(k=rng.randint(10, 28), max_dist=65535, max_gap=65535, wlin=wlin, wlog=wlog,
+                        min_score=-1000, min_anchors=1)
+        await bench.check_both(anchors, params, f"weights {wlin}, {wlog}")
+
+
+@cocotb.test()
+async def test_ties(dut):
+    bench = Bench(dut, 106)
+    await bench.start()
+    # equal sc from several candidates: anchors on a grid give many equal scores with zero weights
+    anchors = [mapping.Anchor(0, 1000 + 20 * x, 100 + 20 * y) for x in range(6) for y in range(6)]
+    params = Params(k=12, max_dist=200, max_gap=200, wlin=0, wlog=0, min_anchors=1, min_score=0)
+    f, pred, _, _, _ = await bench.check_both(anchors, params, "grid")
+    # isolated anchors all end a chain with f = k, so the lowest indices are tried first
+    anchors = [mapping.Anchor(i % 2, 10_000 * i, 7 * i) for i in range(40)]
+    _, _, chains, _, _ = await bench.check_both(anchors, Params(k=14, max_dist=100, min_anchors=1,
+                                                                min_score=14), "isolated")
+    assert len(chains) == 4
+    # a later candidate with an equal score beats an earlier one
+    anchors = [mapping.Anchor(0, 100, 10), mapping.Anchor(0, 110, 20), mapping.Anchor(0, 120, 30),
+               mapping.Anchor(0, 200, 35)]
+    await bench.check_both(anchors, Params(k=10, max_dist=1000, max_gap=1000, wlin=0, wlog=0, min_anchors=1),
+                           "equal candidates")
+
+
+@cocotb.test()
+async def test_used_stop(dut):
+    bench = Bench(dut, 107)
+    await bench.start()
+    rng = bench.rng
+    # a trunk that two branches name, loaded as dp words so the walk order is exact
+    anchors = [mapping.Anchor(0, 100 + 10 * i, 10 * i) for i in range(12)]
+    f = [20, 40, 60, 80, 100, 120, 140, 150, 90, 160, 20, 130]
+    pred = [-1, 0, 1, 2, 3, 4, 5, 6, 3, 8, -1, 5]
+    params = Params(chains=4, min_score=-100, min_anchors=1).fit(anchors)
+    await bench.load_anchors(anchors)
+    await bench.load_dp(f, pred)
+    chains, _ = await bench.check_pick(anchors, f, pred, params, "trunk and branches")
+    assert any(c.score != f[[a.r for a in anchors].index(c.r1)] for c in chains), f"no stopped walk in {chains}"
+    # negative chain scores after a stop, with a signed minimum
+    f = [20, 60, 100, 140, 30, 200, 25]
+    pred = [-1, 0, 1, 2, 3, 3, 3]
+    anchors = anchors[:7]
+    for min_score in (-32768, -110, -109, 0, 60, 61):
+        params = Params(chains=4, min_score=min_score, min_anchors=1).fit(anchors)
+        await bench.load_dp(f, pred)
+        await bench.check_pick(anchors, f, pred, params, f"negative scores, minimum {min_score}")
+    # random forests of predecessors, more than 16 ends
+    for case in range(6):
+        count = rng.randint(20, 300)
+        anchors = mapping.sort_anchors(noise_anchors(rng, count, 1_000_000, 5000))
+        pred = []
+        for i, anchor in enumerate(anchors):
+            same = [j for j in range(max(0, i - 64), i) if anchors[j].strand == anchor.strand]
+            pred.append(rng.choice(same) if same and rng.random() < 0.85 else -1)
+        f = [rng.randint(10, 3000) for _ in range(count)]
+        params = Params(chains=rng.randint(1, 4), min_score=rng.randint(-3000, 1000),
+                        min_anchors=rng.randint(1, 8)).fit(anchors)
+        await bench.load_anchors(anchors)
+        await bench.load_dp(f, pred)
+        await bench.check_pick(anchors, f, pred, params, f"forest {case}")
+
+
+@cocotb.test()
+async def test_minimums(dut):
+    bench = Bench(dut, 108)
+    await bench.start()
+    rng = bench.rng
+    anchors = []
+    for index, length in enumerate((2, 4, 8, 16, 30)):
+        anchors += locus_anchors(rng, index % 2, 50_000 * (index + 1), 100, length, step=(20, 20), indel=0)
+    sorted_anchors = mapping.sort_anchors(anchors)
+    f, _ = mapping.chain_dp(sorted_anchors, 15, 5000, 500, 80, 20)
+    scores = sorted(set(f))
+    for min_anchors in (1, 4, 5, 16, 17, 31, 255):
+        params = Params(k=15, chains=4, min_score=-32768, min_anchors=min_anchors)
+        _, _, chains, _, _ = await bench.check_both(anchors, params, f"minimum anchors {min_anchors}")
+        assert all(c.anchors >= min_anchors for c in chains)
+    for min_score in (scores[-1], scores[-1] + 1, scores[len(scores) // 2], 32767, -32768):
+        params = Params(k=15, chains=4, min_score=min_score, min_anchors=1)
+        await bench.check_both(anchors, params, f"minimum score {min_score}")
+
+
+@cocotb.test()
+async def test_windows(dut):
+    bench = Bench(dut, 109)
+    await bench.start()
+    rng = bench.rng
+    seen = []
+    # chains near the reference start on both strands, clipped with and without a query offset
+    for strand in (0, 1):
+        for r, q, margin in ((5, 40, 0), (50, 40, 20), (40, 40, 0), (3, 0, 10), (0, 0, 0), (100, 20, 100)):
+            anchors = locus_anchors(rng, strand, r, q, 4, step=(10, 10), indel=0)
+            params = Params(margin=margin, min_anchors=1, min_score=-32768, qlen=q + 400, ref_len=10_000)
+            _, _, _, windows, _ = await bench.check_both(anchors, params, f"start r {r} q {q} strand {strand}")
+            seen += windows
+    # chains near the reference end
+    for strand in (0, 1):
+        for tail, margin in ((0, 0), (5, 30), (400, 0), (400, 50)):
+            anchors = locus_anchors(rng, strand, 9000, 100, 5, step=(10, 10), indel=0)
+            ref_len = anchors[-1].r + 1 + tail
+            params = Params(margin=margin, min_anchors=1, min_score=-32768, qlen=anchors[-1].q + 201,
+                            ref_len=ref_len)
+            _, _, _, windows, _ = await bench.check_both(anchors, params, f"end tail {tail} strand {strand}")
+            seen += windows
+    # unclipped windows of 65,535 symbols and one more, which the limit clips, and a reference of 2^32 - 1
+    for strand in (0, 1):
+        for span in (65455, 65456, 65536, 130_000):
+            anchors = [mapping.Anchor(strand, 1_000_000, 30), mapping.Anchor(strand, 1_000_000 + span // 2, 40),
+                       mapping.Anchor(strand, 1_000_000 + span, 50)]
+            params = Params(max_dist=65535, max_gap=65535, wlin=0, wlog=0, margin=10, min_anchors=1,
+                            min_score=-32768, qlen=80, ref_len=(1 << 32) - 1 if span > 100_000 else 2_000_000)
+            _, _, _, windows, _ = await bench.check_both(anchors, params, f"span {span} strand {strand}")
+            seen += windows
+    anchors = [mapping.Anchor(1, (1 << 32) - 3, 1000), mapping.Anchor(1, (1 << 32) - 2, 1001)]
+    _, _, _, windows, _ = await bench.check_both(anchors, Params(margin=500, min_anchors=1, qlen=65535,
+                                                                 ref_len=(1 << 32) - 1), "last reference symbols")
+    seen += windows
+    kinds = {
+        "start clip with a query offset": any(w.clip_start and w.qoff for w in seen),
+        "start clip without a query offset": any(w.clip_start and not w.qoff for w in seen),
+        "no clip": any(not w.clip_start and not w.clip_end for w in seen),
+        "end clip": any(w.clip_end and w.tlen < 65535 for w in seen),
+        "65,535 symbols unclipped": any(w.tlen == 65535 and not w.clip_end for w in seen),
+        "65,535 symbols clipped": any(w.tlen == 65535 and w.clip_end for w in seen),
+    }
+    missing = [kind for kind, hit in kinds.items() if not hit]
+    assert not missing, f"no window of kind {missing}"

@@ -1,0 +1,4 @@
+rtl/map/cln_map_chain_lane.v
+rtl/map/cln_map_chain.v
+rtl/map/cln_map_pick_window.v
+rtl/map/cln_map_pick.v
