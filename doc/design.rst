@@ -3204,10 +3204,10 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - ``rtl/map/cln_map_sort.v``
      - natural merge sort between two banks, one anchor per cycle per pass
    * - ``cln_map_chain``
-     - ``rtl/map/cln_map_chain.v``
+     - ``rtl/map/cln_map_chain.v``, ``rtl/map/cln_map_chain_lane.v``
      - chaining DP over 64 predecessors, scores and predecessors into a third bank
    * - ``cln_map_pick``
-     - ``rtl/map/cln_map_pick.v``
+     - ``rtl/map/cln_map_pick.v``, ``rtl/map/cln_map_pick_window.v``
      - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
 
 Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
@@ -3421,6 +3421,107 @@ its done handshake with the error flags it has seen.
    * - ``pick_done_valid``, ``map_pick_done_ready``, ``pick_done_chains[2:0]``
      - out, in, out
      - end of selection, after the last chain, with the number kept
+
+Chainer
+^^^^^^^
+
+``cln_map_chain`` takes one anchor every four cycles. Anchor i stays in a register for four phases, and the
+64 anchors before it are held in a shift register of 64 entries with a valid bit each, which is cleared at the
+start so that a[j] with j < 0 is never a candidate. In phase p, sixteen instances of ``cln_map_chain_lane``
+take the candidates d = i − j from 16 (3 − p) + 1 to 16 (3 − p) + 16, so the oldest candidates come first.
+A lane computes in six stages everything that does not depend on f(j): the strand test, dr and dq and their
+limits, g and its limit, min(dq, dr, k), the product Wl · g and the product Wg · bitlen(g), beta(g), and the
+cost min(dq, dr, k) − beta(g), 21 bits signed.
+
+The scores sc(j) = f(j) + cost of one phase are formed in the next stage from a history of the last 62
+values of f, and a tree of two stages of four-input maxima picks the best of the sixteen, the lower lane
+winning ties. A running maximum over the four phases keeps a later phase on ties, because it holds the larger
+j. The candidate d = 1 is left out of this tree. Its cost is held until f(i − 1) is known, and the last two
+stages add f(i − 1) and then compare it with the best of d = 2 to 64 and both with k in parallel, so the loop
+from f(i − 1) to f(i) is an add and a compare with a register between them. d = 1 wins a tie. The history
+entry d − 2 holds f(i − d) in phases 1 to 3, and entry d − 3 in phase 0, which is added before f(i − 2) is
+known.
+
+The DP word of anchor i is written one cycle after its f. A DP word without a predecessor holds k in
+[19:0] and zero in [32:20]. The chainer reads anchor i + 1 in the phases of anchor i and never stalls, so
+``chain_done_valid`` rises 4N + 16 cycles after the start handshake of a job of N anchors, and one cycle
+after it for a job without anchors. ``chain_done_valid`` is held until it is taken. The chainer has no
+cancel, so ``cln_map`` waits for its done when the job is stopped.
+
+.. list-table:: ``cln_map_chain_lane``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``
+     - in
+     - clock, the lane holds no control state
+   * - ``chain_anc_r[31:0]``, ``chain_anc_q[15:0]``, ``chain_anc_strand``
+     - in
+     - anchor i
+   * - ``chain_cand_valid``, ``chain_cand_r[31:0]``, ``chain_cand_q[15:0]``, ``chain_cand_strand``
+     - in
+     - candidate a[j], valid when j ≥ 0
+   * - ``chain_k[4:0]``, ``chain_maxdist[15:0]``, ``chain_maxgap[15:0]``, ``chain_wlin[7:0]``,
+       ``chain_wlog[7:0]``
+     - in
+     - chaining parameters of the job
+   * - ``lane_ok_q``, ``lane_cost_q[20:0]``
+     - out
+     - six cycles later, the candidate passed every test, and min(dq, dr, k) − beta(g), signed
+
+Chain picker
+^^^^^^^^^^^^
+
+``cln_map_pick`` first scans the DP words once, from anchor count − 1 down to anchor 0, one word per cycle.
+Each predecessor named in the scan sets a bit in a mark array of 4,096 flops. Because p(i) < i, every anchor
+that could name anchor i has been scanned before i, so i is a chain end when its bit is still clear two
+cycles after its read. The ends enter a list of 16 entries sorted by f, each entry comparing with the new end
+in parallel, and an end takes the place of entries with an equal f, because it has the lower index.
+
+The mark array is then cleared and holds the used marks. The ends are tried in list order. A walk step reads
+the DP word and the anchor word of its anchor, and in the same cycle reads and sets the anchor's mark, and
+the next step reads the predecessor in the cycle after the data, so a walk takes two cycles per anchor. A
+step that finds its anchor already used takes that anchor's f and stops without counting it. The first anchor
+of the walk gives (r1, q1) and the strand, and the last counted one (r0, q0). The score is f(e), or f(e) −
+f(u) after a stop, and the chain is kept when the score, sign-extended from the header's 16 bits, and the
+anchor count reach their minimums. The window of a kept chain is formed by ``cln_map_pick_window`` in six
+stages, and the chain is then offered with every field held until ``map_pick_chain_ready``. The selection ends
+after R kept chains, after 16 tries, or at the end of the list.
+
+A job of N anchors whose walks visit M anchors in T tries takes about N + 2M + 10T cycles when its chains
+are taken at once, such as 4,425 cycles from the start handshake to ``pick_done_valid`` for 4,096 anchors and
+4 chains, and 12,303 cycles for one chain through 4,096 anchors. A job without anchors offers
+``pick_done_valid`` with no chain in the cycle after the start. The picker has no cancel.
+
+.. list-table:: ``cln_map_pick_window``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``pick_win_start``
+     - in
+     - a kept chain, its fields taken in this cycle
+   * - ``pick_win_r0[31:0]``, ``pick_win_q0[15:0]``, ``pick_win_r1[31:0]``, ``pick_win_q1[15:0]``
+     - in
+     - first and last anchor
+   * - ``pick_win_qlen[15:0]``, ``pick_win_margin[15:0]``, ``pick_win_reflen[31:0]``
+     - in
+     - read length n, margin m and reference length Lr
+   * - ``win_valid_q``
+     - out
+     - the window of the chain, six cycles after the start
+   * - ``win_ws_q[31:0]``, ``win_tlen_q[15:0]``, ``win_qoff_q[15:0]``, ``win_clip_start_q``,
+       ``win_clip_end_q``
+     - out
+     - window start, target length, query offset and clips, held until the next start
 
 Ports of the stage
 ^^^^^^^^^^^^^^^^^^

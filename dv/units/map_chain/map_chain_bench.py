@@ -57,6 +57,7 @@ class Bench:
         random.seed(seed)
         self.cycle = 0
         self.chain_cycles = []
+        self.pick_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -151,6 +152,7 @@ class Bench:
             assert self.cycle < limit, "picker never took its start"
         await self.tick()
         dut.map_pick_start_valid.value = 0
+        start = self.cycle
         chains = []
         while True:
             ready = self.rng.random() >= ready_stall
@@ -160,6 +162,7 @@ class Bench:
                 chains.append(self.sample_chain())
             if ready and int(dut.pick_done_valid.value):
                 kept = int(dut.pick_done_chains.value)
+                self.pick_cycles.append((count, self.cycle - start))
                 await self.tick()
                 dut.map_pick_chain_ready.value = 0
                 dut.map_pick_done_ready.value = 0

@@ -68,7 +68,17 @@ async def test_full_store(dut):
     _, _, chains, _, cycles = await bench.check_both(anchors, params, "4,096 anchors")
     assert len(chains) == 4
     dut._log.info(f"chainer: {cycles} cycles for 4,096 anchors, {cycles / 4096:.3f} cycles per anchor")
+    dut._log.info(f"picker: {bench.pick_cycles[-1][1]} cycles for 4,096 anchors and 4 chains")
     assert cycles <= 4 * 4096 + 40, f"chainer takes {cycles} cycles for 4,096 anchors"
+
+    # one chain through every anchor, the longest walk
+    anchors = [mapping.Anchor(1, 7_000_000 + 16 * i, 5 + 15 * i) for i in range(mapping.ANCHORS_MAX)]
+    params = Params(k=15, max_dist=100, max_gap=10, chains=2, min_score=0, min_anchors=255, margin=0)
+    _, _, chains, windows, cycles = await bench.check_both(anchors, params, "one chain of 4,096 anchors")
+    assert [c.anchors for c in chains] == [4096] and windows[0].clip_end, f"{chains} {windows}"
+    dut._log.info(f"picker: {bench.pick_cycles[-1][1]} cycles for one chain of 4,096 anchors")
+    sizes = sorted(set(bench.chain_cycles))
+    dut._log.info(f"chainer cycles (anchors, cycles) {sizes[:6]}")
 
 
 @cocotb.test()
