@@ -98,7 +98,7 @@ class Bench:
             await self.tick()
         dut.tb_dp_wr_en.value = 0
 
-    async def run_chain(self, count, params, done_stall=0.0):
+    async def run_chain(self, count, params, done_stall=0.3):
         """Starts the chainer and returns its dp words by index and its cycles from start to done."""
         dut = self.dut
         dut.map_chain_count.value = count
@@ -115,6 +115,7 @@ class Bench:
         await self.tick()
         dut.map_chain_start_valid.value = 0
         start = self.cycle
+        done = None
         words = {}
         while True:
             if int(dut.chain_wr_en.value):
@@ -122,10 +123,10 @@ class Bench:
                 assert address not in words, f"dp word {address} written twice"
                 words[address] = int(dut.chain_wr_data.value)
             if int(dut.chain_done_valid.value):
+                done = self.cycle if done is None else done
                 ready = self.rng.random() >= done_stall
                 dut.map_chain_done_ready.value = int(ready)
                 if ready:
-                    done = self.cycle
                     await self.tick()
                     dut.map_chain_done_ready.value = 0
                     break

@@ -15,6 +15,23 @@ def random_set(rng, loci, noise, r_max=2_000_000, q_max=3000, step=(8, 40), inde
     return anchors + noise_anchors(rng, noise, r_max, q_max)
 
 
+def tied_anchors(anchors, f, params):
+    """Anchors whose best candidate score above k is reached by more than one candidate."""
+    tied = 0
+    for i, a in enumerate(anchors):
+        scores = []
+        for j in range(max(0, i - 64), i):
+            b = anchors[j]
+            dr, dq = a.r - b.r, a.q - b.q
+            g = abs(dr - dq)
+            if a.strand == b.strand and 0 < dr <= params.max_dist and 0 < dq <= params.max_dist \
+                    and g <= params.max_gap:
+                scores.append(f[j] + min(dq, dr, params.k) - mapping.gap_cost(g, params.wlin, params.wlog))
+        if scores and max(scores) > params.k and scores.count(max(scores)) > 1:
+            tied += 1
+    return tied
+
+
 def stopped(chains, f, anchors):
     """Chains whose walk stopped before a used anchor, so their score is not f of their end."""
     ends = {(a.strand, a.r, a.q): i for i, a in enumerate(anchors)}
@@ -138,6 +155,7 @@ async def test_ties(dut):
     anchors = [mapping.Anchor(0, 1000 + 20 * x, 100 + 20 * y) for x in range(6) for y in range(6)]
     params = Params(k=12, max_dist=200, max_gap=200, wlin=0, wlog=0, min_anchors=1, min_score=0)
     f, pred, _, _, _ = await bench.check_both(anchors, params, "grid")
+    assert tied_anchors(mapping.sort_anchors(anchors), f, params) >= 10
     # isolated anchors all end a chain with f = k, so the lowest indices are tried first
     anchors = [mapping.Anchor(i % 2, 10_000 * i, 7 * i) for i in range(40)]
     _, _, chains, _, _ = await bench.check_both(anchors, Params(k=14, max_dist=100, min_anchors=1,
@@ -199,13 +217,19 @@ async def test_minimums(dut):
     sorted_anchors = mapping.sort_anchors(anchors)
     f, _ = mapping.chain_dp(sorted_anchors, 15, 5000, 500, 80, 20)
     scores = sorted(set(f))
+    every = len(mapping.pick_chains(sorted_anchors, f, mapping.chain_dp(sorted_anchors, 15, 5000, 500, 80, 20)[1],
+                                    4, -32768, 1))
+    dropped = {"anchors": 0, "score": 0}
     for min_anchors in (1, 4, 5, 16, 17, 31, 255):
         params = Params(k=15, chains=4, min_score=-32768, min_anchors=min_anchors)
         _, _, chains, _, _ = await bench.check_both(anchors, params, f"minimum anchors {min_anchors}")
         assert all(c.anchors >= min_anchors for c in chains)
+        dropped["anchors"] += len(chains) < every
     for min_score in (scores[-1], scores[-1] + 1, scores[len(scores) // 2], 32767, -32768):
         params = Params(k=15, chains=4, min_score=min_score, min_anchors=1)
-        await bench.check_both(anchors, params, f"minimum score {min_score}")
+        _, _, chains, _, _ = await bench.check_both(anchors, params, f"minimum score {min_score}")
+        dropped["score"] += len(chains) < every
+    assert all(dropped.values()), f"no chain dropped by a minimum: {dropped}"
 
 
 @cocotb.test()
