@@ -3492,7 +3492,7 @@ stages, and the chain is then offered with every field held until ``map_pick_cha
 after R kept chains, after 16 tries, or at the end of the list.
 
 A job of N anchors whose walks visit M anchors in T tries takes about N + 2M + 10T cycles when its chains
-are taken at once, such as 4,425 cycles from the start handshake to ``pick_done_valid`` for 4,096 anchors and
+are taken at once, such as 4,422 cycles from the start handshake to ``pick_done_valid`` for 4,096 anchors and
 4 chains, and 12,303 cycles for one chain through 4,096 anchors. A job without anchors offers
 ``pick_done_valid`` with no chain in the cycle after the start. The picker has no cancel.
 

@@ -58,6 +58,7 @@ class Bench:
         self.cycle = 0
         self.chain_cycles = []
         self.pick_cycles = []
+        self.ready_stall = 0.3
 
     async def start(self):
         dut = self.dut
@@ -136,7 +137,7 @@ class Bench:
         self.chain_cycles.append((count, done - start))
         return [mapping.unpack_dp_word(words[index]) for index in range(count)], done - start
 
-    async def run_pick(self, count, params, ready_stall=0.3):
+    async def run_pick(self, count, params):
         """Starts the picker and returns its chains, each a (Chain, Window) pair, and the done count."""
         dut = self.dut
         dut.map_pick_count.value = count
@@ -156,7 +157,7 @@ class Bench:
         start = self.cycle
         chains = []
         while True:
-            ready = self.rng.random() >= ready_stall
+            ready = self.rng.random() >= self.ready_stall
             dut.map_pick_chain_ready.value = int(ready)
             dut.map_pick_done_ready.value = int(ready)
             if ready and int(dut.pick_chain_valid.value):

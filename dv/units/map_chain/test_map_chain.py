@@ -75,6 +75,8 @@ async def test_zero_and_one_anchor(dut):
 @cocotb.test()
 async def test_full_store(dut):
     bench = Bench(dut, 103)
+    # chains taken at once, so the picker's cycles are its own
+    bench.ready_stall = 0.0
     await bench.start()
     rng = bench.rng
     anchors = random_set(rng, 90, 800, r_max=5_000_000, q_max=60000)
