@@ -7,6 +7,7 @@ module cln_map_chain_checker (
     input logic [ 4:0] map_chain_k,
     input logic        chain_rd_en,
     input logic [11:0] chain_rd_addr,
+    input logic [63:0] map_chain_rd_data,
     input logic        chain_wr_en,
     input logic [11:0] chain_wr_addr,
     input logic [63:0] chain_wr_data,
@@ -41,6 +42,31 @@ module cln_map_chain_checker (
       end
     end
   end
+
+  // anchors arrive in index order, so their sort keys never fall within a job
+  logic        read_q;
+  logic        keyed_q;
+  logic [48:0] key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q  <= 1'b0;
+      keyed_q <= 1'b0;
+      key_q   <= '0;
+    end else begin
+      read_q <= chain_rd_en;
+      if (start) begin
+        keyed_q <= 1'b0;
+      end else if (read_q) begin
+        keyed_q <= 1'b1;
+        key_q   <= map_chain_rd_data[48:0];
+      end
+    end
+  end
+
+  anchors_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q && keyed_q |-> map_chain_rd_data[48:0] >= key_q && map_chain_rd_data[63:49] == '0);
 
   wire [19:0] wr_f = chain_wr_data[19:0];
   wire [11:0] wr_pred = chain_wr_data[31:20];
