@@ -43,11 +43,11 @@ module cln_map_chain (
   localparam LANES = 16;
   localparam LANE_W = 4;
   localparam DIST_W = 6;
-  localparam ANC_W = 49;
+  localparam ANC_W = CLN_MAP_SORT_KEY_W;
   localparam NODE_W = 1 + LANE_W + SC_W;
   // f(i - d) sits at hist[d - 2], or at hist[d - 3] while phase 0 is added
   localparam HIST = PREDS - 2;
-  // cycles from the anchor's first phase to its f, set by the stage registers below
+  // lane stages, the add, two tree stages and the running maximum
   localparam STAGES = 10;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -117,6 +117,24 @@ module cln_map_chain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chain_count_q   <= {CNT_W{1'b0}};
+      chain_k_q       <= 5'd0;
+      chain_maxdist_q <= 16'd0;
+      chain_maxgap_q  <= 16'd0;
+      chain_wlin_q    <= 8'd0;
+      chain_wlog_q    <= 8'd0;
+    end else if (chain_start) begin
+      chain_count_q   <= map_chain_count;
+      chain_k_q       <= map_chain_k;
+      chain_maxdist_q <= map_chain_maxdist;
+      chain_maxgap_q  <= map_chain_maxgap;
+      chain_wlin_q    <= map_chain_wlin;
+      chain_wlog_q    <= map_chain_wlog;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       chain_state_q   <= ST_IDLE;
       chain_phase_q   <= 2'd0;
       chain_index_q   <= {IDX_W{1'b0}};
@@ -167,17 +185,6 @@ module cln_map_chain (
           end
         end
       endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (chain_start) begin
-      chain_count_q   <= map_chain_count;
-      chain_k_q       <= map_chain_k;
-      chain_maxdist_q <= map_chain_maxdist;
-      chain_maxgap_q  <= map_chain_maxgap;
-      chain_wlin_q    <= map_chain_wlin;
-      chain_wlog_q    <= map_chain_wlog;
     end
   end
 
@@ -269,7 +276,6 @@ module cln_map_chain (
         endcase
       end
 
-
       cln_map_chain_lane u_lane (
           .clk              (clk),
           .chain_anc_r      (chain_cur_q[CLN_MAP_ANC_R_LSB+:32]),
@@ -312,9 +318,9 @@ module cln_map_chain (
       reg [F_W-1:0] add_f;
       always @(*) begin
         case (add_phase)
-          2'd0: add_f = hist_f_q[F_W*(lane+46)+:F_W];
-          2'd1: add_f = hist_f_q[F_W*(lane+31)+:F_W];
-          2'd2: add_f = hist_f_q[F_W*(lane+15)+:F_W];
+          2'd0: add_f = hist_f_q[F_W*(3*LANES+lane-2)+:F_W];
+          2'd1: add_f = hist_f_q[F_W*(2*LANES+lane-1)+:F_W];
+          2'd2: add_f = hist_f_q[F_W*(LANES+lane-1)+:F_W];
           default: add_f = hist_f_q[F_W*((lane+HIST-1)%HIST)+:F_W];
         endcase
       end
@@ -368,7 +374,7 @@ module cln_map_chain (
     end
   end
 
-  // last stages, with f(i - 1) from the cycle before
+  // last two stages, the loop from f(i - 1) to f(i)
   reg                     fin_valid_q;
   reg                     rest_gt_q;
   reg signed  [ SC_W-1:0] rest_sc_q;

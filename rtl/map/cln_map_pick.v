@@ -88,8 +88,15 @@ module cln_map_pick (
 
   wire               pick_start = map_pick_start_valid && pick_state_q == ST_IDLE;
 
-  always @(posedge clk) begin
-    if (pick_start) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_chains_q      <= {CHAIN_W{1'b0}};
+      pick_min_score_q   <= 16'd0;
+      pick_min_anchors_q <= 8'd0;
+      pick_qlen_q        <= 16'd0;
+      pick_margin_q      <= 16'd0;
+      pick_reflen_q      <= 32'd0;
+    end else if (pick_start) begin
       pick_chains_q      <= map_pick_chains;
       pick_min_score_q   <= map_pick_min_score;
       pick_min_anchors_q <= map_pick_min_anchors;
