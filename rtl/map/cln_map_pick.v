@@ -154,8 +154,10 @@ module cln_map_pick (
     scan_s3_f_q <= scan_s2_f_q;
   end
 
-  always @(posedge clk) begin
-    if (mark_clear) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_mark_q <= {ANCHORS{1'b0}};
+    end else if (mark_clear) begin
       pick_mark_q <= {ANCHORS{1'b0}};
     end else begin
       if (scan_s2_valid_q && scan_s2_pred_valid_q) begin
@@ -322,17 +324,37 @@ module cln_map_pick (
   end
 
   // one step of a walk, the anchor read beside the dp word gives the chain's ends
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_used_q      <= 1'b0;
+      walk_stop_used_q <= 1'b0;
+      walk_count_q     <= {CNT_W{1'b0}};
+      walk_score_q     <= {SC_W{1'b0}};
+    end else begin
+      walk_used_q <= pick_mark_q[pick_addr_q];
+      if (pick_state_q == ST_TRY) begin
+        walk_count_q <= {CNT_W{1'b0}};
+      end
+      if (pick_state_q == ST_DATA) begin
+        walk_stop_used_q <= walk_used_q;
+        if (!walk_used_q) begin
+          walk_count_q <= walk_count_q + 1'b1;
+        end
+      end
+      if (pick_state_q == ST_SCORE) begin
+        walk_score_q <= walk_stop_used_q ? $signed({1'b0, walk_end_f_q}) -
+            $signed({1'b0, walk_stop_f_q}) : $signed({1'b0, walk_end_f_q});
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    walk_used_q <= pick_mark_q[pick_addr_q];
     if (pick_state_q == ST_TRY) begin
       walk_end_f_q <= top_f_q[F_W*try_slot+:F_W];
-      walk_count_q <= {CNT_W{1'b0}};
     end
     if (pick_state_q == ST_DATA) begin
-      walk_stop_used_q <= walk_used_q;
       walk_stop_f_q <= dp_f;
       if (!walk_used_q) begin
-        walk_count_q <= walk_count_q + 1'b1;
         walk_r0_q <= anc_r;
         walk_q0_q <= anc_q;
         if (walk_first_q) begin
@@ -341,10 +363,6 @@ module cln_map_pick (
           walk_q1_q <= anc_q;
         end
       end
-    end
-    if (pick_state_q == ST_SCORE) begin
-      walk_score_q <= walk_stop_used_q ? $signed({1'b0, walk_end_f_q}) -
-          $signed({1'b0, walk_stop_f_q}) : $signed({1'b0, walk_end_f_q});
     end
   end
 
