@@ -3,8 +3,6 @@ import cocotb
 from cln_model import mapping
 from map_chain_bench import Bench, Params, locus_anchors, noise_anchors
 
-MINUS_LIMIT = 1 << 32
-
 
 def random_set(rng, loci, noise, r_max=2_000_000, q_max=3000, step=(8, 40), indel=3):
     anchors = []
@@ -50,7 +48,7 @@ async def test_random_sets(dut):
                         max_gap=rng.choice((5, 50, 500)), wlin=rng.randint(0, 255), wlog=rng.randint(0, 255),
                         chains=rng.randint(1, 4), min_score=rng.randint(-50, 200), min_anchors=rng.randint(1, 6),
                         margin=rng.randint(0, 300))
-        f, pred, chains, _, cycles = await bench.check_both(anchors, params, f"case {case}")
+        f, _, chains, _, _ = await bench.check_both(anchors, params, f"case {case}")
         stops += len(stopped(chains, f, mapping.sort_anchors(anchors)))
     dut._log.info(f"{stops} kept chains stopped before a used anchor")
 
@@ -62,13 +60,13 @@ async def test_zero_and_one_anchor(dut):
     await bench.check_both([], Params(qlen=100, ref_len=1000), "no anchor")
     for strand in (0, 1):
         anchor = mapping.Anchor(strand, 500, 40)
-        _, _, chains, windows, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=15, k=15),
-                                                          f"one anchor, strand {strand}")
+        _, _, chains, _, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=15, k=15),
+                                                    f"one anchor, strand {strand}")
         assert len(chains) == 1 and chains[0].score == 15, f"{chains}"
         _, _, chains, _, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=16, k=15),
                                                     f"one anchor below the minimum, strand {strand}")
         assert not chains
-    # the start ahead of the done of the previous job
+    # a second job without anchors, after jobs with one
     await bench.check_both([], Params(qlen=1, ref_len=1), "no anchor again")
 
 
@@ -93,11 +91,9 @@ async def test_full_store(dut):
     # one chain through every anchor, the longest walk
     anchors = [mapping.Anchor(1, 7_000_000 + 16 * i, 5 + 15 * i) for i in range(mapping.ANCHORS_MAX)]
     params = Params(k=15, max_dist=100, max_gap=10, chains=2, min_score=0, min_anchors=255, margin=0)
-    _, _, chains, windows, cycles = await bench.check_both(anchors, params, "one chain of 4,096 anchors")
+    _, _, chains, windows, _ = await bench.check_both(anchors, params, "one chain of 4,096 anchors")
     assert [c.anchors for c in chains] == [4096] and windows[0].clip_end, f"{chains} {windows}"
     dut._log.info(f"picker: {bench.pick_cycles[-1][1]} cycles for one chain of 4,096 anchors")
-    sizes = sorted(set(bench.chain_cycles))
-    dut._log.info(f"chainer cycles (anchors, cycles) {sizes[:6]}")
 
 
 @cocotb.test()
