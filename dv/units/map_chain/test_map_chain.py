@@ -111,7 +111,7 @@ async def test_distance_and_gap_limits(dut):
     for max_dist in (1, 17, 1000, 65535):
         anchors = []
         for strand in (0, 1):
-            base_r, base_q = 100_000 * (strand + 1), 100
+            base_r, base_q = 100_000 * (strand + 1), 0
             for dr, dq in ((max_dist, max_dist), (max_dist + 1, max_dist), (max_dist, max_dist + 1),
                            (max_dist - 1, max_dist - 1)):
                 if dr < 1 or dq < 1 or base_q + dq > 65535:
@@ -127,6 +127,12 @@ async def test_distance_and_gap_limits(dut):
                mapping.Anchor(1, 0, 30), mapping.Anchor(1, 40, 70), mapping.Anchor(1, (1 << 32) - 2, 90)]
     await bench.check_both(anchors, Params(max_dist=65535, max_gap=65535, wlin=0, wlog=0, min_anchors=1,
                                            ref_len=(1 << 32) - 1), "wide distances")
+    # a score equal to k leaves an anchor without a predecessor, one above k links it
+    anchors = [mapping.Anchor(0, 1000, 100), mapping.Anchor(0, 1010, 105), mapping.Anchor(0, 2000, 300),
+               mapping.Anchor(0, 2009, 305)]
+    f, pred, _, _, _ = await bench.check_both(anchors, Params(k=12, max_dist=100, max_gap=100, wlin=64, wlog=0,
+                                                              min_anchors=1), "scores at k")
+    assert pred == [-1, -1, -1, 2] and f[1] == 12, f"{f} {pred}"
     # equal r or equal q is never a candidate
     anchors = [mapping.Anchor(0, 100, 10), mapping.Anchor(0, 100, 30), mapping.Anchor(0, 120, 30),
                mapping.Anchor(0, 140, 50)]
