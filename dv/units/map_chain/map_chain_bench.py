@@ -37,7 +37,7 @@ def locus_anchors(rng, strand, r, q, count, step=(8, 40), indel=3, qlen=65535):
     """Anchors along one diagonal with small indels, as a mapped read gives."""
     anchors = []
     for _ in range(count):
-        if q >= qlen or r >= (1 << 32):
+        if q >= qlen or not 0 <= r < (1 << 32):
             break
         anchors.append(mapping.Anchor(strand, r, q))
         move = rng.randint(*step)
