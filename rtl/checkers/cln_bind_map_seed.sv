@@ -1,0 +1,1 @@
+bind cln_map_seed cln_map_seed_checker u_checker (.*);

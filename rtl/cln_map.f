@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/map/cln_map_seed.v
