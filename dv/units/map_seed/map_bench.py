@@ -2,6 +2,7 @@ import os
 import random
 from collections import deque
 
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -22,11 +23,19 @@ class Memory:
     def __init__(self, seed):
         self.rng = random.Random(seed ^ 0x5EED)
         self.pages = {}
+        self.zeroed = []
 
     def page(self, number):
         if number not in self.pages:
-            self.pages[number] = bytearray(self.rng.randbytes(PAGE))
+            zero = any(low <= number * PAGE < high for low, high in self.zeroed)
+            self.pages[number] = bytearray(PAGE) if zero else bytearray(self.rng.randbytes(PAGE))
         return self.pages[number]
+
+    def write_words(self, addr, words):
+        """Nonzero 64-bit words of a table into a region that reads as zero elsewhere."""
+        self.zeroed.append((addr // PAGE * PAGE, addr + 8 * len(words)))
+        for index in np.flatnonzero(words):
+            self.write(addr + 8 * int(index), int(words[index]).to_bytes(8, "little"))
 
     def read(self, addr, length):
         out = bytearray()
@@ -77,6 +86,7 @@ class ReadPort:
         self.requests = []
         self.beats = deque()
         self.open = 0
+        self.errors_taken = 0
         self.req_ready = 0
         self.offer = None
         self.free_at = 0
@@ -110,6 +120,7 @@ class ReadPort:
             self.free_at = start + (length + BEAT - 1) // BEAT
         if self.offer is not None and int(self.signal("rsp_ready").value):
             self.beats.popleft()
+            self.errors_taken += int(self.offer[4])
             if self.offer[3]:
                 self.open -= 1
         elif self.offer is not None:
@@ -139,8 +150,36 @@ class ReadPort:
         return not self.beats and self.open == 0
 
 
-class SeedJob:
-    def __init__(self, bench, symbols, enc, off, k, w, addr, cancel_after=None, error_at=None):
+class Index:
+    """A reference's index placed in memory: header fields, bucket table and position table."""
+
+    def __init__(self, bench, model, reference, k, w, bits, repeat_limit, ref_len=None, order=None, tables=None):
+        self.reference = np.asarray(reference, dtype=np.uint8)
+        self.k = k
+        self.w = w
+        self.bits = bits
+        self.repeat_limit = repeat_limit
+        self.ref_len = len(reference) if ref_len is None else ref_len
+        buckets, positions = tables if tables else model.build_index(self.reference, k, w, bits, order)
+        self.bucket_table = np.frombuffer(bytes(buckets), dtype="<u8")
+        self.position_table = np.frombuffer(bytes(positions), dtype="<u8")
+        self.bucket_addr = bench.place(8 << bits, align=8)
+        self.pos_addr = bench.place(max(8, 8 * len(self.position_table)), align=bench.rng.choice((1, 8)))
+        bench.memory.write_words(self.bucket_addr, self.bucket_table)
+        bench.memory.write(self.pos_addr, self.position_table.astype("<u8").tobytes())
+        self.header = model.IndexHeader(ref_len=self.ref_len, k=k, w=w, bits=bits, bucket_addr=self.bucket_addr,
+                                        pos_addr=self.pos_addr, repeat_limit=repeat_limit)
+
+    def fields(self, n):
+        return {"map_look_bucket_addr": self.bucket_addr, "map_look_pos_addr": self.pos_addr,
+                "map_look_bits": self.bits, "map_look_repeat": self.repeat_limit, "map_look_reflen": self.ref_len,
+                "map_look_qlen": n, "map_look_k": self.k}
+
+
+class MapJob:
+    """One read through the seeder, and through the lookup when it has an index."""
+
+    def __init__(self, bench, symbols, enc, off, k, w, addr, index=None, seed_cancel=None, look_cancel=None):
         self.bench = bench
         self.number = len(bench.jobs)
         self.symbols = list(symbols)
@@ -149,56 +188,94 @@ class SeedJob:
         self.k = k
         self.w = w
         self.addr = addr
+        self.index = index
         self.data = pack_read(bench.rng, self.symbols, enc, off)
-        self.cancel_after = cancel_after
-        self.error_at = error_at
-        self.start_cycle = None
-        self.cancel_cycle = None
+        self.seed_cancel = seed_cancel
+        self.look_cancel = look_cancel
+        self.seed_start = None
+        self.look_start = None
+        self.seed_cancel_cycle = None
+        self.look_cancel_cycle = None
         self.minimizers = []
         self.end = None
-        self.requests_before = 0
+        self.done = None
+        self.anchors = {}
+        self.seed_marks = None
+        self.look_marks = None
         bench.memory.write(addr, self.data)
-        if error_at is not None:
-            bench.seed_port.error_beats.add((addr + error_at) // BEAT)
 
-    def fields(self):
+    def tag(self):
+        return f"read {self.number} (n {len(self.symbols)}, enc {self.enc}, off {self.off}, k {self.k}, w {self.w})"
+
+    def seed_fields(self):
         return {"map_seed_addr": self.addr, "map_seed_len": len(self.symbols), "map_seed_enc": self.enc,
                 "map_seed_off": self.off, "map_seed_k": self.k, "map_seed_w": self.w}
 
-    def check(self):
+    def expected_minimizers(self):
+        return [(m.hash, m.pos, m.strand) for m in self.bench.model.minimizers(self.symbols, self.k, self.w)]
+
+    def seed_cut(self):
+        return self.seed_cancel_cycle is not None or self.seed_errors() > 0
+
+    def seed_errors(self):
+        return self.bench.seed_port.errors_taken - self.seed_marks[1]
+
+    def check_seed(self):
         bench = self.bench
-        tag = f"read {self.number} (n {len(self.symbols)}, enc {self.enc}, off {self.off}, k {self.k}, w {self.w})"
-        expected = [(m.hash, m.pos, m.strand) for m in bench.model.minimizers(self.symbols, self.k, self.w)]
+        tag = self.tag()
+        expected = self.expected_minimizers()
         seen = self.minimizers
         count, error = self.end
-        cut = self.cancel_cycle is not None or self.error_at is not None
-        if cut:
+        if self.seed_cut():
             bench.expect(seen == expected[:len(seen)], f"{tag}: minimizers before the stop are not a prefix")
         else:
             first = next((i for i, (a, b) in enumerate(zip(seen, expected)) if a != b), min(len(seen), len(expected)))
             bench.expect(seen == expected, f"{tag}: {len(seen)} minimizers, expected {len(expected)}, first "
                          f"difference at {first}: seen {seen[first:first + 2]}, expected {expected[first:first + 2]}")
         bench.expect(count == len(seen), f"{tag}: end count {count}, {len(seen)} minimizers")
-        bench.expect(error == int(self.error_at is not None and self.error_seen()), f"{tag}: end error {error}")
-        requests = bench.seed_port.requests[self.requests_before:]
-        if not cut:
+        bench.expect(error == int(self.seed_errors() > 0), f"{tag}: end error {error}, "
+                     f"{self.seed_errors()} failed beats taken")
+        if not self.seed_cut():
             covered = self.addr
-            for addr, length, _ in requests:
+            for addr, length, _ in bench.seed_port.requests[self.seed_marks[0]:]:
                 bench.expect(addr == covered and length <= CHUNK, f"{tag}: request {addr:#x}+{length} out of order")
                 covered = addr + length
             bench.expect(covered == self.addr + len(self.data), f"{tag}: requests end at {covered:#x}")
 
-    def error_seen(self):
-        """A failed beat reached the seeder, unless a cancel came before its request."""
-        if self.cancel_cycle is None:
-            return True
-        beat = (self.addr + self.error_at) // BEAT
-        requests = self.bench.seed_port.requests[self.requests_before:]
-        return any(addr // BEAT <= beat <= (addr + length - 1) // BEAT for addr, length, _ in requests)
+    def look_errors(self):
+        return (self.bench.bkt_port.errors_taken - self.look_marks[0] +
+                self.bench.pos_port.errors_taken - self.look_marks[1])
+
+    def check_look(self):
+        bench = self.bench
+        model = bench.model
+        tag = self.tag()
+        anchors, truncated, minimizers, index_error, seq_error = self.done
+        mins = [model.Minimizer(*m) for m in self.expected_minimizers()]
+        expected, expected_truncated = model.lookup(mins, len(self.symbols), self.k, self.index.header,
+                                                    self.index.bucket_table, self.index.position_table)
+        words = [model.anchor_word(a) for a in expected]
+        seen = [self.anchors.get(number) for number in range(anchors)]
+        bench.expect(sorted(self.anchors) == list(range(anchors)), f"{tag}: {anchors} anchors reported, words "
+                     f"written at {sorted(self.anchors)[:4]}..{sorted(self.anchors)[-4:]}")
+        cut = self.look_cancel_cycle is not None or self.look_errors() > 0 or self.seed_cut()
+        if cut:
+            bench.expect(seen == words[:len(seen)], f"{tag}: anchors before the stop are not a prefix")
+        else:
+            first = next((i for i, (a, b) in enumerate(zip(seen, words)) if a != b), min(len(seen), len(words)))
+            bench.expect(seen == words, f"{tag}: {len(seen)} anchors, expected {len(words)}, first difference at "
+                         f"{first}: seen {[hex(x) for x in seen[first:first + 2]]}, expected "
+                         f"{[hex(x) for x in words[first:first + 2]]}")
+            bench.expect(truncated == int(expected_truncated), f"{tag}: truncated {truncated}")
+        bench.expect((minimizers, seq_error) == self.end, f"{tag}: done passes {minimizers}, {seq_error} for the "
+                     f"seeder's end {self.end}")
+        bench.expect(index_error == int(self.look_errors() > 0), f"{tag}: index error {index_error}, "
+                     f"{self.look_errors()} failed beats taken")
+        self.expected_anchors = len(words)
 
 
 class Bench:
-    def __init__(self, dut, seed, model):
+    def __init__(self, dut, seed, model, sink=False):
         self.dut = dut
         self.seed = seed + SEED_OFFSET
         self.rng = random.Random(self.seed)
@@ -208,17 +285,32 @@ class Bench:
         self.written = {}
         self.errors = []
         self.stalled_offers = 0
+        self.sink = int(sink)
         self.seed_port = ReadPort(self, "seed", (
             "seed_rdma_req_valid", "rdma_req_ready", "seed_rdma_req_addr", "seed_rdma_req_len", "rdma_rsp_valid",
             "seed_rdma_rsp_ready", "rdma_rsp_data", "rdma_rsp_bytes", "rdma_rsp_last", "rdma_rsp_error"))
-        self.ports = [self.seed_port]
+        self.bkt_port = ReadPort(self, "bucket", (
+            "look_bkt_rdma_req_valid", "rdma_bkt_req_ready", "look_bkt_rdma_req_addr", "look_bkt_rdma_req_len",
+            "rdma_bkt_rsp_valid", "look_bkt_rdma_rsp_ready", "rdma_bkt_rsp_data", "rdma_bkt_rsp_bytes",
+            "rdma_bkt_rsp_last", "rdma_bkt_rsp_error"))
+        self.pos_port = ReadPort(self, "position", (
+            "look_pos_rdma_req_valid", "rdma_pos_req_ready", "look_pos_rdma_req_addr", "look_pos_rdma_req_len",
+            "rdma_pos_rsp_valid", "look_pos_rdma_rsp_ready", "rdma_pos_rsp_data", "rdma_pos_rsp_bytes",
+            "rdma_pos_rsp_last", "rdma_pos_rsp_error"))
+        self.ports = [self.seed_port, self.bkt_port, self.pos_port]
         self.jobs = []
-        self.waiting = deque()
-        self.job = None
+        self.seed_waiting = deque()
+        self.look_waiting = deque()
+        self.seed_job = None
+        self.look_job = None
         self.min_stall = 0.2
         self.min_ready = 0
-        self.cancel = 0
+        self.done_stall = 0.3
+        self.done_ready = 0
+        self.seed_cancel = 0
+        self.look_cancel = 0
         self.next_addr = 0x1_0000_0000 + self.rng.randrange(0, 1 << 20) * 64
+        self.max_open = {port.name: 0 for port in self.ports}
 
     def expect(self, condition, message):
         if not condition:
@@ -233,27 +325,37 @@ class Bench:
             getattr(self.dut, name).value = value
             self.written[name] = value
 
-    def place(self, size):
-        """A fresh address for size bytes, at a random byte offset."""
-        addr = self.next_addr + self.rng.randrange(0, 64)
+    def place(self, size, align=1):
+        """A fresh address for size bytes, at a random offset of the given alignment."""
+        addr = self.next_addr + self.rng.randrange(0, 64) // align * align
         self.next_addr = (addr + size + 4095) // 64 * 64 + self.rng.choice((0, 64, 4032))
         return addr
 
-    def seed_job(self, symbols, enc, off, k, w, **options):
+    def job(self, symbols, enc, off, k, w, index=None, **options):
         size = (len(symbols) + off + (1 if enc else 3)) // (2 if enc else 4)
-        job = SeedJob(self, symbols, enc, off, k, w, self.place(size), **options)
+        job = MapJob(self, symbols, enc, off, k, w, self.place(size), index, **options)
         self.jobs.append(job)
-        self.waiting.append(job)
+        self.seed_waiting.append(job)
+        if index is not None:
+            self.look_waiting.append(job)
         return job
 
     def apply(self):
-        job = self.waiting[0] if self.waiting and self.job is None else None
-        self.write("map_seed_start_valid", int(job is not None))
-        if job is not None:
-            for name, value in job.fields().items():
+        seed = self.seed_waiting[0] if self.seed_waiting and self.seed_job is None else None
+        self.write("map_seed_start_valid", int(seed is not None))
+        if seed is not None:
+            for name, value in seed.seed_fields().items():
                 self.write(name, value)
-        self.write("map_seed_cancel", self.cancel)
-        self.write("look_min_ready", self.min_ready)
+        look = self.look_waiting[0] if self.look_waiting and self.look_job is None else None
+        self.write("map_look_start_valid", int(look is not None))
+        if look is not None:
+            for name, value in look.index.fields(len(look.symbols)).items():
+                self.write(name, value)
+        self.write("tb_sink", self.sink)
+        self.write("tb_min_ready", self.min_ready)
+        self.write("map_seed_cancel", self.seed_cancel)
+        self.write("map_look_cancel", self.look_cancel)
+        self.write("map_look_done_ready", self.done_ready)
         for port in self.ports:
             port.apply()
 
@@ -261,42 +363,85 @@ class Bench:
         dut = self.dut
         for port in self.ports:
             port.sample()
+            self.max_open[port.name] = max(self.max_open[port.name], port.open)
         if self.written.get("map_seed_start_valid") and int(dut.seed_start_ready.value):
-            self.job = self.waiting.popleft()
-            self.job.start_cycle = self.cycle
-            self.job.requests_before = len(self.seed_port.requests)
-        if self.cancel and self.job is not None and self.job.cancel_cycle is None:
-            self.job.cancel_cycle = self.cycle
+            self.seed_job = self.seed_waiting.popleft()
+            self.seed_job.seed_start = self.cycle
+            self.seed_job.seed_marks = (len(self.seed_port.requests), self.seed_port.errors_taken)
+        if self.written.get("map_look_start_valid") and int(dut.look_start_ready.value):
+            self.look_job = self.look_waiting.popleft()
+            self.look_job.look_start = self.cycle
+            self.look_job.look_marks = (self.bkt_port.errors_taken, self.pos_port.errors_taken)
+        if self.seed_cancel and self.seed_job is not None and self.seed_job.seed_cancel_cycle is None:
+            self.seed_job.seed_cancel_cycle = self.cycle
+        if self.look_cancel and self.look_job is not None and self.look_job.look_cancel_cycle is None:
+            self.look_job.look_cancel_cycle = self.cycle
+        if int(dut.look_anc_wr_en.value):
+            self.take_anchor()
         if int(dut.seed_min_valid.value):
             self.take_minimizer()
+        if int(dut.look_done_valid.value):
+            self.take_done()
         self.decide()
 
     def take_minimizer(self):
         dut = self.dut
-        job = self.job
+        job = self.seed_job
         end = int(dut.seed_min_end.value)
         if end and job is not None and job.end is None:
-            self.expect(self.seed_port.idle(), f"read {job.number}: end beat with reads still open")
-        if not self.min_ready:
+            self.expect(self.seed_port.idle(), f"{job.tag()}: end beat with reads still open")
+        if not int(dut.seed_min_ready.value):
             return
         self.expect(job is not None, "minimizer beat without a read")
         if job is None:
             return
         if end:
             job.end = (int(dut.seed_min_count.value), int(dut.seed_min_error.value))
-            job.check()
-            self.job = None
+            job.check_seed()
+            self.seed_job = None
         else:
             job.minimizers.append((int(dut.seed_min_hash.value), int(dut.seed_min_pos.value),
                                    int(dut.seed_min_strand.value)))
+
+    def take_anchor(self):
+        dut = self.dut
+        job = self.look_job
+        self.expect(job is not None and job.done is None, "anchor write outside a lookup")
+        if job is None:
+            return
+        if job.look_cancel_cycle is not None:
+            self.expect(self.cycle <= job.look_cancel_cycle, f"{job.tag()}: anchor write after the cancel")
+        addr = int(dut.look_anc_wr_addr.value)
+        self.expect(addr not in job.anchors, f"{job.tag()}: anchor {addr} written twice")
+        job.anchors[addr] = int(dut.look_anc_wr_data.value)
+
+    def take_done(self):
+        dut = self.dut
+        job = self.look_job
+        self.expect(job is not None, "lookup done without a lookup")
+        if job is None:
+            return
+        if job.done is None:
+            self.expect(self.bkt_port.idle() and self.pos_port.idle(), f"{job.tag()}: done with reads still open")
+            job.done = (int(dut.look_done_anchors.value), int(dut.look_done_truncated.value),
+                        int(dut.look_done_minimizers.value), int(dut.look_done_index_error.value),
+                        int(dut.look_done_seq_error.value))
+            self.expect(job.end is not None, f"{job.tag()}: lookup done before the seeder's end beat")
+            if job.end is not None:
+                job.check_look()
+        if self.done_ready:
+            self.look_job = None
 
     def decide(self):
         for port in self.ports:
             port.decide()
         self.min_ready = int(self.rng.random() >= self.min_stall)
-        job = self.job
-        self.cancel = int(job is not None and job.cancel_after is not None and job.cancel_cycle is None and
-                          self.cycle - job.start_cycle >= job.cancel_after)
+        self.done_ready = int(self.rng.random() >= self.done_stall)
+        seed, look = self.seed_job, self.look_job
+        self.seed_cancel = int(seed is not None and seed.seed_cancel is not None and seed.seed_cancel_cycle is None
+                               and self.cycle - seed.seed_start >= seed.seed_cancel)
+        self.look_cancel = int(look is not None and look.look_cancel is not None and look.look_cancel_cycle is None
+                               and self.cycle - look.look_start >= look.look_cancel)
 
     async def start(self):
         Clock(self.dut.clk, 2, unit="ns").start()
@@ -319,13 +464,24 @@ class Bench:
             self.sample()
             if until():
                 return
-            assert self.cycle - start < limit, f"watchdog: no finish after {limit} cycles (seed {self.seed})"
+            assert self.cycle - start < limit, (f"watchdog: no finish after {limit} cycles (seed {self.seed}), "
+                                                f"{self.status()}")
+
+    def status(self):
+        seed, look = self.seed_job, self.look_job
+        ports = ", ".join(f"{port.name} {port.open} open {len(port.beats)} beats" for port in self.ports)
+        return (f"seeding {seed.tag() if seed else None} ({len(seed.minimizers) if seed else 0} minimizers), "
+                f"lookup {look.tag() if look else None} (end {look.end if look else None}, "
+                f"{len(look.anchors) if look else 0} anchors), {len(self.seed_waiting)} and {len(self.look_waiting)} "
+                f"waiting, {ports}")
 
     def idle(self):
-        return self.job is None and not self.waiting and all(port.idle() for port in self.ports)
+        return (self.seed_job is None and self.look_job is None and not self.seed_waiting and
+                not self.look_waiting and all(port.idle() for port in self.ports))
 
     async def drain(self, limit):
         await self.run(self.idle, limit)
         for job in self.jobs:
-            self.expect(job.end is not None, f"read {job.number} never ended")
+            self.expect(job.end is not None, f"{job.tag()} never ended")
+            self.expect(job.index is None or job.done is not None, f"{job.tag()} lookup never done")
         self.finish()

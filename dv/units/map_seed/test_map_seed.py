@@ -18,19 +18,22 @@ def random_read(rng, n, n_rate=0.0, n_run=1):
     return symbols
 
 
-def random_job(bench, n, enc=None, n_rate=0.0, n_run=1, k=None, w=None, **options):
+def random_job(bench, n, enc=None, n_rate=0.0, n_run=1, k=None, w=None, error_at=None, **options):
     rng = bench.rng
     enc = rng.randrange(2) if enc is None else enc
     off = rng.randrange(2 if enc else 4)
     k = rng.randint(10, 28) if k is None else k
     w = rng.randint(1, 32) if w is None else w
     symbols = random_read(rng, n, n_rate if enc else 0.0, n_run)
-    return bench.seed_job(symbols, enc, off, k, w, **options)
+    job = bench.job(symbols, enc, off, k, w, **options)
+    if error_at is not None:
+        bench.seed_port.error_beats.add((job.addr + error_at) // 32)
+    return job
 
 
 @cocotb.test()
 async def test_random_reads(dut):
-    bench = Bench(dut, 101, mapping)
+    bench = Bench(dut, 101, mapping, sink=True)
     await bench.start()
     for _ in range(30):
         random_job(bench, bench.rng.randint(1, 500), n_rate=0.01, n_run=bench.rng.choice((1, 3, 40)))
@@ -39,7 +42,7 @@ async def test_random_reads(dut):
 
 @cocotb.test()
 async def test_limits(dut):
-    bench = Bench(dut, 202, mapping)
+    bench = Bench(dut, 202, mapping, sink=True)
     await bench.start()
     rng = bench.rng
     for k, w in ((10, 1), (10, 32), (28, 1), (28, 32)):
@@ -51,17 +54,17 @@ async def test_limits(dut):
         symbols = []
         for length in range(1, w + 3):
             symbols += [rng.randrange(4) for _ in range(length + 9)] + [4] * rng.randint(1, 3)
-        bench.seed_job(symbols, 1, rng.randrange(2), 10, w)
-    bench.seed_job([4] * 100, 1, 0, 12, 8)
+        bench.job(symbols, 1, rng.randrange(2), 10, w)
+    bench.job([4] * 100, 1, 0, 12, 8)
     # a read of one repeated base has equal hashes in every window, so ties decide every minimizer
-    bench.seed_job([2] * 200, 0, 3, 15, 10)
-    bench.seed_job([0, 1] * 120, 1, 1, 14, 32)
+    bench.job([2] * 200, 0, 3, 15, 10)
+    bench.job([0, 1] * 120, 1, 1, 14, 32)
     await bench.drain(60000)
 
 
 @cocotb.test()
 async def test_read_errors(dut):
-    bench = Bench(dut, 303, mapping)
+    bench = Bench(dut, 303, mapping, sink=True)
     await bench.start()
     rng = bench.rng
     for number in range(24):
@@ -77,22 +80,22 @@ async def test_read_errors(dut):
 
 @cocotb.test()
 async def test_cancel(dut):
-    bench = Bench(dut, 404, mapping)
+    bench = Bench(dut, 404, mapping, sink=True)
     await bench.start()
     rng = bench.rng
     for _ in range(30):
-        random_job(bench, rng.randint(50, 1500), cancel_after=rng.choice((0, 1, 2, 5, rng.randint(0, 400))))
+        random_job(bench, rng.randint(50, 1500), seed_cancel=rng.choice((0, 1, 2, 5, rng.randint(0, 400))))
         if rng.random() < 0.5:
             random_job(bench, rng.randint(20, 300))
     bench.seed_port.latency = lambda: rng.choice((1, 30, 90))
     await bench.drain(120000)
-    cut = [job for job in bench.jobs if job.cancel_cycle is not None]
+    cut = [job for job in bench.jobs if job.seed_cancel_cycle is not None]
     assert len(cut) >= 25, f"only {len(cut)} reads were cancelled before their end"
 
 
 @cocotb.test()
 async def test_rate(dut):
-    bench = Bench(dut, 505, mapping)
+    bench = Bench(dut, 505, mapping, sink=True)
     await bench.start()
     bench.min_stall = 0.0
     bench.seed_port.req_stall = 0.0
@@ -102,7 +105,7 @@ async def test_rate(dut):
     for enc in (0, 1):
         job = random_job(bench, 4000, enc=enc, k=15, w=1)
         await bench.drain(20000)
-        cycles = bench.cycle - job.start_cycle
+        cycles = bench.cycle - job.seed_start
         rates.append(len(job.symbols) / cycles)
         dut._log.info(f"encoding {enc}: {len(job.symbols)} symbols in {cycles} cycles, "
                       f"{len(job.minimizers)} minimizers")
