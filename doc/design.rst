@@ -3310,11 +3310,11 @@ its done handshake with the error flags it has seen.
    * - ``seed_min_*``, ``look_min_ready``
      - in, out
      - the seeder's minimizer stream, taken up to and including its end beat
-   * - ``look_bkt_rdma_req_*``, ``look_bkt_rdma_rsp_ready``, ``rdma_bkt_rsp_*``
-     - out, out, in
+   * - ``look_bkt_rdma_req_*``, ``rdma_bkt_req_ready``, ``look_bkt_rdma_rsp_ready``, ``rdma_bkt_rsp_*``
+     - out, in, out, in
      - bucket reads of its own read client, 8 bytes each, up to 16 in flight
-   * - ``look_pos_rdma_req_*``, ``look_pos_rdma_rsp_ready``, ``rdma_pos_rsp_*``
-     - out, out, in
+   * - ``look_pos_rdma_req_*``, ``rdma_pos_req_ready``, ``look_pos_rdma_rsp_ready``, ``rdma_pos_rsp_*``
+     - out, in, out, in
      - position reads of its own read client, 8c bytes per bucket, in minimizer order
    * - ``look_anc_wr_en``, ``look_anc_wr_addr[11:0]``, ``look_anc_wr_data[63:0]``
      - out
@@ -3421,6 +3421,56 @@ its done handshake with the error flags it has seen.
    * - ``pick_done_valid``, ``map_pick_done_ready``, ``pick_done_chains[2:0]``
      - out, in, out
      - end of selection, after the last chain, with the number kept
+
+Seeder
+^^^^^^
+
+The seeder reads the read in requests of 128 bytes from its address, the last one shorter. A request is
+issued only when the beat buffer of 8 beats has room for all of its beats, counting those of the requests
+in flight, so the response ready stays high and the seeder never holds beats in the read DMA. The decoder
+takes one symbol per cycle from the head beat, whose fields are reordered so that the next symbol is always
+in the low bits, and skips the symbol offset in the first beat.
+
+Each symbol enters a pipeline without stalls: the rolling forward and reverse-complement values, a compare
+and a select stage for the canonical value, one stage per hash step, a window of the last 32 hashes and a
+minimum tree of five stages. The tree picks the smallest hash among the live entries of the window, the older
+entry on equal hashes. An entry is live when it lies within w − 1 positions of the newest and within its
+segment. The last stage sends the minimizer of a full window when its position differs from the one sent
+before, and keeps the minimizer of a window that is still shorter than w until the segment ends or reaches w
+k-mers. The read ends with an N, which closes the last segment, and the end beat.
+
+Minimizers leave through a queue of 32 entries. The decoder issues a symbol only while the pipeline and the
+queue together hold fewer than 32 items, so the queue never overflows. With the minimizer stream ready, a
+read of n symbols ends about n + 64 cycles after its start at a read latency of 40 cycles.
+
+A cancel, or a response beat with the error bit, stops the seeder. It issues no further request, drops the
+beats still to come and the symbols in the pipeline, and sends the end beat with the error flag and the
+count of the minimizers it sent. Minimizers already in the queue go out before the end beat. A cancel in
+the cycle of the start handshake stops the read being started. The seeder takes its next start once the
+end beat has been taken.
+
+Lookup
+^^^^^^
+
+The lookup forms the bucket, the key and the query position of a minus-strand hit of each minimizer in the
+cycle it is taken, and loads the bucket request in the next stage. It takes a minimizer only while fewer
+than 16 minimizers are in those stages or have a bucket read in flight. Each bucket read keeps its
+minimizer in a queue of 16 entries until its response. The repeat filter and the low half of the position
+address are computed in the stage after the response, and an entry that passes goes into a queue of 4
+position requests. The bucket response ready is high only while that queue and that stage have room for
+one more entry. Position requests leave in queue order while fewer than 16 are in flight, each with its
+minimizer in a second queue of 16.
+
+A position beat holds four entries. The stage after the beat compares their keys and reference positions,
+and a beat with at least one hit enters a queue of 4 hit groups, from which one anchor per cycle is written
+at the next hit number. The position response ready is high only while fewer than 4 beats are held in these
+stages and the queue. A beat without a hit therefore takes one cycle and a beat with h hits takes h cycles.
+
+The first hit beyond 4,096 sets the truncated flag and stops the lookup, because no later hit can be kept. A
+cancel or a response beat with the error bit stops it too. A stopped lookup issues no further read and no
+further anchor write, drops responses as they arrive and takes the seeder's minimizers up to the end beat.
+The done handshake is offered once the end beat and the last beat of every read have been taken, one cycle
+after the last anchor write. A cancel in the cycle of the start handshake stops the lookup being started.
 
 Ports of the stage
 ^^^^^^^^^^^^^^^^^^

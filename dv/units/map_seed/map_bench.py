@@ -31,11 +31,6 @@ class Memory:
             self.pages[number] = bytearray(PAGE) if zero else bytearray(self.rng.randbytes(PAGE))
         return self.pages[number]
 
-    def write_words(self, addr, words):
-        """Nonzero 64-bit words of a table into a region that reads as zero elsewhere."""
-        self.zeroed.append((addr // PAGE * PAGE, addr + 8 * len(words)))
-        for index in np.flatnonzero(words):
-            self.write(addr + 8 * int(index), int(words[index]).to_bytes(8, "little"))
 
     def read(self, addr, length):
         out = bytearray()
@@ -153,22 +148,62 @@ class ReadPort:
 class Index:
     """A reference's index placed in memory: header fields, bucket table and position table."""
 
-    def __init__(self, bench, model, reference, k, w, bits, repeat_limit, ref_len=None, order=None, tables=None):
+    def __init__(self, bench, model, reference, k, w, bits, repeat_limit, ref_len=None, order=None, sparse=False,
+                 bucket_near=None, pos_near=None):
         self.reference = np.asarray(reference, dtype=np.uint8)
         self.k = k
         self.w = w
         self.bits = bits
         self.repeat_limit = repeat_limit
         self.ref_len = len(reference) if ref_len is None else ref_len
-        buckets, positions = tables if tables else model.build_index(self.reference, k, w, bits, order)
-        self.bucket_table = np.frombuffer(bytes(buckets), dtype="<u8")
-        self.position_table = np.frombuffer(bytes(positions), dtype="<u8")
-        self.bucket_addr = bench.place(8 << bits, align=8)
-        self.pos_addr = bench.place(max(8, 8 * len(self.position_table)), align=bench.rng.choice((1, 8)))
-        bench.memory.write_words(self.bucket_addr, self.bucket_table)
+        if sparse:
+            self.bucket_table, self.position_table, used = self.sparse_tables(bench, model)
+        else:
+            buckets, positions = model.build_index(self.reference, k, w, bits, order)
+            self.bucket_table = np.frombuffer(bytes(buckets), dtype="<u8")
+            self.position_table = np.frombuffer(bytes(positions), dtype="<u8")
+            used = np.flatnonzero(self.bucket_table)
+        self.bucket_addr = self.near(bench, bucket_near, 8 << bits, 8)
+        self.pos_addr = self.near(bench, pos_near, max(8, 8 * len(self.position_table)), bench.rng.choice((1, 8)))
+        bench.memory.zeroed.append((self.bucket_addr // PAGE * PAGE, self.bucket_addr + (8 << bits)))
+        for bucket in used:
+            bench.memory.write(self.bucket_addr + 8 * int(bucket), int(self.bucket_table[bucket]).to_bytes(8, "little"))
         bench.memory.write(self.pos_addr, self.position_table.astype("<u8").tobytes())
         self.header = model.IndexHeader(ref_len=self.ref_len, k=k, w=w, bits=bits, bucket_addr=self.bucket_addr,
                                         pos_addr=self.pos_addr, repeat_limit=repeat_limit)
+
+    @staticmethod
+    def near(bench, boundary, size, align):
+        # a table that straddles the boundary makes the address adds carry into their upper halves
+        if boundary is None:
+            # a page of its own, so that no page of the table was filled before it was marked zero
+            addr = bench.place(size + 2 * PAGE)
+            return (addr // PAGE + 1) * PAGE + bench.rng.randrange(0, PAGE // 2) // align * align
+        return boundary - size // 2 // align * align
+
+    def sparse_tables(self, bench, model):
+        """Tables of a large bucket count, built here from the specification, with a sparse file for the buckets."""
+        mins = model.minimizers(self.reference, self.k, self.w)
+        mask = (1 << self.bits) - 1
+        ordered = sorted(mins, key=lambda m: (m.hash & mask, m.pos))
+        entries = [m.pos | (m.hash >> self.bits & (1 << 31) - 1) << 32 | m.strand << 63 for m in ordered]
+        self.path = f"buckets_{bench.seed}_{self.bits}.bin"
+        buckets = np.memmap(self.path, dtype="<u8", mode="w+", shape=(1 << self.bits,))
+        used = []
+        for number, m in enumerate(ordered):
+            bucket = m.hash & mask
+            if not used or used[-1] != bucket:
+                used.append(bucket)
+                buckets[bucket] = number
+            buckets[bucket] += 1 << 32
+        return buckets, np.array(entries, dtype="<u8"), used
+
+    def close(self):
+        """Remove the sparse bucket file."""
+        path = getattr(self, "path", None)
+        if path:
+            del self.bucket_table
+            os.remove(path)
 
     def fields(self, n):
         return {"map_look_bucket_addr": self.bucket_addr, "map_look_pos_addr": self.pos_addr,
@@ -190,6 +225,7 @@ class MapJob:
         self.addr = addr
         self.index = index
         self.data = pack_read(bench.rng, self.symbols, enc, off)
+        self.off_high = bench.rng.randrange(2) if enc else 0
         self.seed_cancel = seed_cancel
         self.look_cancel = look_cancel
         self.seed_start = None
@@ -209,7 +245,7 @@ class MapJob:
 
     def seed_fields(self):
         return {"map_seed_addr": self.addr, "map_seed_len": len(self.symbols), "map_seed_enc": self.enc,
-                "map_seed_off": self.off, "map_seed_k": self.k, "map_seed_w": self.w}
+                "map_seed_off": self.off | self.off_high << 1, "map_seed_k": self.k, "map_seed_w": self.w}
 
     def expected_minimizers(self):
         return [(m.hash, m.pos, m.strand) for m in self.bench.model.minimizers(self.symbols, self.k, self.w)]

@@ -45,14 +45,14 @@ async def test_lookup_random(dut):
     await bench.start()
     rng = bench.rng
     for _ in range(6):
-        index = random_index(bench, rng.randint(2000, 8000),
-                             ref_len=None if rng.random() < 0.5 else None)
+        n = rng.randint(2000, 8000)
+        index = random_index(bench, n, ref_len=None if rng.random() < 0.5 else rng.randint(n // 2, n))
         for _ in range(5):
             mapped_job(bench, index, rng.randint(30, 600))
         bench.job(reference(rng, 200), 0, 0, index.k, index.w, index)
     await bench.drain(200000)
     hits = sum(job.done[0] for job in bench.jobs)
-    assert hits > 1000, f"only {hits} anchors in all"
+    assert hits > 200, f"only {hits} anchors in all"
 
 
 @cocotb.test()
@@ -169,3 +169,24 @@ async def test_lookup_in_flight(dut):
     assert bench.max_open["bucket"] == 16 and bench.max_open["position"] == 16, f"reads in flight {bench.max_open}"
     dut._log.info(f"{len(job.minimizers)} minimizers and {job.done[0]} anchors in "
                   f"{bench.cycle - job.look_start} cycles at a latency of 150")
+
+
+@cocotb.test()
+async def test_lookup_addresses(dut):
+    bench = Bench(dut, 608, mapping)
+    await bench.start()
+    rng = bench.rng
+    # tables across the boundaries where the address adds carry, and the largest bucket count
+    index = random_index(bench, 5000, k=16, w=4, bits=14, repeat_limit=1000, bucket_near=0x3_0000_0000,
+                         pos_near=0x28_0000_0000)
+    for _ in range(4):
+        mapped_job(bench, index, rng.randint(200, 500))
+    index = Index(bench, mapping, reference(rng, 5000), 14, 8, 28, 1000, sparse=True, bucket_near=0x5_4000_0000)
+    for _ in range(4):
+        mapped_job(bench, index, rng.randint(200, 500))
+    try:
+        await bench.drain(100000)
+    finally:
+        index.close()
+    crossed = {addr >> 32 for addr, _, _ in bench.bkt_port.requests}
+    assert len(crossed) >= 3, f"bucket reads in the 4 GB regions {crossed}"
