@@ -3441,7 +3441,8 @@ k-mers. The read ends with an N, which closes the last segment, and the end beat
 
 Minimizers leave through a queue of 32 entries. The decoder issues a symbol only while the pipeline and the
 queue together hold fewer than 32 items, so the queue never overflows. With the minimizer stream ready, a
-read of n symbols ends about n + 64 cycles after its start at a read latency of 40 cycles.
+read of n symbols sends its end beat n + L + 24 cycles after its start at a read latency of L cycles, for
+latencies of 40 and 250 cycles in both encodings.
 
 A cancel, or a response beat with the error bit, stops the seeder. It issues no further request, drops the
 beats still to come and the symbols in the pipeline, and sends the end beat with the error flag and the

@@ -100,13 +100,14 @@ async def test_rate(dut):
     bench.min_stall = 0.0
     bench.seed_port.req_stall = 0.0
     bench.seed_port.rsp_stall = 0.0
-    bench.seed_port.latency = lambda: 40
-    rates = []
-    for enc in (0, 1):
-        job = random_job(bench, 4000, enc=enc, k=15, w=1)
-        await bench.drain(20000)
-        cycles = bench.cycle - job.seed_start
-        rates.append(len(job.symbols) / cycles)
-        dut._log.info(f"encoding {enc}: {len(job.symbols)} symbols in {cycles} cycles, "
-                      f"{len(job.minimizers)} minimizers")
-    assert min(rates) > 0.95, f"symbol rates {rates}"
+    rates = {}
+    for latency in (40, 250):
+        bench.seed_port.latency = lambda: latency
+        for enc in (0, 1):
+            job = random_job(bench, 4000, enc=enc, k=15, w=1)
+            await bench.drain(20000)
+            cycles = bench.cycle - job.seed_start
+            rates[latency, enc] = len(job.symbols) / cycles
+            dut._log.info(f"latency {latency}, encoding {enc}: {len(job.symbols)} symbols in {cycles} cycles, "
+                          f"{len(job.minimizers)} minimizers")
+    assert min(rates.values()) > 0.9, f"symbol rates {rates}"
