@@ -190,3 +190,20 @@ async def test_lookup_addresses(dut):
         index.close()
     crossed = {addr >> 32 for addr, _, _ in bench.bkt_port.requests}
     assert len(crossed) >= 3, f"bucket reads in the 4 GB regions {crossed}"
+
+
+@cocotb.test()
+async def test_lookup_longest_read(dut):
+    bench = Bench(dut, 609, mapping)
+    await bench.start()
+    rng = bench.rng
+    for port in bench.ports:
+        port.latency = lambda: rng.choice((1, 10, 30))
+    # n + k - 2 passes 65,535, so minus-strand positions wrap in the flip
+    ref = reference(rng, 70000)
+    index = Index(bench, mapping, ref, 28, 32, 16, 1000)
+    symbols = [3 - s for s in reversed(ref[2000:67535])]
+    job = bench.job(symbols, 0, 2, 28, 32, index)
+    await bench.drain(200000)
+    minus = [word for word in job.anchors.values() if word >> 48 & 1]
+    assert len(minus) > 1000, f"{len(minus)} minus-strand anchors"

@@ -18,10 +18,10 @@ def random_read(rng, n, n_rate=0.0, n_run=1):
     return symbols
 
 
-def random_job(bench, n, enc=None, n_rate=0.0, n_run=1, k=None, w=None, error_at=None, **options):
+def random_job(bench, n, enc=None, off=None, n_rate=0.0, n_run=1, k=None, w=None, error_at=None, **options):
     rng = bench.rng
     enc = rng.randrange(2) if enc is None else enc
-    off = rng.randrange(2 if enc else 4)
+    off = rng.randrange(2 if enc else 4) if off is None else off
     k = rng.randint(10, 28) if k is None else k
     w = rng.randint(1, 32) if w is None else w
     symbols = random_read(rng, n, n_rate if enc else 0.0, n_run)
@@ -111,3 +111,13 @@ async def test_rate(dut):
             dut._log.info(f"latency {latency}, encoding {enc}: {len(job.symbols)} symbols in {cycles} cycles, "
                           f"{len(job.minimizers)} minimizers")
     assert min(rates.values()) > 0.9, f"symbol rates {rates}"
+
+
+@cocotb.test()
+async def test_longest_read(dut):
+    bench = Bench(dut, 506, mapping, sink=True)
+    await bench.start()
+    # 32,768 bytes at four bits and offset 1, and the largest minimizer count, at w = 1 and k = 10
+    job = random_job(bench, 65535, enc=1, off=1, k=10, w=1)
+    await bench.drain(120000)
+    assert job.end[0] == len(job.minimizers) > 65000, f"end {job.end}"
