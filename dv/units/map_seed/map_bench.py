@@ -271,6 +271,10 @@ class MapJob:
         bench.expect(count == len(seen), f"{tag}: end count {count}, {len(seen)} minimizers")
         bench.expect(error == int(self.seed_errors() > 0), f"{tag}: end error {error}, "
                      f"{self.seed_errors()} failed beats taken")
+        if self.seed_cancel_cycle == self.seed_start:
+            requests = len(bench.seed_port.requests) - self.seed_marks[0]
+            bench.expect(not seen and not requests, f"{tag}: cancelled at its start, yet {len(seen)} minimizers and "
+                         f"{requests} requests")
         if not self.seed_cut():
             covered = self.addr
             for addr, length, _ in bench.seed_port.requests[self.seed_marks[0]:]:
@@ -307,6 +311,9 @@ class MapJob:
                      f"seeder's end {self.end}")
         bench.expect(index_error == int(self.look_errors() > 0), f"{tag}: index error {index_error}, "
                      f"{self.look_errors()} failed beats taken")
+        if self.look_cancel_cycle == self.look_start:
+            bench.expect(anchors == 0 and self.look_requests == (0, 0), f"{tag}: cancelled at its start, yet "
+                         f"{anchors} anchors and {self.look_requests} requests")
         self.expected_anchors = len(words)
 
 
@@ -345,6 +352,8 @@ class Bench:
         self.done_ready = 0
         self.seed_cancel = 0
         self.look_cancel = 0
+        self.seed_hold = False
+        self.look_hold = False
         self.next_addr = 0x1_0000_0000 + self.rng.randrange(0, 1 << 20) * 64
         self.max_open = {port.name: 0 for port in self.ports}
 
@@ -377,12 +386,12 @@ class Bench:
         return job
 
     def apply(self):
-        seed = self.seed_waiting[0] if self.seed_waiting and self.seed_job is None else None
+        seed = self.seed_waiting[0] if self.seed_waiting and self.seed_job is None and not self.seed_hold else None
         self.write("map_seed_start_valid", int(seed is not None))
         if seed is not None:
             for name, value in seed.seed_fields().items():
                 self.write(name, value)
-        look = self.look_waiting[0] if self.look_waiting and self.look_job is None else None
+        look = self.look_waiting[0] if self.look_waiting and self.look_job is None and not self.look_hold else None
         self.write("map_look_start_valid", int(look is not None))
         if look is not None:
             for name, value in look.index.fields(len(look.symbols)).items():
@@ -407,7 +416,8 @@ class Bench:
         if self.written.get("map_look_start_valid") and int(dut.look_start_ready.value):
             self.look_job = self.look_waiting.popleft()
             self.look_job.look_start = self.cycle
-            self.look_job.look_marks = (self.bkt_port.errors_taken, self.pos_port.errors_taken)
+            self.look_job.look_marks = (self.bkt_port.errors_taken, self.pos_port.errors_taken,
+                                        len(self.bkt_port.requests), len(self.pos_port.requests))
         if self.seed_cancel and self.seed_job is not None and self.seed_job.seed_cancel_cycle is None:
             self.seed_job.seed_cancel_cycle = self.cycle
         if self.look_cancel and self.look_job is not None and self.look_job.look_cancel_cycle is None:
@@ -459,6 +469,8 @@ class Bench:
             return
         if job.done is None:
             self.expect(self.bkt_port.idle() and self.pos_port.idle(), f"{job.tag()}: done with reads still open")
+            job.look_requests = (len(self.bkt_port.requests) - job.look_marks[2],
+                                 len(self.pos_port.requests) - job.look_marks[3])
             job.done = (int(dut.look_done_anchors.value), int(dut.look_done_truncated.value),
                         int(dut.look_done_minimizers.value), int(dut.look_done_index_error.value),
                         int(dut.look_done_seq_error.value))
@@ -478,6 +490,16 @@ class Bench:
                                and self.cycle - seed.seed_start >= seed.seed_cancel)
         self.look_cancel = int(look is not None and look.look_cancel is not None and look.look_cancel_cycle is None
                                and self.cycle - look.look_start >= look.look_cancel)
+        # a start with a cancel of -1 waits until its unit is idle and then comes with the cancel, so that the
+        # cancel lands in the cycle of the start handshake
+        self.seed_hold = False
+        if seed is None and self.seed_waiting and self.seed_waiting[0].seed_cancel == -1:
+            self.seed_cancel = int(self.dut.seed_start_ready.value)
+            self.seed_hold = not self.seed_cancel
+        self.look_hold = False
+        if look is None and self.look_waiting and self.look_waiting[0].look_cancel == -1:
+            self.look_cancel = int(self.dut.look_start_ready.value)
+            self.look_hold = not self.look_cancel
 
     async def start(self):
         Clock(self.dut.clk, 2, unit="ns").start()

@@ -143,7 +143,7 @@ async def test_lookup_cancel(dut):
     bench.bkt_port.latency = lambda: rng.choice((5, 40, 100))
     bench.pos_port.latency = lambda: rng.choice((5, 40, 100))
     for _ in range(24):
-        when = rng.choice((0, 1, 3, rng.randint(0, 600)))
+        when = rng.choice((-1, 0, 1, 3, rng.randint(0, 600)))
         how = rng.randrange(3)
         mapped_job(bench, index, rng.randint(200, 1500), seed_cancel=when if how != 1 else None,
                    look_cancel=when if how != 0 else None)
@@ -151,6 +151,8 @@ async def test_lookup_cancel(dut):
     await bench.drain(400000)
     cut = [job for job in bench.jobs if job.look_cancel_cycle is not None]
     assert len(cut) >= 12, f"only {len(cut)} lookups were cancelled before their end"
+    at_start = [job for job in cut if job.look_cancel_cycle == job.look_start]
+    assert at_start, "no lookup was cancelled in the cycle of its start"
 
 
 @cocotb.test()

@@ -84,13 +84,14 @@ async def test_cancel(dut):
     await bench.start()
     rng = bench.rng
     for _ in range(30):
-        random_job(bench, rng.randint(50, 1500), seed_cancel=rng.choice((0, 1, 2, 5, rng.randint(0, 400))))
+        random_job(bench, rng.randint(50, 1500), seed_cancel=rng.choice((-1, 0, 1, 2, 5, rng.randint(0, 400))))
         if rng.random() < 0.5:
             random_job(bench, rng.randint(20, 300))
     bench.seed_port.latency = lambda: rng.choice((1, 30, 90))
     await bench.drain(120000)
     cut = [job for job in bench.jobs if job.seed_cancel_cycle is not None]
     assert len(cut) >= 25, f"only {len(cut)} reads were cancelled before their end"
+    assert any(job.seed_cancel_cycle == job.seed_start for job in cut), "no read was cancelled at its start"
 
 
 @cocotb.test()
