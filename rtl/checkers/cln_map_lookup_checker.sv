@@ -3,6 +3,13 @@ module cln_map_lookup_checker (
     input logic        rst_n,
     input logic        map_look_start_valid,
     input logic        look_start_ready,
+    input logic [63:0] map_look_bucket_addr,
+    input logic [63:0] map_look_pos_addr,
+    input logic [ 4:0] map_look_bits,
+    input logic [15:0] map_look_repeat,
+    input logic [31:0] map_look_reflen,
+    input logic [15:0] map_look_qlen,
+    input logic [ 4:0] map_look_k,
     input logic        map_look_cancel,
     input logic        seed_min_valid,
     input logic        look_min_ready,
@@ -70,6 +77,14 @@ module cln_map_lookup_checker (
   end
 
   // start, intake and end
+  start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_look_start_valid && !look_start_ready |=>
+      map_look_start_valid && $stable(
+      {map_look_bucket_addr, map_look_pos_addr, map_look_bits, map_look_repeat, map_look_reflen, map_look_qlen,
+       map_look_k}
+  ));
+
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) look_start_ready == !look_busy_q);
 

@@ -3,6 +3,12 @@ module cln_map_seed_checker (
     input logic        rst_n,
     input logic        map_seed_start_valid,
     input logic        seed_start_ready,
+    input logic [63:0] map_seed_addr,
+    input logic [15:0] map_seed_len,
+    input logic        map_seed_enc,
+    input logic [ 1:0] map_seed_off,
+    input logic [ 4:0] map_seed_k,
+    input logic [ 5:0] map_seed_w,
     input logic        map_seed_cancel,
     input logic        seed_rdma_req_valid,
     input logic        rdma_req_ready,
@@ -62,6 +68,13 @@ module cln_map_seed_checker (
   end
 
   // start and end
+  start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_seed_start_valid && !seed_start_ready |=>
+      map_seed_start_valid && $stable(
+      {map_seed_addr, map_seed_len, map_seed_enc, map_seed_off, map_seed_k, map_seed_w}
+  ));
+
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) seed_start_ready == !seed_busy_q);
 
