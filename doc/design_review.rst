@@ -190,3 +190,48 @@ pass yet, and the known-issues list in the README carries every such row.
      - The edge gap states come out of the recurrence, so every gap state stays within O_p of its H, and
        the range check is derived for the values the recurrence holds.
      - ``test_two_piece_edge_slides``, ``test_two_piece_range_limit``, the model's range self-tests
+   * - M1
+     - Map job A sorts its anchors between two banks while map job B, in the stage's other context, starts
+       its lookup. With two banks B's anchors overwrite A's sort or chain data, or B waits and the stated
+       overlap is lost.
+     - high
+     - Three anchor banks with rotating roles. A lookup fills a free bank while the other job sorts between
+       two banks and its chainer writes DP words into the one that does not hold its sorted anchors. The
+       map checker asserts that no bank is written by a job that does not hold it.
+     - ``test_map_back_to_back``, ``map.test_random_reads`` (contexts overlapped), the map checker's bank assertions
+   * - M2
+     - Queue 0 holds 60 map descriptors and queue 1 the throughput workload at equal weights. Map jobs that
+       wait for the stage or their extensions hold nearly all 32 tags, and the host jobs keep one or two.
+     - high
+     - At most eight map jobs hold tags. A map descriptor that arrives past the limit is dropped with its tag
+       and credit, its queue's head does not move past it, and only its queue waits until a map job ends.
+     - ``test_map_limit_eight``, ``test_map_mixed_traffic``, ``test_map_measure`` (host share of engine time)
+   * - M3
+     - A 1,000-symbol read whose first 200 symbols project before reference position 0, band 64, margin 32.
+       Clipping the window to [0, 831] leaves the chain on job diagonal −200, outside the band at step 0.
+     - high
+     - The window starts at 0 and the query starts at the read symbol that puts the chain's first anchor on
+       the job's diagonal 0, counted on the reverse complement for a minus-strand chain. The chain record
+       gives the query offset.
+     - ``test_map_overhang``, the model's window self-tests
+   * - M4
+     - A map job passes its margin check against band 64, and during its sort the host commits band 16 to
+       the slot. A pin taken at the first extension would score the chains with a band that cannot reach
+       them.
+     - high
+     - A map job pins the active copy when it passes its descriptor checks, its header checks use that copy,
+       every extension runs with it, and the pin is released with the map job's completion.
+     - ``test_map_commit_phases``
+   * - M5
+     - A 65,535-symbol read has about 52,000 hits at the short-read hit density, thirteen times the anchor
+       store of 4,096.
+     - medium
+     - None in the store's size. Hits past 4,096 are dropped in arrival order and flagged, and the
+       extension windows still span the whole read.
+     - ``test_map_anchor_overflow``, ``map_seed.test_lookup_truncated``
+   * - M6
+     - The map budget left out chaining at four cycles an anchor and the dependent index reads of long
+       reads.
+     - low
+     - Both terms are in the budget. No target is set, and the figures are reported.
+     - ``test_map_measure``
