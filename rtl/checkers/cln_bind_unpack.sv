@@ -7,8 +7,9 @@ bind cln_unpack_stream cln_unpack_stream_checker u_checker (.*);
 bind cln_unpack_lead cln_unpack_lead_checker u_checker (.*);
 
 bind cln_unpack_window cln_unpack_window_checker #(
-    .SLOTS (SLOTS),
-    .SLOT_W(SLOT_W)
+    .SLOTS  (SLOTS),
+    .SLOT_W (SLOT_W),
+    .ENTRY_W(ENTRY_W)
 ) u_checker (.*);
 
 bind cln_unpack_fetch cln_unpack_fetch_checker #(.SLOTS(SLOTS)) u_checker (.*);

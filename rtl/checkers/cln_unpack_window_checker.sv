@@ -1,29 +1,31 @@
 module cln_unpack_window_checker #(
-    parameter int SLOTS  = 4,
-    parameter int SLOT_W = 2
+    parameter int SLOTS   = 4,
+    parameter int SLOT_W  = 2,
+    parameter int ENTRY_W = 257
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              fetch_alloc,
-    input logic              win_free,
-    input logic              fetch_wr_valid,
-    input logic [SLOT_W-1:0] fetch_wr_slot,
-    input logic [SLOT_W-1:0] alloc_ptr_q,
-    input logic [SLOT_W-1:0] read_ptr_q,
-    input logic [  SLOT_W:0] free_count_q,
-    input logic [ SLOTS-1:0] full_q,
-    input logic              rd_fire,
-    input logic              rd_pending_q,
-    input logic              beat_fifo_ready,
-    input logic              slot_release,
-    input logic              job_start,
-    input logic              win_clear,
-    input logic              clearing_q,
-    input logic [  SLOT_W:0] discard_q,
-    input logic              discard_release,
-    input logic              rd_active_q,
-    input logic              ex_active_q,
-    input logic              win_done
+    input logic               clk,
+    input logic               rst_n,
+    input logic               fetch_alloc,
+    input logic               win_free,
+    input logic               fetch_wr_valid,
+    input logic [ SLOT_W-1:0] fetch_wr_slot,
+    input logic [ SLOT_W-1:0] alloc_ptr_q,
+    input logic [ SLOT_W-1:0] read_ptr_q,
+    input logic [   SLOT_W:0] free_count_q,
+    input logic [  SLOTS-1:0] full_q,
+    input logic               rd_fire,
+    input logic               head_valid_q,
+    input logic               head_pop,
+    input logic [ENTRY_W-1:0] ram_rd_data,
+    input logic               slot_release,
+    input logic               job_start,
+    input logic               win_clear,
+    input logic               clearing_q,
+    input logic [   SLOT_W:0] discard_q,
+    input logic               discard_release,
+    input logic               rd_active_q,
+    input logic               ex_active_q,
+    input logic               win_done
 );
 
   logic [  SLOT_W:0] slots_used;
@@ -97,8 +99,17 @@ module cln_unpack_window_checker #(
   no_start_while_clearing :
   assert property (@(posedge clk) disable iff (!rst_n) clearing_q |-> !job_start);
 
-  beat_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_pending_q |-> beat_fifo_ready);
+  // the extractor reads its beat from the ram's read data
+  head_read_when_left :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !head_valid_q || head_pop);
+
+  head_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |=> head_valid_q);
+
+  head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q && !head_pop |=> $stable(
+      ram_rd_data
+  ));
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !rd_active_q && !ex_active_q);

@@ -452,7 +452,8 @@ module cln_unpack #(
 
   // start band and lead items
   cln_unpack_lead #(
-      .ROW_W(ROW_W)
+      .NUM_CELLS(NUM_CELLS),
+      .ROW_W    (ROW_W)
   ) u_lead (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -87,7 +87,10 @@ module cln_unpack_lead #(
 
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = 3;
+  localparam ROW_DEPTH = 2;
+  localparam ROW_COUNT_W = 2;
   localparam [OUT_COUNT_W-1:0] OUT_FULL = OUT_DEPTH;
+  localparam [ROW_COUNT_W:0] ROW_FULL = ROW_DEPTH;
 
   // context fields, one entry per context
   wire [63:0] ctx_qaddr[0:1];
@@ -188,7 +191,7 @@ module cln_unpack_lead #(
   wire ts_sym_valid;
   reg qs_tbl_valid_q;
   reg qs_tbl_error_q;
-  wire [OUT_COUNT_W-1:0] qs_out_count;
+  wire [ROW_COUNT_W-1:0] qs_out_count;
   wire [OUT_COUNT_W-1:0] ts_out_count;
   wire qs_take;
   wire ts_take;
@@ -208,7 +211,7 @@ module cln_unpack_lead #(
   wire qs_skip = !qs_run_q && qs_ctx_ready && !qs_ok;
   wire ts_skip = !ts_run_q && ts_ctx_ready && !ts_ok;
   wire qs_drained = qs_drop && qs_unit_done && !qs_sym_valid && !qs_tbl_valid_q &&
-      qs_out_count == {OUT_COUNT_W{1'b0}};
+      qs_out_count == {ROW_COUNT_W{1'b0}};
   wire ts_drained = ts_drop && ts_unit_done && !ts_sym_valid && ts_out_count == {OUT_COUNT_W{1'b0}};
   wire qs_finish = qs_run_q && ((qs_take && qs_left_q == 7'd1) || qs_drained);
   wire ts_finish = ts_run_q && ((ts_take && ts_left_q == 7'd1) || ts_drained);
@@ -298,9 +301,11 @@ module cln_unpack_lead #(
   wire qs_sym_want;
   wire ts_sym_want;
   /* verilator lint_on UNUSEDSIGNAL */
-  // the start band reads the table once it is copied, in cycles the main stream leaves free
-  wire qs_credit = {1'b0, qs_out_count} + {3'b000, qs_sym_valid} + {3'b000, qs_tbl_valid_q} <
-      {1'b0, OUT_FULL} && ctx_tbl_done_q[qs_ptr_q] && !(q_sym_want && q_credit);
+  // the start band reads the table once it is copied, in cycles the main stream leaves free, and a row
+  // leaving its queue makes room in the same cycle
+  wire qs_out_pop;
+  wire qs_credit = {1'b0, qs_out_count} + {2'b00, qs_sym_valid} + {2'b00, qs_tbl_valid_q} <
+      ROW_FULL + {2'b00, qs_out_pop} && ctx_tbl_done_q[qs_ptr_q] && !(q_sym_want && q_credit);
   wire ts_credit = {1'b0, ts_out_count} + {3'b000, ts_sym_valid} < {1'b0, OUT_FULL};
 
   // start band units
@@ -407,18 +412,28 @@ module cln_unpack_lead #(
   wire ts_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a row goes out straight from the table while the queue is empty, and is queued only if not taken
+  wire qs_row_valid;
+  wire [ROW_W:0] qs_row_entry;
+  wire qs_out_ready = qs_take || qs_drop;
+  wire qs_row_bypass = qs_tbl_valid_q && !qs_row_valid;
+
+  assign qs_out_valid = qs_row_valid || qs_tbl_valid_q;
+  assign qs_out_entry = qs_row_valid ? qs_row_entry : {qs_tbl_error_q, tbl_rd_data};
+  assign qs_out_pop   = qs_out_valid && qs_out_ready;
+
   cln_fifo #(
       .DATA_W(ROW_W + 1),
-      .DEPTH (OUT_DEPTH)
+      .DEPTH (ROW_DEPTH)
   ) u_qsout (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (qs_tbl_valid_q),
+      .in_valid (qs_tbl_valid_q && !(qs_row_bypass && qs_out_ready)),
       .in_ready (qs_in_ready),
       .in_data  ({qs_tbl_error_q, tbl_rd_data}),
-      .out_valid(qs_out_valid),
-      .out_ready(qs_take || qs_drop),
-      .out_data (qs_out_entry),
+      .out_valid(qs_row_valid),
+      .out_ready(qs_out_ready),
+      .out_data (qs_row_entry),
       .count    (qs_out_count)
   );
 

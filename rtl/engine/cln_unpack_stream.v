@@ -80,8 +80,11 @@ module cln_unpack_stream #(
 
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = 3;
+  localparam ROW_DEPTH = 2;
+  localparam ROW_COUNT_W = 2;
   localparam FIELD_W = 17;
   localparam [OUT_COUNT_W-1:0] OUT_FULL = OUT_DEPTH;
+  localparam [ROW_COUNT_W:0] ROW_FULL = ROW_DEPTH;
   localparam [15:0] LEFT_ONE = 16'd1;
 
   // context fields, one entry per context
@@ -143,7 +146,7 @@ module cln_unpack_stream #(
   wire t_win_done;
   wire q_win_clear_done;
   wire t_win_clear_done;
-  wire [OUT_COUNT_W-1:0] q_out_count;
+  wire [ROW_COUNT_W-1:0] q_out_count;
   wire [OUT_COUNT_W-1:0] t_out_count;
   reg q_tbl_valid_q;
   reg q_tbl_error_q;
@@ -153,7 +156,7 @@ module cln_unpack_stream #(
   wire t_sym_error;
 
   wire        q_drained = q_drop && q_win_done && !q_sym_valid && !q_tbl_valid_q &&
-                          q_out_count == {OUT_COUNT_W{1'b0}};
+                          q_out_count == {ROW_COUNT_W{1'b0}};
   wire t_drained = t_drop && t_win_done && !t_sym_valid && t_out_count == {OUT_COUNT_W{1'b0}};
   // a stopped stream ends only at the flush, once its window has dropped every chunk asked for
   wire q_finish = q_run_q && ((q_take && q_left_q == LEFT_ONE && !q_stop) || q_drained);
@@ -193,7 +196,7 @@ module cln_unpack_stream #(
       q_left_q <= ctx_q_count[q_ptr_q];
     end else begin
       if (q_clear_q && q_win_clear_done && !q_sym_valid && !q_tbl_valid_q &&
-          q_out_count == {OUT_COUNT_W{1'b0}}) begin
+          q_out_count == {ROW_COUNT_W{1'b0}}) begin
         q_clear_q <= 1'b0;
       end
       if (q_take) begin
@@ -251,8 +254,10 @@ module cln_unpack_stream #(
   wire [11:0] head_t_first_beat = ctx_t_first_byte[t_ptr_q][FIELD_W-1:5];
   wire [11:0] head_q_beat = ctx_q_byte[q_ptr_q][FIELD_W-1:5];
   wire [11:0] head_t_beat = ctx_t_byte[t_ptr_q][FIELD_W-1:5];
-  assign q_credit = {1'b0, q_out_count} + {3'b000, q_sym_valid} + {3'b000, q_tbl_valid_q} <
-                                {1'b0, OUT_FULL};
+  // a row leaving the queue makes room in the same cycle, so two rows keep up with the band
+  wire q_out_pop;
+  assign q_credit = {1'b0, q_out_count} + {2'b00, q_sym_valid} + {2'b00, q_tbl_valid_q} <
+                    ROW_FULL + {2'b00, q_out_pop};
   wire t_credit = {1'b0, t_out_count} + {3'b000, t_sym_valid} < {1'b0, OUT_FULL};
   /* verilator lint_off UNUSEDSIGNAL */
   // the target needs no table port
@@ -358,18 +363,27 @@ module cln_unpack_stream #(
   wire t_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a row goes out straight from the table while the queue is empty, and is queued only if not taken
+  wire q_row_valid;
+  wire [ROW_W:0] q_row_entry;
+  wire q_row_bypass = q_tbl_valid_q && !q_row_valid;
+
+  assign q_out_valid = q_row_valid || q_tbl_valid_q;
+  assign q_out_entry = q_row_valid ? q_row_entry : {q_tbl_error_q, tbl_rd_data};
+  assign q_out_pop   = q_out_valid && q_out_ready;
+
   cln_fifo #(
       .DATA_W(ROW_W + 1),
-      .DEPTH (OUT_DEPTH)
+      .DEPTH (ROW_DEPTH)
   ) u_qout (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (q_tbl_valid_q),
+      .in_valid (q_tbl_valid_q && !(q_row_bypass && q_out_ready)),
       .in_ready (q_in_ready),
       .in_data  ({q_tbl_error_q, tbl_rd_data}),
-      .out_valid(q_out_valid),
+      .out_valid(q_row_valid),
       .out_ready(q_out_ready),
-      .out_data (q_out_entry),
+      .out_data (q_row_entry),
       .count    (q_out_count)
   );
 
@@ -391,7 +405,7 @@ module cln_unpack_stream #(
   // a stopped job reads nothing more, so once its window is silent its streams offer filler items, which
   // lets the band finish the fill of a start band refetch that the stop met
   wire q_filler = q_stop && q_run_q && q_left_q != 16'd0 && !q_sym_valid && !q_tbl_valid_q &&
-      q_out_count == {OUT_COUNT_W{1'b0}};
+      q_out_count == {ROW_COUNT_W{1'b0}};
   wire t_filler = t_stop && t_run_q && t_left_q != 16'd0 && !t_sym_valid &&
       t_out_count == {OUT_COUNT_W{1'b0}};
 

@@ -48,7 +48,6 @@ module cln_unpack_window #(
   localparam WIN_ADDR_W = ONE_BEAT ? SLOT_W : SLOT_W + BEAT_SEL_W;
   localparam BEAT_W = CLN_AXI_DATA_W;
   localparam ENTRY_W = BEAT_W + 1;
-  localparam BEAT_DEPTH = 2;
   localparam LAST_W = 12;
   localparam POS_W = 7;
   localparam CHUNK_W = 9;
@@ -56,7 +55,6 @@ module cln_unpack_window #(
   localparam [SLOT_W:0] SLOTS_ALL = SLOTS;
   localparam [31:0] BEAT_TOP_INT = CHUNK_BEATS - 1;
   localparam [BEAT_SEL_W-1:0] BEAT_TOP = BEAT_TOP_INT[BEAT_SEL_W-1:0];
-  localparam [2:0] BEAT_DEPTH_ALL = BEAT_DEPTH;
   localparam [1:0] WIDTH_TWO = 2'd0;
   localparam [1:0] WIDTH_FOUR = 2'd1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
@@ -140,19 +138,16 @@ module cln_unpack_window #(
 
   // beat reader
   reg rd_active_q;
-  reg rd_pending_q;
+  reg head_valid_q;
   reg [CHUNK_W-1:0] rd_chunk_q;
   reg [BEAT_SEL_W-1:0] rd_beat_q;
-  wire [1:0] beat_count;
-  // read by the checker only, the reader never issues without room
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire beat_fifo_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire head_pop;
 
   wire last_chunk = rd_chunk_q == last_chunk_q;
   wire [BEAT_SEL_W-1:0] chunk_top = last_chunk ? last_sel_q : BEAT_TOP;
   wire chunk_end = reverse_q ? rd_beat_q == {BEAT_SEL_W{1'b0}} : rd_beat_q == chunk_top;
-  wire rd_room = {1'b0, beat_count} + {2'b00, rd_pending_q} < BEAT_DEPTH_ALL;
+  // the ram holds its read data as the extractor's beat, so the next beat is read as that one is left
+  wire rd_room = !head_valid_q || head_pop;
   wire discarding = discard_q != {(SLOT_W + 1) {1'b0}};
   wire rd_fire = rd_active_q && !job_drop && !discarding && full_q[read_ptr_q] && rd_room;
   wire drop_release = job_drop && !job_start && !discarding && rd_chunk_q != job_issued &&
@@ -162,12 +157,10 @@ module cln_unpack_window #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_active_q  <= 1'b0;
-      rd_pending_q <= 1'b0;
-      rd_chunk_q   <= {CHUNK_W{1'b0}};
-      rd_beat_q    <= {BEAT_SEL_W{1'b0}};
+      rd_active_q <= 1'b0;
+      rd_chunk_q  <= {CHUNK_W{1'b0}};
+      rd_beat_q   <= {BEAT_SEL_W{1'b0}};
     end else begin
-      rd_pending_q <= rd_fire;
       if (job_start) begin
         rd_active_q <= 1'b1;
         rd_chunk_q  <= {CHUNK_W{1'b0}};
@@ -222,25 +215,16 @@ module cln_unpack_window #(
       .rd_data(ram_rd_data)
   );
 
-  // beats ahead of the extractor
-  wire               head_valid;
-  wire               head_pop;
-  wire [ENTRY_W-1:0] head_entry;
-
-  cln_fifo #(
-      .DATA_W(ENTRY_W),
-      .DEPTH (BEAT_DEPTH)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_pending_q),
-      .in_ready (beat_fifo_ready),
-      .in_data  (ram_rd_data),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head_entry),
-      .count    (beat_count)
-  );
+  // beat held for the extractor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (rd_fire) begin
+      head_valid_q <= 1'b1;
+    end else if (head_pop) begin
+      head_valid_q <= 1'b0;
+    end
+  end
 
   // symbol extraction
   reg ex_active_q;
@@ -248,9 +232,9 @@ module cln_unpack_window #(
   reg [POS_W-1:0] ex_pos_q;
   reg [COUNT_W-1:0] ex_left_q;
 
-  wire [BEAT_W-1:0] head_data = head_entry[BEAT_W-1:0];
-  wire head_error = head_entry[BEAT_W];
-  assign win_sym_want = ex_active_q && !job_drop && !win_clear && head_valid;
+  wire [BEAT_W-1:0] head_data = ram_rd_data[BEAT_W-1:0];
+  wire head_error = ram_rd_data[BEAT_W];
+  assign win_sym_want = ex_active_q && !job_drop && !win_clear && head_valid_q;
   wire ex_fire = win_sym_want && sym_credit;
   wire ex_last = ex_left_q == COUNT_ONE;
   wire                ex_edge_up = (width_q == WIDTH_TWO) ? &ex_pos_q[6:0] :
@@ -259,7 +243,7 @@ module cln_unpack_window #(
                                      (width_q == WIDTH_FOUR) ? ~|ex_pos_q[5:0] : ~|ex_pos_q[4:0];
   wire ex_edge = reverse_q ? ex_edge_down : ex_edge_up;
 
-  assign head_pop = (ex_fire && (ex_edge || ex_last)) || ((job_drop || clearing_q) && head_valid);
+  assign head_pop = (ex_fire && (ex_edge || ex_last)) || ((job_drop || clearing_q) && head_valid_q);
 
   wire [4:0] byte_sel = (width_q == WIDTH_TWO) ? ex_pos_q[6:2] :
                         (width_q == WIDTH_FOUR) ? ex_pos_q[5:1] : ex_pos_q[4:0];
@@ -329,10 +313,9 @@ module cln_unpack_window #(
     end
   end
 
-  assign win_done = !rd_active_q && !ex_active_q && !rd_pending_q && !head_valid &&
-                    rd_chunk_q == job_issued;
+  assign win_done = !rd_active_q && !ex_active_q && !head_valid_q && rd_chunk_q == job_issued;
 
-  // clear until the discards are done and the beat queue is empty
+  // clear until the discards are done and the held beat is dropped
   assign win_clear_done = !clearing_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -340,7 +323,7 @@ module cln_unpack_window #(
       clearing_q <= 1'b0;
     end else if (win_clear) begin
       clearing_q <= 1'b1;
-    end else if (!discarding && !rd_pending_q && !head_valid) begin
+    end else if (!discarding && !head_valid_q) begin
       clearing_q <= 1'b0;
     end
   end
