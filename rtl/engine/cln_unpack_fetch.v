@@ -39,15 +39,15 @@ module cln_unpack_fetch #(
     input  wire [           6:0] ts_req_len,
     input  wire                  ts_win_slot,
     output wire                  ts_req_take,
-    output reg                   fetch_q_wr_valid,
-    output reg                   fetch_t_wr_valid,
-    output reg                   fetch_qs_wr_valid,
-    output reg                   fetch_ts_wr_valid,
-    output reg  [    SLOT_W-1:0] fetch_wr_slot,
+    output wire                  fetch_q_wr_valid,
+    output wire                  fetch_t_wr_valid,
+    output wire                  fetch_qs_wr_valid,
+    output wire                  fetch_ts_wr_valid,
+    output wire [    SLOT_W-1:0] fetch_wr_slot,
     output reg  [BEAT_SEL_W-1:0] fetch_wr_beat,
-    output reg  [         255:0] fetch_wr_data,
-    output reg                   fetch_wr_error,
-    output reg                   fetch_wr_last,
+    output wire [         255:0] fetch_wr_data,
+    output wire                  fetch_wr_error,
+    output wire                  fetch_wr_last,
     output reg                   eng_rdma_req_valid,
     input  wire                  rdma_req_ready,
     output reg  [          63:0] eng_rdma_req_addr,
@@ -216,36 +216,27 @@ module cln_unpack_fetch #(
       .count    (book_count)
   );
 
-  // responses into the windows
-  reg [BEAT_SEL_W-1:0] rsp_beat_q;
+  // responses into the windows, written in the cycle they arrive because each window's ram registers them
+  wire rsp_write = rsp_take && book_valid;
+
+  assign fetch_q_wr_valid  = rsp_write && book_head[SLOT_W+:2] == 2'b00;
+  assign fetch_t_wr_valid  = rsp_write && book_head[SLOT_W+:2] == 2'b01;
+  assign fetch_qs_wr_valid = rsp_write && book_head[SLOT_W+:2] == 2'b10;
+  assign fetch_ts_wr_valid = rsp_write && book_head[SLOT_W+:2] == 2'b11;
+  assign fetch_wr_slot     = book_head[SLOT_W-1:0];
+  assign fetch_wr_data     = rdma_rsp_data;
+  assign fetch_wr_error    = rdma_rsp_error;
+  assign fetch_wr_last     = rdma_rsp_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_rdma_rsp_ready <= 1'b0;
-      rsp_beat_q         <= {BEAT_SEL_W{1'b0}};
-      fetch_q_wr_valid   <= 1'b0;
-      fetch_t_wr_valid   <= 1'b0;
-      fetch_qs_wr_valid  <= 1'b0;
-      fetch_ts_wr_valid  <= 1'b0;
+      fetch_wr_beat      <= {BEAT_SEL_W{1'b0}};
     end else begin
       eng_rdma_rsp_ready <= 1'b1;
-      fetch_q_wr_valid   <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b00;
-      fetch_t_wr_valid   <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b01;
-      fetch_qs_wr_valid  <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b10;
-      fetch_ts_wr_valid  <= rsp_take && book_valid && book_head[SLOT_W+:2] == 2'b11;
       if (rsp_take) begin
-        rsp_beat_q <= rdma_rsp_last ? {BEAT_SEL_W{1'b0}} : rsp_beat_q + 1'b1;
+        fetch_wr_beat <= rdma_rsp_last ? {BEAT_SEL_W{1'b0}} : fetch_wr_beat + 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_take) begin
-      fetch_wr_slot  <= book_head[SLOT_W-1:0];
-      fetch_wr_beat  <= rsp_beat_q;
-      fetch_wr_data  <= rdma_rsp_data;
-      fetch_wr_error <= rdma_rsp_error;
-      fetch_wr_last  <= rdma_rsp_last;
     end
   end
 

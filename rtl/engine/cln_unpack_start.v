@@ -54,15 +54,11 @@ module cln_unpack_start #(
   localparam WIN_BEATS = (START_BEATS <= 1) ? 1 : (START_BEATS <= 2) ? 2 : 4;
   localparam WIN_SEL_W = (WIN_BEATS <= 2) ? 1 : 2;
 
-  // a job's read is issued ahead of its extraction, so each side works out the span on its own
+  // A job's read is issued ahead of its extraction, so each side works out the span on its own. The
+  // fields are read from the context while each side holds its job, because the context keeps them
+  // until both sides have passed the job.
 
   // read side, four stages
-  reg  [63:0] rd_addr_q;
-  reg  [15:0] rd_len_q;
-  reg  [ 6:0] rd_count_q;
-  reg  [ 1:0] rd_off_q;
-  reg  [ 1:0] rd_width_q;
-  reg         rd_reverse_q;
   reg  [ 4:0] rd_setup_q;
   reg  [16:0] rd_low_field_q;
   reg  [ 6:0] rd_span_field_q;
@@ -71,24 +67,13 @@ module cln_unpack_start #(
   reg  [63:0] rd_req_addr_q;
   reg  [ 6:0] rd_req_len_q;
 
-  wire [ 1:0] rd_shift = WIDTH_BYTE - rd_width_q;
+  wire [ 1:0] rd_shift = WIDTH_BYTE - read_width;
   wire [ 1:0] rd_mask = (rd_shift == 2'd2) ? 2'b11 : (rd_shift == 2'd1) ? 2'b01 : 2'b00;
   /* verilator lint_off UNUSEDSIGNAL */
   // a protein query is never reversed
   wire [16:0] rd_low_byte = rd_low_field_q >> rd_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ 6:0] rd_span_byte = rd_span_field_q >> rd_shift;
-
-  always @(posedge clk) begin
-    if (read_load) begin
-      rd_addr_q    <= read_addr;
-      rd_len_q     <= read_len;
-      rd_count_q   <= read_count;
-      rd_off_q     <= read_off;
-      rd_width_q   <= read_width;
-      rd_reverse_q <= read_reverse;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,19 +90,19 @@ module cln_unpack_start #(
   // a reversed query starts at its last symbol, so the read ends there
   always @(posedge clk) begin
     if (rd_setup_q[0]) begin
-      rd_low_field_q <= {15'd0, rd_off_q} + {1'b0, rd_len_q} - {10'd0, rd_count_q};
+      rd_low_field_q <= {15'd0, read_off} + {1'b0, read_len} - {10'd0, read_count};
     end
     if (rd_setup_q[1]) begin
-      rd_span_field_q <= rd_reverse_q ? rd_count_q - 1'b1 + {5'd0, rd_low_field_q[1:0] & rd_mask} :
-          {5'd0, rd_off_q} + rd_count_q - 1'b1;
-      rd_byte_lo_q <= rd_reverse_q ? rd_low_byte[15:0] : 16'd0;
+      rd_span_field_q <= read_reverse ? read_count - 1'b1 + {5'd0, rd_low_field_q[1:0] & rd_mask} :
+          {5'd0, read_off} + read_count - 1'b1;
+      rd_byte_lo_q <= read_reverse ? rd_low_byte[15:0] : 16'd0;
     end
     if (rd_setup_q[2]) begin
-      rd_addr_low_q <= {1'b0, rd_addr_q[31:0]} + {17'd0, rd_byte_lo_q};
+      rd_addr_low_q <= {1'b0, read_addr[31:0]} + {17'd0, rd_byte_lo_q};
       rd_req_len_q  <= rd_span_byte + 1'b1;
     end
     if (rd_setup_q[3]) begin
-      rd_req_addr_q <= {rd_addr_q[63:32] + {31'd0, rd_addr_low_q[32]}, rd_addr_low_q[31:0]};
+      rd_req_addr_q <= {read_addr[63:32] + {31'd0, rd_addr_low_q[32]}, rd_addr_low_q[31:0]};
     end
   end
 
@@ -128,15 +113,10 @@ module cln_unpack_start #(
   assign start_req_len   = rd_req_len_q;
 
   // extraction side, two stages
-  reg  [1:0] ex_len_q;
-  reg  [6:0] ex_count_q;
-  reg  [1:0] ex_off_q;
-  reg  [1:0] ex_width_q;
-  reg        ex_reverse_q;
   reg  [1:0] ex_setup_q;
   reg  [6:0] ex_span_field_q;
 
-  wire [1:0] ex_shift = WIDTH_BYTE - ex_width_q;
+  wire [1:0] ex_shift = WIDTH_BYTE - job_width;
   wire [1:0] ex_mask = (ex_shift == 2'd2) ? 2'b11 : (ex_shift == 2'd1) ? 2'b01 : 2'b00;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the beat of the span's last byte is needed
@@ -144,18 +124,8 @@ module cln_unpack_start #(
   /* verilator lint_on UNUSEDSIGNAL */
   // the read is already out, so a dropped job still starts and its window releases the slot
   wire       win_start = ex_setup_q[1];
-  wire [1:0] ex_low_field = ex_off_q + ex_len_q - ex_count_q[1:0];
+  wire [1:0] ex_low_field = job_off + job_len[1:0] - job_count[1:0];
   wire       win_done;
-
-  always @(posedge clk) begin
-    if (job_load) begin
-      ex_len_q     <= job_len[1:0];
-      ex_count_q   <= job_count;
-      ex_off_q     <= job_off;
-      ex_width_q   <= job_width;
-      ex_reverse_q <= job_reverse;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,16 +139,16 @@ module cln_unpack_start #(
 
   always @(posedge clk) begin
     if (ex_setup_q[0]) begin
-      ex_span_field_q <= ex_reverse_q ? ex_count_q - 1'b1 + {5'd0, ex_low_field & ex_mask} :
-          {5'd0, ex_off_q} + ex_count_q - 1'b1;
+      ex_span_field_q <= job_reverse ? job_count - 1'b1 + {5'd0, ex_low_field & ex_mask} :
+          {5'd0, job_off} + job_count - 1'b1;
     end
   end
 
-  wire [6:0] ex_first_field = ex_reverse_q ? ex_span_field_q : {5'd0, ex_off_q};
+  wire [6:0] ex_first_field = job_reverse ? ex_span_field_q : {5'd0, job_off};
   /* verilator lint_off UNUSEDSIGNAL */
   // a window of fewer than 4 beats takes the low bit of the beat number only
-  wire [1:0] ex_first_beat = ex_reverse_q ? ex_span_byte[6:5] : 2'd0;
-  wire [1:0] ex_last_beat = ex_reverse_q ? 2'd0 : ex_span_byte[6:5];
+  wire [1:0] ex_first_beat = job_reverse ? ex_span_byte[6:5] : 2'd0;
+  wire [1:0] ex_last_beat = job_reverse ? 2'd0 : ex_span_byte[6:5];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign start_done = !(|ex_setup_q) && win_done;
@@ -210,10 +180,10 @@ module cln_unpack_start #(
       .job_first_beat ({{(12 - WIN_SEL_W) {1'b0}}, ex_first_beat[WIN_SEL_W-1:0]}),
       .job_last_beat  ({{(12 - WIN_SEL_W) {1'b0}}, ex_last_beat[WIN_SEL_W-1:0]}),
       .job_first_field(ex_first_field),
-      .job_count      ({9'd0, ex_count_q}),
-      .job_width      (ex_width_q),
-      .job_reverse    (ex_reverse_q),
-      .job_complement (ex_reverse_q),
+      .job_count      ({9'd0, job_count}),
+      .job_width      (job_width),
+      .job_reverse    (job_reverse),
+      .job_complement (job_reverse),
       .job_drop       (job_drop),
       .job_issued     (9'd1),
       .sym_credit     (sym_credit),
