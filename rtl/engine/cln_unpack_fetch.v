@@ -114,6 +114,9 @@ module cln_unpack_fetch #(
   wire       issue_short = reverse_q[issue_index] ?
       issued_q[issue_index] == {CHUNK_W{1'b0}} && short_first_q[issue_index] : issue_final;
   wire [19:0] issue_len = issue_short ? {12'd0, last_len_q[issue_index]} + 1'b1 : CHUNK_BYTES;
+  // one step for whichever stream issues
+  wire [HI_W-1:0] issue_hi = addr_hi_q[issue_index];
+  wire [HI_W-1:0] issue_hi_next = reverse_q[issue_index] ? issue_hi - 1'b1 : issue_hi + 1'b1;
 
   assign q_win_alloc = issue && pick_q;
   assign t_win_alloc = issue && pick_t;
@@ -160,7 +163,7 @@ module cln_unpack_fetch #(
           addr_hi_q[stream] <= init_addr[63:8] + {47'd0, first_chunk};
           addr_lo_q[stream] <= init_addr[7:0];
         end else if (issue_this) begin
-          addr_hi_q[stream] <= reverse_q[stream] ? addr_hi_q[stream] - 1'b1 : addr_hi_q[stream] + 1'b1;
+          addr_hi_q[stream] <= issue_hi_next;
         end
       end
     end
@@ -180,7 +183,7 @@ module cln_unpack_fetch #(
         eng_rdma_req_len   <= {13'd0, pick_ts ? ts_req_len : qs_req_len};
       end else if (issue) begin
         eng_rdma_req_valid <= 1'b1;
-        eng_rdma_req_addr  <= {addr_hi_q[issue_index], addr_lo_q[issue_index]};
+        eng_rdma_req_addr  <= {issue_hi, addr_lo_q[issue_index]};
         eng_rdma_req_len   <= issue_len;
         prefer_t_q         <= pick_q;
       end else if (rdma_req_ready) begin

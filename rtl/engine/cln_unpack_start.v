@@ -49,10 +49,12 @@ module cln_unpack_start #(
   // A read holds the start band and the lead items, at most NUM_CELLS + 8 items as cln_unpack_ctx counts
   // them, and an item takes at most one byte. The read starts at byte 0 of its first beat, so it needs
   // ceil((NUM_CELLS + 8) / 32) beats of 32 bytes: 3 at 64 cells, in a slot of 4 beats, and 1 up to 24 cells.
+  // A read of one beat fills only its first NUM_CELLS + 8 bytes, and the window keeps no more.
   localparam START_ITEMS = NUM_CELLS + 8;
   localparam START_BEATS = (START_ITEMS + 31) / 32;
   localparam WIN_BEATS = (START_BEATS <= 1) ? 1 : (START_BEATS <= 2) ? 2 : 4;
   localparam WIN_SEL_W = (WIN_BEATS <= 2) ? 1 : 2;
+  localparam WIN_BYTES = (START_BEATS <= 1) ? START_ITEMS : 32;
 
   // A job's read is issued ahead of its extraction, so each side works out the span on its own. The
   // fields are read from the context while each side holds its job, because the context keeps them
@@ -162,7 +164,8 @@ module cln_unpack_start #(
       .SLOTS      (2),
       .SLOT_W     (1),
       .CHUNK_BEATS(WIN_BEATS),
-      .BEAT_SEL_W (WIN_SEL_W)
+      .BEAT_SEL_W (WIN_SEL_W),
+      .BEAT_BYTES (WIN_BYTES)
   ) u_win (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -2,7 +2,8 @@ module cln_unpack_window #(
     parameter SLOTS       = 4,
     parameter SLOT_W      = 2,
     parameter CHUNK_BEATS = 8,
-    parameter BEAT_SEL_W  = 3
+    parameter BEAT_SEL_W  = 3,
+    parameter BEAT_BYTES  = 32
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -15,7 +16,10 @@ module cln_unpack_window #(
     // a window of one beat per slot addresses its beats by the slot alone
     input  wire [BEAT_SEL_W-1:0] fetch_wr_beat,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a window whose reads fill only the low bytes of a beat keeps those bytes alone
     input  wire [         255:0] fetch_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                  fetch_wr_error,
     input  wire                  fetch_wr_last,
     input  wire                  win_clear,
@@ -47,7 +51,8 @@ module cln_unpack_window #(
   localparam ONE_BEAT = CHUNK_BEATS == 1;
   localparam WIN_ADDR_W = ONE_BEAT ? SLOT_W : SLOT_W + BEAT_SEL_W;
   localparam BEAT_W = CLN_AXI_DATA_W;
-  localparam ENTRY_W = BEAT_W + 1;
+  localparam KEEP_W = 8 * BEAT_BYTES;
+  localparam ENTRY_W = KEEP_W + 1;
   localparam LAST_W = 12;
   localparam POS_W = 7;
   localparam CHUNK_W = 9;
@@ -209,7 +214,7 @@ module cln_unpack_window #(
       .clk    (clk),
       .wr_en  (fetch_wr_valid),
       .wr_addr(ram_wr_addr),
-      .wr_data({fetch_wr_error, fetch_wr_data}),
+      .wr_data({fetch_wr_error, fetch_wr_data[KEEP_W-1:0]}),
       .rd_en  (rd_fire),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
@@ -232,8 +237,17 @@ module cln_unpack_window #(
   reg [POS_W-1:0] ex_pos_q;
   reg [COUNT_W-1:0] ex_left_q;
 
-  wire [BEAT_W-1:0] head_data = ram_rd_data[BEAT_W-1:0];
-  wire head_error = ram_rd_data[BEAT_W];
+  wire [BEAT_W-1:0] head_data;
+  wire head_error = ram_rd_data[KEEP_W];
+
+  generate
+    if (KEEP_W < BEAT_W) begin : g_part_beat
+      assign head_data = {{(BEAT_W - KEEP_W) {1'b0}}, ram_rd_data[KEEP_W-1:0]};
+    end else begin : g_full_beat
+      assign head_data = ram_rd_data[BEAT_W-1:0];
+    end
+  endgenerate
+
   assign win_sym_want = ex_active_q && !job_drop && !win_clear && head_valid_q;
   wire ex_fire = win_sym_want && sym_credit;
   wire ex_last = ex_left_q == COUNT_ONE;
