@@ -1458,16 +1458,17 @@ With the parameter ``REWIND`` at 0 the lane takes no rewind and keeps no context
    * - ``cln_unpack_ctx``
      - both contexts, binding order, table copy, job offer and hand-back, flush and retire, rewind handshake
    * - ``cln_unpack_stream``
-     - control of both main streams, their windows and output queues of 4 items, filler items of a stopped
-       job
+     - control of both main streams, their windows, an output queue of 2 rows and one of 4 symbols, filler
+       items of a stopped job
    * - ``cln_unpack_lead``
-     - start band reads and streams, their units and output queues of 4 items, lead items, start band outputs
+     - start band reads and streams, their units, an output queue of 2 rows and one of 4 symbols, lead items,
+       start band outputs
    * - ``cln_unpack_fetch``
      - chunk state per context and stream, read order, request bookkeeping (12 reads)
    * - ``cln_unpack_window``
      - one per stream: 4 chunk slots, beat reader, symbol extraction, complement
    * - ``cln_unpack_start``
-     - one per stream: start band reads, and a window of 2 slots of 4 beats for them
+     - one per stream: start band reads, and a window of 2 slots for them, sized by ``NUM_CELLS``
 
 A sequence is read in chunks of 256 bytes counted from its start address, and the last chunk ends at the
 byte that holds the last symbol. A reversed query is read from its top chunk down, and its window reads
@@ -1516,6 +1517,56 @@ slot or start band slot that its read reserved, in request order, and a stream m
 only when its window has released every chunk issued for that job. A context is freed only when all four
 streams have passed its job, so a context is bound again only once every read of its previous job has
 returned. Tags route no data in the lane.
+
+Size of the lane
+^^^^^^^^^^^^^^^^
+
+The table gives the cells of ``cln_unpack`` in a generic Yosys synthesis at the parameters of the layout
+flow (``NUM_CELLS`` 16, ``ROW_W`` 256, ``REWIND`` 1). The lane's sources and the common RAM and FIFO files
+were read with ``read_slang -D CLN_ASAP7_MACROS --keep-hierarchy``, with the four ASAP7 macros as empty
+black boxes, and measured with ``synth -top cln_unpack`` and ``stat``. Each part includes its FIFOs and RAM
+wrappers, and a macro counts as one cell. Both builds place the local table and the two main windows in 12
+macros of 64 x 64 bits. The earlier build kept 2 beats in a queue behind each window and 4 rows in each row
+queue, registered every response beat and copied the start band fields into each start band unit, and
+sized the start band windows for 64 cells at every cell count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - part
+     - cells, earlier build
+     - cells
+   * - ``cln_unpack`` itself, with the burst queue and the local table
+     - 524
+     - 524
+   * - ``cln_unpack_ctx``
+     - 5,246
+     - 5,258
+   * - ``cln_unpack_fetch``, with the request book
+     - 3,654
+     - 2,830
+   * - ``cln_unpack_stream``, with its output queues
+     - 2,343
+     - 1,557
+   * - ``cln_unpack_window`` of the two main streams, with their RAM wrappers
+     - 3,917
+     - 2,524
+   * - ``cln_unpack_lead``, with its output queues
+     - 2,547
+     - 1,763
+   * - ``cln_unpack_start`` of both streams, with their windows
+     - 13,333
+     - 4,556
+   * - total
+     - 31,564
+     - 19,012
+   * - flip-flops in the total
+     - 11,939
+     - 4,882
+
+The same synthesis gives 18,325 cells at 8 cells and 26,166 at 64, where each start band window holds 2
+slots of 4 beats in flip-flops (2,056 bits, below the 4,096 bits from which an array is placed in macros).
 
 Parts of the lane
 ^^^^^^^^^^^^^^^^^
@@ -1673,6 +1724,13 @@ vectors such as ``ctx_held_q`` hold context n in bit n.
 
 ``cln_unpack_stream`` runs the main query and target streams. Its parameters ``SLOTS``, ``SLOT_W``,
 ``CHUNK_BEATS`` and ``BEAT_SEL_W`` size the windows.
+
+A query row is read from the local table in the cycle after its symbol is extracted and is offered in the
+cycle after that. While the row queue is empty the row goes to the output straight from the table's read
+data, and it is queued only if the band does not take it in that cycle. A symbol is extracted when the rows
+in the queue and in flight number fewer than 2 plus the row taken in that cycle, so the 2 entries of the
+queue keep up with one row per cycle. The start band rows of ``cln_unpack_lead`` are queued in the same way.
+The target symbols need no table read and keep a queue of 4.
 
 .. list-table:: ``cln_unpack_stream``
    :header-rows: 1
@@ -1838,7 +1896,7 @@ the start band requests unless the read's bursts fit among the 8 of the lane's r
      - the start band read is issued
    * - ``fetch_q_wr_valid``, ``fetch_t_wr_valid``, ``fetch_qs_wr_valid``, ``fetch_ts_wr_valid``
      - out
-     - a response beat for the window of that stream or start band unit, one cycle after the beat
+     - a response beat for the window of that stream or start band unit, in the cycle of the beat
    * - ``fetch_wr_slot[SLOT_W-1:0]``, ``fetch_wr_beat[BEAT_SEL_W-1:0]``, ``fetch_wr_data[255:0]``,
        ``fetch_wr_error``, ``fetch_wr_last``
      - out
@@ -1856,10 +1914,13 @@ the start band requests unless the read's bursts fit among the 8 of the lane's r
      - in
      - response beat, whose byte count is not used
 
-``cln_unpack_start`` reads and extracts the start band and lead items of one stream.
- Its read side and
-its extraction side each take the job's fields on their own load and work out the span of bytes, because a
-job's read is issued before the job before it has been extracted.
+``cln_unpack_start`` reads and extracts the start band and lead items of one stream. Its read side and
+its extraction side each work out the span of bytes for their own job, because a job's read is issued before
+the job before it has been extracted. Neither side copies the job's fields. The read fields must stay at
+their ports from ``read_load`` until the read is issued or withdrawn, and the job fields from ``job_load``
+until ``start_done``, which the context's fields do because a context is freed only after all four streams
+have passed its job. The window has 2 slots of 1, 2 or 4 beats, the smallest of these that holds ``NUM_CELLS`` + 8 bytes
+(slots of 4 beats at 64 cells), and a window of one beat keeps only the first ``NUM_CELLS`` + 8 bytes of it.
 
 .. list-table:: ``cln_unpack_start``
    :header-rows: 1
@@ -1907,9 +1968,12 @@ job's read is issued before the job before it has been extracted.
      - out
      - the job has been extracted or dropped and its slot released
 
-``cln_unpack_window`` is a ring of ``SLOTS`` slots of ``CHUNK_BEATS`` beats. The main streams use it with
-4 slots of 8 beats, and each start band unit with 2 slots of up to 4 beats. A job's reads fill the slots in
-order, and the window reads them out in order, a reversed job from the top beat of each chunk down.
+``cln_unpack_window`` is a ring of ``SLOTS`` slots of ``CHUNK_BEATS`` beats, each beat keeping its low
+``BEAT_BYTES`` bytes. The main streams use it with 4 slots of 8 beats of 32 bytes, and each start band unit
+with 2 slots of up to 4 beats. A job's reads fill the slots in order, and the window reads them out in order,
+a reversed job from the top beat of each chunk down. The extractor takes its symbols from the read data of
+the window's RAM, which holds the beat while no other is read. The next beat is read in the cycle in which
+the last symbol of the held beat is taken, so the extractor loses no cycle between beats of full slots.
 
 .. list-table:: ``cln_unpack_window``
    :header-rows: 1

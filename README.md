@@ -166,8 +166,11 @@ was not run.
 | `cln_unpack` (16) | 63,292 cells after synthesis | | | | 11,505 hold buffers at clock tree synthesis | not reached, clock tree synthesis 23 min, 1.1 GB |
 | `cln_unpack` (16), second run, neighbour latency 269 ps, two-piece RTL | 69,541 cells, 12,645 µm² after global routing | +624.22, +739.77 ps after global routing | +74.23, −85.18 ps after global routing | not routed | 5,282 at clock tree synthesis, 66 to 157 ps (BC), 122 to 305 ps (WC) | stopped in its first iteration (60% done, 5,549 violations) after 17 min at 18.6 GB |
 
-`cln_unpack` does not shrink with the cell count (63,301 cells after synthesis at 16 cells and 63,422 at 8),
-because its size lies in its 256-bit beat windows and row buffers, so it is laid out at 16 cells. Its
+`cln_unpack` did not shrink with the cell count in these runs (63,301 cells after synthesis at 16 cells and
+63,422 at 8), because its size lay in its 256-bit beat windows and row buffers and its start band units were
+given the window of 64 cells, so it is laid out at 16 cells. The lane now sizes those windows from the cell
+count and holds fewer beats and rows, which a generic synthesis puts at 19,012 cells at 16 cells against
+31,564 before (the Lane section of [doc/design.rst](doc/design.rst)). It has not been laid out since. Its
 first run, at a neighbour latency of 100 ps, inserted 11,505 hold buffers. The second, at 269 ps, inserted
 5,282, but its clock tree came out at 66 to 157 ps, so it missed hold at BC by 85.18 ps after global
 routing, and its detailed routing needed 18.6 GB within 17 minutes, so it was stopped to keep the machine's
@@ -225,9 +228,10 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   `cln_unpack` is not routed. Its first run stopped after clock tree synthesis with 11,505 hold buffers at
   a neighbour latency of 100 ps. Its second, at 269 ps, missed hold at BC by 85.18 ps after global routing
   (its best figure, with setup met at both corners), because its tree came out at 66 to 157 ps, and its
-  detailed routing reached 18.6 GB in 17 minutes and was stopped. The unit does not shrink with the cell
-  count, so no reduced size helps. The whole engine, laid out twice on the release RTL, never finished
-  detailed routing.
+  detailed routing reached 18.6 GB in 17 minutes and was stopped. Both runs came before the lane's start
+  band windows were sized from the cell count and its beat and row buffers were cut, which took a generic
+  synthesis of the unit from 31,564 to 19,012 cells, and the unit has not been laid out since. The whole
+  engine, laid out twice on the release RTL, never finished detailed routing.
 - Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
   out shorter. With the routed value, the array misses hold at WC by 5.47 ps and the band by 0.90 ps (see
   Layout), so the hold margin of their input ports rests on the CTS estimate.
