@@ -1919,8 +1919,9 @@ its extraction side each work out the span of bytes for their own job, because a
 the job before it has been extracted. Neither side copies the job's fields. The read fields must stay at
 their ports from ``read_load`` until the read is issued or withdrawn, and the job fields from ``job_load``
 until ``start_done``, which the context's fields do because a context is freed only after all four streams
-have passed its job. The window has 2 slots of 1, 2 or 4 beats, the smallest of these that holds ``NUM_CELLS`` + 8 bytes
-(slots of 4 beats at 64 cells), and a window of one beat keeps only the first ``NUM_CELLS`` + 8 bytes of it.
+have passed its job. The window has 2 slots of 1, 2 or 4 beats, the smallest of these that holds
+``NUM_CELLS`` + 8 bytes (slots of 4 beats at 64 cells), and a window of one beat keeps only the first
+``NUM_CELLS`` + 8 bytes of it.
 
 .. list-table:: ``cln_unpack_start``
    :header-rows: 1
