@@ -78,8 +78,15 @@ module cln_top #(
   `include "cln_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NUM_CLIENTS = CLN_RDMA_CLI_LANE0 + NUM_ENGINES;
   localparam LANE0 = CLN_RDMA_CLI_LANE0;
+  localparam MAP0 = LANE0 + NUM_ENGINES;
+  localparam NUM_CLIENTS = MAP0 + CLN_RDMA_MAP_CLIENTS;
+  localparam MAP_HDR = MAP0 + CLN_RDMA_CLI_MAP_HDR_OFS;
+  localparam MAP_SEED = MAP0 + CLN_RDMA_CLI_MAP_SEED_OFS;
+  localparam MAP_BKT = MAP0 + CLN_RDMA_CLI_MAP_BKT_OFS;
+  localparam MAP_POS = MAP0 + CLN_RDMA_CLI_MAP_POS_OFS;
+  localparam [NUM_CLIENTS-1:0] CLIENT_ONE = 1;
+  localparam [NUM_CLIENTS-1:0] DEEP_CLIENTS = (CLIENT_ONE << MAP_BKT) | (CLIENT_ONE << MAP_POS);
 
   wire top_rst_n;
 
@@ -214,6 +221,60 @@ module cln_top #(
   wire [              31:0] disp_tag_kill;
   wire                      wr_release_valid;
   wire [               4:0] wr_release_tag;
+  wire [              31:0] disp_tag_map;
+
+  // map jobs and their extensions
+  wire                      disp_map_valid;
+  wire                      map_ready;
+  wire [               4:0] disp_map_tag;
+  wire [              63:0] disp_map_qaddr;
+  wire [              15:0] disp_map_qlen;
+  wire                      disp_map_qenc;
+  wire [               1:0] disp_map_qoff;
+  wire [              63:0] disp_map_taddr;
+  wire [              63:0] disp_map_raddr;
+  wire [              31:0] disp_map_rsize;
+  wire                      disp_map_cigar;
+  wire [               2:0] disp_map_slot;
+  wire                      disp_map_copy;
+  wire                      map_tbl_req_valid;
+  wire                      prof_map_tbl_req_ready;
+  wire [               2:0] map_tbl_req_slot;
+  wire                      map_tbl_req_copy;
+  wire                      prof_map_tbl_rsp_valid;
+  wire                      map_ext_valid;
+  wire                      disp_ext_ready;
+  wire [               4:0] map_ext_tag;
+  wire                      map_ext_cigar;
+  wire [               2:0] map_ext_slot;
+  wire                      map_ext_copy;
+  wire [              63:0] map_ext_qaddr;
+  wire [               1:0] map_ext_qoff;
+  wire                      map_ext_qenc;
+  wire                      map_ext_qrc;
+  wire [              15:0] map_ext_qlen;
+  wire [              63:0] map_ext_taddr;
+  wire [               1:0] map_ext_toff;
+  wire                      map_ext_tenc;
+  wire [              15:0] map_ext_tlen;
+  wire [              63:0] map_ext_raddr;
+  wire [              31:0] map_ext_rsize;
+  wire                      wr_ext_done_valid;
+  wire [               4:0] wr_ext_done_tag;
+  wire [               7:0] wr_ext_done_status;
+  wire [              31:0] wr_ext_done_score;
+  wire [               4:0] wr_rec_rd_tag;
+  wire [              63:0] map_rec_addr;
+  wire [             255:0] map_rec_data;
+  wire                      map_cpl_valid;
+  wire                      wr_map_cpl_ready;
+  wire [               4:0] map_cpl_tag;
+  wire [               7:0] map_cpl_status;
+  wire [              31:0] map_cpl_score;
+  wire [              15:0] map_cpl_minimizers;
+  wire [              12:0] map_cpl_anchors;
+  wire [               2:0] map_cpl_chains;
+  wire [               7:0] map_cpl_flags;
 
   cln_regs #(
       .NUM_ENGINES(NUM_ENGINES),
@@ -353,77 +414,126 @@ module cln_top #(
       .disp_tag_abort     (disp_tag_abort),
       .disp_tag_squash    (disp_tag_squash),
       .disp_tag_kill      (disp_tag_kill),
+      .disp_tag_map       (disp_tag_map),
       .wr_release_valid   (wr_release_valid),
-      .wr_release_tag     (wr_release_tag)
+      .wr_release_tag     (wr_release_tag),
+      .disp_map_valid     (disp_map_valid),
+      .map_ready          (map_ready),
+      .disp_map_tag       (disp_map_tag),
+      .disp_map_qaddr     (disp_map_qaddr),
+      .disp_map_qlen      (disp_map_qlen),
+      .disp_map_qenc      (disp_map_qenc),
+      .disp_map_qoff      (disp_map_qoff),
+      .disp_map_taddr     (disp_map_taddr),
+      .disp_map_raddr     (disp_map_raddr),
+      .disp_map_rsize     (disp_map_rsize),
+      .disp_map_cigar     (disp_map_cigar),
+      .disp_map_slot      (disp_map_slot),
+      .disp_map_copy      (disp_map_copy),
+      .map_ext_valid      (map_ext_valid),
+      .disp_ext_ready     (disp_ext_ready),
+      .map_ext_tag        (map_ext_tag),
+      .map_ext_cigar      (map_ext_cigar),
+      .map_ext_slot       (map_ext_slot),
+      .map_ext_copy       (map_ext_copy),
+      .map_ext_qaddr      (map_ext_qaddr),
+      .map_ext_qoff       (map_ext_qoff),
+      .map_ext_qenc       (map_ext_qenc),
+      .map_ext_qrc        (map_ext_qrc),
+      .map_ext_qlen       (map_ext_qlen),
+      .map_ext_taddr      (map_ext_taddr),
+      .map_ext_toff       (map_ext_toff),
+      .map_ext_tenc       (map_ext_tenc),
+      .map_ext_tlen       (map_ext_tlen),
+      .map_ext_raddr      (map_ext_raddr),
+      .map_ext_rsize      (map_ext_rsize)
   );
 
   cln_wr #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_wr (
-      .clk              (clk),
-      .rst_n            (top_rst_n),
-      .regs_cq_base     (regs_cq_base),
-      .regs_cq_size     (regs_cq_size),
-      .eng_res_valid    (eng_res_valid),
-      .wr_res_ready     (wr_res_ready),
-      .eng_res_tag      (eng_res_tag),
-      .eng_res_status   (eng_res_status),
-      .eng_res_flags    (eng_res_flags),
-      .eng_res_score    (eng_res_score),
-      .eng_res_qstart   (eng_res_qstart),
-      .eng_res_qend     (eng_res_qend),
-      .eng_res_tstart   (eng_res_tstart),
-      .eng_res_tend     (eng_res_tend),
-      .eng_res_words    (eng_res_words),
-      .eng_cig_valid    (eng_cig_valid),
-      .wr_cig_ready     (wr_cig_ready),
-      .eng_cig_tag      (eng_cig_tag),
-      .eng_cig_first    (eng_cig_first),
-      .eng_cig_word     (eng_cig_word),
-      .disp_cpl_valid   (disp_cpl_valid),
-      .wr_cpl_ready     (wr_cpl_ready),
-      .disp_cpl_tag     (disp_cpl_tag),
-      .disp_cpl_status  (disp_cpl_status),
-      .wr_tag_rd_tag    (wr_tag_rd_tag),
-      .disp_tag_cookie  (disp_tag_cookie),
-      .disp_tag_queue   (disp_tag_queue),
-      .disp_tag_sqidx   (disp_tag_sqidx),
-      .disp_tag_slot    (disp_tag_slot),
-      .disp_tag_gen     (disp_tag_gen),
-      .disp_tag_engine  (disp_tag_engine),
-      .disp_tag_raddr   (disp_tag_raddr),
-      .disp_tag_rsize   (disp_tag_rsize),
-      .disp_tag_abort   (disp_tag_abort),
-      .disp_tag_squash  (disp_tag_squash),
-      .wr_release_valid (wr_release_valid),
-      .wr_release_tag   (wr_release_tag),
-      .wr_cq_tail       (wr_cq_tail),
-      .wr_cq_phase      (wr_cq_phase),
-      .wr_cpl_done      (wr_cpl_done),
-      .wr_q_fatal       (wr_q_fatal),
-      .disp_q_reset_done(disp_q_reset_done),
-      .m_axi_awid       (m_axi_awid),
-      .m_axi_awaddr     (m_axi_awaddr),
-      .m_axi_awlen      (m_axi_awlen),
-      .m_axi_awsize     (m_axi_awsize),
-      .m_axi_awburst    (m_axi_awburst),
-      .m_axi_awlock     (m_axi_awlock),
-      .m_axi_awcache    (m_axi_awcache),
-      .m_axi_awprot     (m_axi_awprot),
-      .m_axi_awvalid    (m_axi_awvalid),
-      .m_axi_awready    (m_axi_awready),
-      .m_axi_wdata      (m_axi_wdata),
-      .m_axi_wstrb      (m_axi_wstrb),
-      .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wvalid     (m_axi_wvalid),
-      .m_axi_wready     (m_axi_wready),
-      .m_axi_bresp      (m_axi_bresp),
-      .m_axi_bvalid     (m_axi_bvalid),
-      .m_axi_bready     (m_axi_bready)
+      .clk               (clk),
+      .rst_n             (top_rst_n),
+      .regs_cq_base      (regs_cq_base),
+      .regs_cq_size      (regs_cq_size),
+      .eng_res_valid     (eng_res_valid),
+      .wr_res_ready      (wr_res_ready),
+      .eng_res_tag       (eng_res_tag),
+      .eng_res_status    (eng_res_status),
+      .eng_res_flags     (eng_res_flags),
+      .eng_res_score     (eng_res_score),
+      .eng_res_qstart    (eng_res_qstart),
+      .eng_res_qend      (eng_res_qend),
+      .eng_res_tstart    (eng_res_tstart),
+      .eng_res_tend      (eng_res_tend),
+      .eng_res_words     (eng_res_words),
+      .eng_cig_valid     (eng_cig_valid),
+      .wr_cig_ready      (wr_cig_ready),
+      .eng_cig_tag       (eng_cig_tag),
+      .eng_cig_first     (eng_cig_first),
+      .eng_cig_word      (eng_cig_word),
+      .disp_cpl_valid    (disp_cpl_valid),
+      .wr_cpl_ready      (wr_cpl_ready),
+      .disp_cpl_tag      (disp_cpl_tag),
+      .disp_cpl_status   (disp_cpl_status),
+      .wr_tag_rd_tag     (wr_tag_rd_tag),
+      .disp_tag_cookie   (disp_tag_cookie),
+      .disp_tag_queue    (disp_tag_queue),
+      .disp_tag_sqidx    (disp_tag_sqidx),
+      .disp_tag_slot     (disp_tag_slot),
+      .disp_tag_gen      (disp_tag_gen),
+      .disp_tag_engine   (disp_tag_engine),
+      .disp_tag_raddr    (disp_tag_raddr),
+      .disp_tag_rsize    (disp_tag_rsize),
+      .disp_tag_abort    (disp_tag_abort),
+      .disp_tag_squash   (disp_tag_squash),
+      .disp_tag_map      (disp_tag_map),
+      .map_cpl_valid     (map_cpl_valid),
+      .wr_map_cpl_ready  (wr_map_cpl_ready),
+      .map_cpl_tag       (map_cpl_tag),
+      .map_cpl_status    (map_cpl_status),
+      .map_cpl_score     (map_cpl_score),
+      .map_cpl_minimizers(map_cpl_minimizers),
+      .map_cpl_anchors   (map_cpl_anchors),
+      .map_cpl_chains    (map_cpl_chains),
+      .map_cpl_flags     (map_cpl_flags),
+      .wr_rec_rd_tag     (wr_rec_rd_tag),
+      .map_rec_addr      (map_rec_addr),
+      .map_rec_data      (map_rec_data),
+      .wr_ext_done_valid (wr_ext_done_valid),
+      .wr_ext_done_tag   (wr_ext_done_tag),
+      .wr_ext_done_status(wr_ext_done_status),
+      .wr_ext_done_score (wr_ext_done_score),
+      .wr_release_valid  (wr_release_valid),
+      .wr_release_tag    (wr_release_tag),
+      .wr_cq_tail        (wr_cq_tail),
+      .wr_cq_phase       (wr_cq_phase),
+      .wr_cpl_done       (wr_cpl_done),
+      .wr_q_fatal        (wr_q_fatal),
+      .disp_q_reset_done (disp_q_reset_done),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready)
   );
 
   cln_rdma #(
-      .NUM_CLIENTS(NUM_CLIENTS)
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .DEEP_CLIENTS(DEEP_CLIENTS)
   ) u_rdma (
       .clk           (clk),
       .rst_n         (top_rst_n),
@@ -459,43 +569,115 @@ module cln_top #(
       .NUM_ENGINES(NUM_ENGINES),
       .NUM_CELLS  (NUM_CELLS)
   ) u_prof (
-      .clk                 (clk),
-      .rst_n               (top_rst_n),
-      .regs_prof_addr      (regs_prof_addr),
-      .regs_prof_cmd_valid (regs_prof_cmd_valid),
-      .regs_prof_cmd_slot  (regs_prof_cmd_slot),
-      .prof_busy           (prof_busy),
-      .prof_result_valid   (prof_result_valid),
-      .prof_result_code    (prof_result_code),
-      .prof_result_slot    (prof_result_slot),
-      .prof_result_gen     (prof_result_gen),
-      .prof_slot_committing(prof_slot_committing),
-      .prof_pins           (prof_pins),
-      .prof_slot_gen       (prof_slot_gen),
-      .prof_slot_copy      (prof_slot_copy),
-      .disp_pin_valid      (disp_pin_valid),
-      .disp_pin_slot       (disp_pin_slot),
-      .disp_unpin_valid    (disp_unpin_valid),
-      .disp_unpin_slot     (disp_unpin_slot),
-      .disp_unpin_copy     (disp_unpin_copy),
-      .eng_tbl_req_valid   (eng_tbl_req_valid),
-      .prof_tbl_req_ready  (prof_tbl_req_ready),
-      .eng_tbl_req_slot    (eng_tbl_req_slot),
-      .eng_tbl_req_copy    (eng_tbl_req_copy),
-      .eng_tbl_req_row     (eng_tbl_req_row),
-      .prof_tbl_rsp_valid  (prof_tbl_rsp_valid),
-      .prof_tbl_rsp_data   (prof_tbl_rsp_data),
-      .prof_rdma_req_valid (rdma_req_valid[CLN_RDMA_CLI_PROF]),
-      .rdma_req_ready      (rdma_req_ready[CLN_RDMA_CLI_PROF]),
-      .prof_rdma_req_addr  (rdma_req_addr[64*CLN_RDMA_CLI_PROF+:64]),
-      .prof_rdma_req_len   (rdma_req_len[20*CLN_RDMA_CLI_PROF+:20]),
-      .rdma_rsp_valid      (rdma_rsp_valid[CLN_RDMA_CLI_PROF]),
-      .prof_rdma_rsp_ready (rdma_rsp_ready[CLN_RDMA_CLI_PROF]),
-      .rdma_rsp_data       (rdma_rsp_data),
-      .rdma_rsp_bytes      (rdma_rsp_bytes),
-      .rdma_rsp_last       (rdma_rsp_last),
-      .rdma_rsp_error      (rdma_rsp_error)
+      .clk                   (clk),
+      .rst_n                 (top_rst_n),
+      .regs_prof_addr        (regs_prof_addr),
+      .regs_prof_cmd_valid   (regs_prof_cmd_valid),
+      .regs_prof_cmd_slot    (regs_prof_cmd_slot),
+      .prof_busy             (prof_busy),
+      .prof_result_valid     (prof_result_valid),
+      .prof_result_code      (prof_result_code),
+      .prof_result_slot      (prof_result_slot),
+      .prof_result_gen       (prof_result_gen),
+      .prof_slot_committing  (prof_slot_committing),
+      .prof_pins             (prof_pins),
+      .prof_slot_gen         (prof_slot_gen),
+      .prof_slot_copy        (prof_slot_copy),
+      .disp_pin_valid        (disp_pin_valid),
+      .disp_pin_slot         (disp_pin_slot),
+      .disp_unpin_valid      (disp_unpin_valid),
+      .disp_unpin_slot       (disp_unpin_slot),
+      .disp_unpin_copy       (disp_unpin_copy),
+      .eng_tbl_req_valid     (eng_tbl_req_valid),
+      .prof_tbl_req_ready    (prof_tbl_req_ready),
+      .eng_tbl_req_slot      (eng_tbl_req_slot),
+      .eng_tbl_req_copy      (eng_tbl_req_copy),
+      .eng_tbl_req_row       (eng_tbl_req_row),
+      .prof_tbl_rsp_valid    (prof_tbl_rsp_valid),
+      .prof_tbl_rsp_data     (prof_tbl_rsp_data),
+      .map_tbl_req_valid     (map_tbl_req_valid),
+      .prof_map_tbl_req_ready(prof_map_tbl_req_ready),
+      .map_tbl_req_slot      (map_tbl_req_slot),
+      .map_tbl_req_copy      (map_tbl_req_copy),
+      .prof_map_tbl_rsp_valid(prof_map_tbl_rsp_valid),
+      .prof_rdma_req_valid   (rdma_req_valid[CLN_RDMA_CLI_PROF]),
+      .rdma_req_ready        (rdma_req_ready[CLN_RDMA_CLI_PROF]),
+      .prof_rdma_req_addr    (rdma_req_addr[64*CLN_RDMA_CLI_PROF+:64]),
+      .prof_rdma_req_len     (rdma_req_len[20*CLN_RDMA_CLI_PROF+:20]),
+      .rdma_rsp_valid        (rdma_rsp_valid[CLN_RDMA_CLI_PROF]),
+      .prof_rdma_rsp_ready   (rdma_rsp_ready[CLN_RDMA_CLI_PROF]),
+      .rdma_rsp_data         (rdma_rsp_data),
+      .rdma_rsp_bytes        (rdma_rsp_bytes),
+      .rdma_rsp_last         (rdma_rsp_last),
+      .rdma_rsp_error        (rdma_rsp_error)
   );
+
+  // map stage ports held idle until the stage is instantiated
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire map_unused = &{
+    disp_map_valid,
+    disp_map_tag,
+    disp_map_qaddr,
+    disp_map_qlen,
+    disp_map_qenc,
+    disp_map_qoff,
+    disp_map_taddr,
+    disp_map_raddr,
+    disp_map_rsize,
+    disp_map_cigar,
+    disp_map_slot,
+    disp_map_copy,
+    prof_map_tbl_req_ready,
+    prof_map_tbl_rsp_valid,
+    disp_ext_ready,
+    wr_ext_done_valid,
+    wr_ext_done_tag,
+    wr_ext_done_status,
+    wr_ext_done_score,
+    wr_rec_rd_tag,
+    wr_map_cpl_ready,
+    rdma_req_ready[MAP_POS:MAP_HDR],
+    rdma_rsp_valid[MAP_POS:MAP_HDR]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign map_ready = 1'b0;
+  assign map_tbl_req_valid = 1'b0;
+  assign map_tbl_req_slot = 3'd0;
+  assign map_tbl_req_copy = 1'b0;
+  assign map_ext_valid = 1'b0;
+  assign map_ext_tag = 5'd0;
+  assign map_ext_cigar = 1'b0;
+  assign map_ext_slot = 3'd0;
+  assign map_ext_copy = 1'b0;
+  assign map_ext_qaddr = 64'd0;
+  assign map_ext_qoff = 2'd0;
+  assign map_ext_qenc = 1'b0;
+  assign map_ext_qrc = 1'b0;
+  assign map_ext_qlen = 16'd0;
+  assign map_ext_taddr = 64'd0;
+  assign map_ext_toff = 2'd0;
+  assign map_ext_tenc = 1'b0;
+  assign map_ext_tlen = 16'd0;
+  assign map_ext_raddr = 64'd0;
+  assign map_ext_rsize = 32'd0;
+  assign map_rec_addr = 64'd0;
+  assign map_rec_data = 256'd0;
+  assign map_cpl_valid = 1'b0;
+  assign map_cpl_tag = 5'd0;
+  assign map_cpl_status = 8'd0;
+  assign map_cpl_score = 32'd0;
+  assign map_cpl_minimizers = 16'd0;
+  assign map_cpl_anchors = 13'd0;
+  assign map_cpl_chains = 3'd0;
+  assign map_cpl_flags = 8'd0;
+  assign rdma_req_valid[MAP_HDR] = 1'b0;
+  assign rdma_req_valid[MAP_SEED] = 1'b0;
+  assign rdma_req_valid[MAP_BKT] = 1'b0;
+  assign rdma_req_valid[MAP_POS] = 1'b0;
+  assign rdma_req_addr[64*MAP_HDR+:256] = 256'd0;
+  assign rdma_req_len[20*MAP_HDR+:80] = 80'd0;
+  assign rdma_rsp_ready[MAP_POS:MAP_HDR] = 4'd0;
 
   genvar engine;
   generate

@@ -317,7 +317,7 @@ async def test_bad_descriptors(env):
         return job
 
     cases = [
-        bad(ctrl=3),
+        bad(ctrl=3, protein=True),
         bad(ctrl=3, qlen=0),
         bad(protein=True, qrc=True),
         bad(qlen=0),
@@ -330,11 +330,13 @@ async def test_bad_descriptors(env):
         bad(cigar=True, raddr=host.memory.alloc(64) + 1, rsize=64),
         bad(cigar=True, raddr=host.memory.alloc(64), rsize=3),
         bad(cigar=True, raddr=host.memory.alloc(64), rsize=0),
+        bad(ctrl=3, raddr=host.memory.alloc(128, align=32) + 16, rsize=128),
+        bad(ctrl=3, raddr=host.memory.alloc(128, align=32), rsize=63),
     ]
-    expected = [DEFS.ST_BAD_MODE, DEFS.ST_BAD_MODE, DEFS.ST_BAD_MODE, DEFS.ST_BAD_LENGTH,
+    expected = [DEFS.ST_BAD_MODE, DEFS.ST_BAD_LENGTH, DEFS.ST_BAD_MODE, DEFS.ST_BAD_LENGTH,
                 DEFS.ST_BAD_LENGTH, DEFS.ST_BAD_LENGTH, DEFS.ST_BAD_LENGTH, DEFS.ST_BAD_LENGTH,
                 DEFS.ST_BAD_PROFILE, DEFS.ST_BAD_PROFILE, DEFS.ST_BAD_BUFFER, DEFS.ST_BAD_BUFFER,
-                DEFS.ST_BAD_BUFFER]
+                DEFS.ST_BAD_BUFFER, DEFS.ST_BAD_BUFFER, DEFS.ST_BAD_BUFFER]
     for job in cases:
         host.forbid(job)
     good = []

@@ -23,7 +23,13 @@ bind cln_disp cln_disp_checker #(
     .disp_ret_valid_q      (u_bind.disp_ret_valid_q),
     .disp_ret_bind         (u_bind.disp_ret_bind),
     .disp_decide_q         (u_arb.disp_decide_q),
-    .disp_chk_free_q       (u_bind.disp_chk_free_q)
+    .disp_chk_free_q       (u_bind.disp_chk_free_q),
+    .disp_ext_bind         (u_bind.disp_ext_bind),
+    .disp_map_go           (disp_map_go),
+    .disp_drop             (disp_drop),
+    .disp_tag_map_q        (disp_tag_map_q),
+    .disp_map_count_q      (disp_map_count_q),
+    .disp_q_held           (disp_q_held)
 );
 
 bind cln_top cln_axil_checker u_axil_checker (.*);
@@ -71,6 +77,21 @@ bind cln_top cln_tag_checker #(
     .tt_wr_en          (u_disp.u_bind.u_tag_table.wr_en),
     .tt_wr_addr        (u_disp.u_bind.u_tag_table.wr_addr),
     .tt_wr_data        (u_disp.u_bind.u_tag_table.wr_data),
+    .tb_wr_en          (u_disp.u_bind.u_tag_bind.wr_en),
+    .tb_wr_addr        (u_disp.u_bind.u_tag_bind.wr_addr),
+    .tb_wr_data        (u_disp.u_bind.u_tag_bind.wr_data),
+    .disp_map_valid    (disp_map_valid),
+    .map_ready         (map_ready),
+    .disp_map_tag      (disp_map_tag),
+    .disp_map_slot     (disp_map_slot),
+    .disp_tag_map_q    (u_disp.disp_tag_map_q),
+    .disp_map_count_q  (u_disp.disp_map_count_q),
+    .map_cpl_valid     (map_cpl_valid),
+    .wr_map_cpl_ready  (wr_map_cpl_ready),
+    .map_cpl_tag       (map_cpl_tag),
+    .wr_ext_done_valid (wr_ext_done_valid),
+    .wr_ext_done_tag   (wr_ext_done_tag),
+    .disp_job_mode     (disp_job_mode),
     .disp_tag_pinned_q (u_disp.u_alloc.disp_tag_pinned_q),
     .disp_tag_slot_q   (u_disp.u_alloc.disp_tag_slot_q),
     .disp_tag_copy_q   (u_disp.u_alloc.disp_tag_copy_q),

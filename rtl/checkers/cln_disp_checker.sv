@@ -51,7 +51,18 @@ module cln_disp_checker #(
     input logic [5*NUM_ENGINES-1:0] eng_handback_tag,
     input logic                     disp_decide_q,
     input logic                     disp_tag_free_q,
-    input logic                     disp_chk_free_q
+    input logic                     disp_chk_free_q,
+    input logic                     disp_map_valid,
+    input logic                     map_ready,
+    input logic                     map_ext_valid,
+    input logic                     disp_ext_ready,
+    input logic [              4:0] map_ext_tag,
+    input logic                     disp_ext_bind,
+    input logic                     disp_map_go,
+    input logic                     disp_drop,
+    input logic [             31:0] disp_tag_map_q,
+    input logic [              3:0] disp_map_count_q,
+    input logic [              7:0] disp_q_held
 );
 
   logic       rsp_take;
@@ -163,11 +174,38 @@ module cln_disp_checker #(
 
   bind_good_job :
   assert property (@(posedge clk) disable iff (!rst_n) job_bound |->
-      (disp_ret_valid_q || (disp_head_valid && !disp_head_cpl)) && disp_tag_busy_q[disp_job_tag]);
+      (disp_ret_valid_q || disp_ext_bind || (disp_head_valid && !disp_head_cpl)) &&
+      disp_tag_busy_q[disp_job_tag]);
 
   pin_with_first_bind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_pin_valid == disp_new_bind && (disp_new_bind || disp_ret_bind) == job_bound);
+      disp_pin_valid == (disp_new_bind || disp_map_go) &&
+      (disp_new_bind || disp_ret_bind || disp_ext_bind) == job_bound);
+
+  // map jobs and their extensions
+  map_stage_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_map_valid |-> map_ready);
+
+  map_tags_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_map_count_q <= 4'd8 && 32'($countones(
+      disp_tag_map_q
+  )) == 32'(disp_map_count_q) && (disp_tag_map_q & ~disp_tag_busy_q) == '0);
+
+  map_go_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_map_go |-> disp_map_count_q < 4'd8);
+
+  ext_under_map_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_ext_valid && disp_ext_ready |-> disp_tag_map_q[map_ext_tag] && disp_tag_busy_q[map_ext_tag]);
+
+  ext_behind_return :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_ext_bind |-> !disp_ret_valid_q && !disp_new_bind);
+
+  drop_only_held :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_drop |=> disp_q_held != '0);
+
+  drop_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) disp_drop);
 
   // hand-back
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_handback
@@ -194,7 +232,7 @@ module cln_disp_checker #(
 
   tag_table_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {disp_head_pop, disp_bad_push, disp_ret_bind}
+      {disp_head_pop, disp_bad_push, disp_ret_bind, disp_ext_bind, disp_map_go}
   ));
 
   // tags and credits

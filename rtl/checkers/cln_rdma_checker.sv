@@ -1,9 +1,10 @@
 module cln_rdma_checker #(
-    parameter NUM_CLIENTS = 6,
-    parameter ID_W        = 5,
-    parameter ADDR_W      = 64,
-    parameter LEN_W       = 20,
-    parameter DATA_W      = 256
+    parameter NUM_CLIENTS  = 6,
+    parameter DEEP_CLIENTS = 0,
+    parameter ID_W         = 5,
+    parameter ADDR_W       = 64,
+    parameter LEN_W        = 20,
+    parameter DATA_W       = 256
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -31,7 +32,7 @@ module cln_rdma_checker #(
     input logic                          m_axi_rlast,
     input logic                          m_axi_rvalid,
     input logic                          m_axi_rready,
-    input logic [     NUM_CLIENTS*4-1:0] rdma_held
+    input logic [     NUM_CLIENTS*5-1:0] rdma_held
 );
 
   localparam SLOTS = 1 << ID_W;
@@ -97,13 +98,15 @@ module cln_rdma_checker #(
   a_rready_steady :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |=> m_axi_rready);
 
+  localparam logic [NUM_CLIENTS-1:0] DEEP = DEEP_CLIENTS;
+
   // buffer slots held by clients
   logic [7:0] held_total;
 
   always_comb begin
     held_total = '0;
     for (int c = 0; c < NUM_CLIENTS; c++) begin
-      held_total += 8'(rdma_held[c*4+:4]);
+      held_total += 8'(rdma_held[c*5+:5]);
     end
   end
 
@@ -121,7 +124,8 @@ module cln_rdma_checker #(
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     a_held_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) rdma_held[c*4+:4] <= 4'd8);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rdma_held[c*5+:5] <= (DEEP[c] ? 5'd16 : 5'd8));
 
     a_rsp_hold :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,6 +1,7 @@
 module cln_tag_checker #(
     parameter int NUM_ENGINES = 4,
-    parameter int TT_W        = 200
+    parameter int TT_W        = 102,
+    parameter int TB_W        = 98
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -34,12 +35,27 @@ module cln_tag_checker #(
     input logic [             31:0] disp_tag_abort_q,
     input logic [             31:0] disp_tag_squash_q,
     input logic [              2:0] disp_job_slot,
+    input logic [              1:0] disp_job_mode,
     input logic                     disp_job_copy,
     input logic [            127:0] prof_slot_gen,
     input logic [             15:0] disp_bind_gen,
     input logic                     tt_wr_en,
     input logic [              4:0] tt_wr_addr,
     input logic [         TT_W-1:0] tt_wr_data,
+    input logic                     tb_wr_en,
+    input logic [              4:0] tb_wr_addr,
+    input logic [         TB_W-1:0] tb_wr_data,
+    input logic                     disp_map_valid,
+    input logic                     map_ready,
+    input logic [              4:0] disp_map_tag,
+    input logic [              2:0] disp_map_slot,
+    input logic [             31:0] disp_tag_map_q,
+    input logic [              3:0] disp_map_count_q,
+    input logic                     map_cpl_valid,
+    input logic                     wr_map_cpl_ready,
+    input logic [              4:0] map_cpl_tag,
+    input logic                     wr_ext_done_valid,
+    input logic [              4:0] wr_ext_done_tag,
     input logic [             31:0] disp_tag_pinned_q,
     input logic [             95:0] disp_tag_slot_q,
     input logic [             31:0] disp_tag_copy_q,
@@ -53,13 +69,14 @@ module cln_tag_checker #(
 
   localparam int TAGS = 32;
   localparam int TT_GEN_LSB = 64 + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_SLOT_W;
-  localparam int TT_ENGINE_LSB = TT_GEN_LSB + CLN_GEN_W;
+  localparam int TB_ENGINE_LSB = 0;
   localparam logic [2:0] TAG_FREE = 3'd0;
   localparam logic [2:0] TAG_FETCHED = 3'd1;
   localparam logic [2:0] TAG_BOUND = 3'd2;
   localparam logic [2:0] TAG_RESULT = 3'd3;
   localparam logic [2:0] TAG_ENDED = 3'd4;
   localparam logic [2:0] TAG_BACK = 3'd5;
+  localparam logic [2:0] TAG_MAP = 3'd6;
 
   logic [   TAGS-1:0] issue;
   logic [   TAGS-1:0] bound;
@@ -78,6 +95,11 @@ module cln_tag_checker #(
   logic [ 2*TAGS-1:0] engine_q;
   logic [   TAGS-1:0] was_back_q;
   logic [16*TAGS-1:0] pin_gen_q;
+  logic [   TAGS-1:0] map_go;
+  logic [   TAGS-1:0] map_cpl_taken;
+  logic [   TAGS-1:0] ext_done;
+  logic [   TAGS-1:0] map_q;
+  logic [   TAGS-1:0] map_cpl_seen_q;
 
   logic [       15:0] bind_gen            [TAGS];
 
@@ -111,8 +133,11 @@ module cln_tag_checker #(
           handed_back[tag] = 1'b1;
         end
       end
-      written[tag]  = wr_move_s3 && wr_tag_s3 == 5'(tag);
-      skipped[tag]  = wr_skip && wr_tag_s2 == 5'(tag);
+      map_go[tag] = disp_map_valid && map_ready && disp_map_tag == 5'(tag);
+      map_cpl_taken[tag] = map_cpl_valid && wr_map_cpl_ready && map_cpl_tag == 5'(tag);
+      ext_done[tag] = wr_ext_done_valid && wr_ext_done_tag == 5'(tag);
+      written[tag] = wr_move_s3 && wr_tag_s3 == 5'(tag);
+      skipped[tag] = wr_skip && wr_tag_s2 == 5'(tag);
       released[tag] = wr_release_valid && wr_release_tag == 5'(tag);
     end
   end
@@ -123,21 +148,35 @@ module cln_tag_checker #(
       for (int tag = 0; tag < TAGS; tag++) begin
         life_q[tag] <= TAG_FREE;
       end
-      pinned_q   <= '0;
-      pin_copy_q <= '0;
-      pin_gen_q  <= '0;
-      engine_q   <= '0;
-      was_back_q <= '0;
+      pinned_q       <= '0;
+      pin_copy_q     <= '0;
+      pin_gen_q      <= '0;
+      engine_q       <= '0;
+      was_back_q     <= '0;
+      map_q          <= '0;
+      map_cpl_seen_q <= '0;
     end else begin
       for (int tag = 0; tag < TAGS; tag++) begin
         if (issue[tag]) life_q[tag] <= TAG_FETCHED;
+        if (map_go[tag] || ext_done[tag]) life_q[tag] <= TAG_MAP;
         if (bound[tag]) life_q[tag] <= TAG_BOUND;
         if (handed_back[tag]) life_q[tag] <= TAG_BACK;
-        if (cpl_taken[tag] || result_taken[tag]) life_q[tag] <= TAG_RESULT;
+        if (cpl_taken[tag] || result_taken[tag] || map_cpl_taken[tag]) life_q[tag] <= TAG_RESULT;
         if (written[tag] || skipped[tag]) life_q[tag] <= TAG_ENDED;
         if (released[tag]) life_q[tag] <= TAG_FREE;
 
-        if (bound[tag] && !pinned_q[tag]) begin
+        if (issue[tag]) begin
+          map_q[tag] <= 1'b0;
+          map_cpl_seen_q[tag] <= 1'b0;
+        end
+        if (map_go[tag]) map_q[tag] <= 1'b1;
+        if (map_cpl_taken[tag]) map_cpl_seen_q[tag] <= 1'b1;
+
+        if (map_go[tag]) begin
+          pinned_q[tag] <= 1'b1;
+          pin_copy_q[4*tag+:4] <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
+          pin_gen_q[16*tag+:16] <= prof_slot_gen[16*disp_pin_slot+:16];
+        end else if (bound[tag] && !pinned_q[tag]) begin
           pinned_q[tag] <= 1'b1;
           pin_copy_q[4*tag+:4] <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
           pin_gen_q[16*tag+:16] <= prof_slot_gen[16*disp_pin_slot+:16];
@@ -171,7 +210,8 @@ module cln_tag_checker #(
       // a tag is held by one engine at a time, and only its first binding pins
       bind_fetched :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bound[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag] || life_q[tag] == TAG_BACK);
+          bound[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag] && !map_q[tag] ||
+          life_q[tag] == TAG_BACK || life_q[tag] == TAG_MAP && map_q[tag]);
 
       rebind_unpinned :
       assert property (@(posedge clk) disable iff (!rst_n) bound[tag] && was_back_q[tag] |-> !disp_pin_valid);
@@ -186,7 +226,7 @@ module cln_tag_checker #(
       // a handed-back job of an aborted or reset queue completes without a second binding
       cpl_fetched :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cpl_taken[tag] |-> life_q[tag] == TAG_FETCHED || life_q[tag] == TAG_BACK);
+          cpl_taken[tag] |-> !map_q[tag] && (life_q[tag] == TAG_FETCHED || life_q[tag] == TAG_BACK));
 
       result_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,7 +238,29 @@ module cln_tag_checker #(
 
       release_ended :
       assert property (@(posedge clk) disable iff (!rst_n)
-          released[tag] |-> life_q[tag] == TAG_ENDED);
+          released[tag] |-> life_q[tag] == TAG_ENDED && (!map_q[tag] || map_cpl_seen_q[tag]));
+
+      // a map job goes to the stage with its pin, gets one completion, and its extensions end in turn
+      map_fetched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          map_go[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag] && disp_pin_valid &&
+          disp_pin_slot == disp_map_slot);
+
+      map_cpl_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          map_cpl_taken[tag] |-> map_q[tag] && life_q[tag] == TAG_MAP && !map_cpl_seen_q[tag]);
+
+      ext_done_ended :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ext_done[tag] |-> map_q[tag] && life_q[tag] == TAG_ENDED && !map_cpl_seen_q[tag]);
+
+      ext_holds_pin :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bound[tag] && map_q[tag] |-> pinned_q[tag] && !disp_pin_valid &&
+          {disp_job_slot, disp_job_copy} == pin_copy_q[4*tag+:4] && disp_job_mode == 2'd2);
+
+      map_marked :
+      assert property (@(posedge clk) disable iff (!rst_n) disp_tag_map_q[tag] == (map_q[tag] && life_q[tag] != TAG_FREE));
 
       busy_while_live :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,7 +280,7 @@ module cln_tag_checker #(
       // a first binding pins, and a binding never meets a dispatcher completion of the same tag
       pin_at_first_bind :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bound[tag] && life_q[tag] != TAG_BACK |-> disp_pin_valid);
+          bound[tag] && life_q[tag] != TAG_BACK && !map_q[tag] |-> disp_pin_valid);
 
       bind_or_complete :
       assert property (@(posedge clk) disable iff (!rst_n) !(bound[tag] && cpl_taken[tag]));
@@ -232,13 +294,19 @@ module cln_tag_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           bound[tag] && life_q[tag] == TAG_BACK |->
           {disp_job_slot, disp_job_copy} == pin_copy_q[4*tag+:4] &&
-          disp_bind_gen == pin_gen_q[16*tag+:16]);
+          (map_q[tag] || disp_bind_gen == pin_gen_q[16*tag+:16]));
 
-      // every binding rewrites the tag table entry with its engine and generation
+      // every binding rewrites the engine, and a first binding of a host job the generation
       bind_writes_entry :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bound[tag] |-> tt_wr_en && tt_wr_addr == 5'(tag) &&
-          tt_wr_data[TT_ENGINE_LSB+:2] == bind_engine && tt_wr_data[TT_GEN_LSB+:16] == bind_gen[tag]);
+          bound[tag] |-> tb_wr_en && tb_wr_addr == 5'(tag) && tb_wr_data[TB_ENGINE_LSB+:2] == bind_engine &&
+          (map_q[tag] || life_q[tag] == TAG_BACK ||
+           tt_wr_en && tt_wr_addr == 5'(tag) && tt_wr_data[TT_GEN_LSB+:16] == bind_gen[tag]));
+
+      map_writes_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          map_go[tag] |-> tt_wr_en && tt_wr_addr == 5'(tag) && tb_wr_en && tb_wr_addr == 5'(tag) &&
+          tt_wr_data[TT_GEN_LSB+:16] == prof_slot_gen[16*disp_map_slot+:16]);
 
       // the dispatcher's own pin record and hand-back marks agree with the life of the tag
       pin_recorded :
@@ -254,7 +322,13 @@ module cln_tag_checker #(
   endgenerate
 
   pin_with_binding :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_pin_valid |-> disp_job_valid != 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_pin_valid |-> disp_job_valid != 0 || disp_map_valid && map_ready);
+
+  map_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
+      disp_tag_map_q
+  )) == 32'(disp_map_count_q) && disp_map_count_q <= 4'(CLN_MAP_JOBS));
 
   unpin_after_release :
   assert property (@(posedge clk) disable iff (!rst_n) disp_unpin_valid |-> $past(

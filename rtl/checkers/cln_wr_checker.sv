@@ -47,7 +47,7 @@ module cln_wr_checker #(
     input logic [                     31:0] wr_err_q,
     input logic [                     31:0] wr_pend_q,
     input logic [                 6*32-1:0] wr_pend_count_q,
-    input logic [$clog2(NUM_ENGINES+1)-1:0] wr_arb_ptr_q,
+    input logic [$clog2(NUM_ENGINES+2)-1:0] wr_arb_ptr_q,
     input logic [$clog2(NUM_ENGINES+1)-1:0] wr_issue_ptr_q
 );
 
@@ -215,7 +215,7 @@ module cln_wr_checker #(
 
   source_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(wr_arb_ptr_q) <= NUM_ENGINES && 32'(wr_issue_ptr_q) <= NUM_ENGINES);
+      32'(wr_arb_ptr_q) <= NUM_ENGINES + 1 && 32'(wr_issue_ptr_q) <= NUM_ENGINES);
 
   // release port
   release_single :

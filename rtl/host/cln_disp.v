@@ -86,9 +86,49 @@ module cln_disp #(
     output wire [31:0] disp_tag_abort,
     output wire [31:0] disp_tag_squash,
     output wire [31:0] disp_tag_kill,
+    output wire [31:0] disp_tag_map,
     input  wire        wr_release_valid,
-    input  wire [ 4:0] wr_release_tag
+    input  wire [ 4:0] wr_release_tag,
+
+    // map jobs to the map stage
+    output wire        disp_map_valid,
+    input  wire        map_ready,
+    output wire [ 4:0] disp_map_tag,
+    output wire [63:0] disp_map_qaddr,
+    output wire [15:0] disp_map_qlen,
+    output wire        disp_map_qenc,
+    output wire [ 1:0] disp_map_qoff,
+    output wire [63:0] disp_map_taddr,
+    output wire [63:0] disp_map_raddr,
+    output wire [31:0] disp_map_rsize,
+    output wire        disp_map_cigar,
+    output wire [ 2:0] disp_map_slot,
+    output wire        disp_map_copy,
+
+    // extension jobs from the map stage
+    input  wire        map_ext_valid,
+    output wire        disp_ext_ready,
+    input  wire [ 4:0] map_ext_tag,
+    input  wire        map_ext_cigar,
+    input  wire [ 2:0] map_ext_slot,
+    input  wire        map_ext_copy,
+    input  wire [63:0] map_ext_qaddr,
+    input  wire [ 1:0] map_ext_qoff,
+    input  wire        map_ext_qenc,
+    input  wire        map_ext_qrc,
+    input  wire [15:0] map_ext_qlen,
+    input  wire [63:0] map_ext_taddr,
+    input  wire [ 1:0] map_ext_toff,
+    input  wire        map_ext_tenc,
+    input  wire [15:0] map_ext_tlen,
+    input  wire [63:0] map_ext_raddr,
+    input  wire [31:0] map_ext_rsize
 );
+
+  // the shared include declares more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // fetch decisions
   wire        disp_decide;
@@ -105,11 +145,23 @@ module cln_disp #(
   wire [31:0] disp_tag_abort_q;
   wire [31:0] disp_tag_squash_q;
   wire [ 2:0] disp_rel_queue;
+  wire [31:0] disp_tag_map_q;
+  wire [ 3:0] disp_map_count_q;
+
+  // map dispatch, pins and drops
+  wire        disp_map_go;
+  wire [ 4:0] disp_pin_tag;
+  wire        disp_drop;
+  wire [ 7:0] disp_q_held;
+  wire        disp_map_full = disp_map_count_q == CLN_MAP_JOBS[3:0];
 
   // binding and hand-backs
+  // the queue head's binding is watched by the proofs only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire        disp_new_bind;
   wire [ 4:0] disp_head_tag;
   wire [ 2:0] disp_head_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] disp_tag_back_q;
   wire [ 4:0] disp_back_tag;
   wire        disp_ret_load;
@@ -140,6 +192,9 @@ module cln_disp #(
       .disp_rdma_req_addr (disp_rdma_req_addr),
       .disp_rdma_req_len  (disp_rdma_req_len),
       .disp_rsp_done      (disp_rsp_done),
+      .disp_drop          (disp_drop),
+      .disp_q_held        (disp_q_held),
+      .disp_map_full      (disp_map_full),
       .disp_tag_free_q    (disp_tag_free_q),
       .disp_free_tag_q    (disp_free_tag_q),
       .disp_decide        (disp_decide),
@@ -165,6 +220,9 @@ module cln_disp #(
       .disp_meta_queue    (disp_meta_queue),
       .disp_meta_sqidx    (disp_meta_sqidx),
       .disp_meta_tag      (disp_meta_tag),
+      .disp_q_held        (disp_q_held),
+      .disp_map_count_q   (disp_map_count_q),
+      .disp_drop          (disp_drop),
       .regs_eng_park      (regs_eng_park),
       .disp_job_valid     (disp_job_valid),
       .eng_job_ready      (eng_job_ready),
@@ -187,8 +245,41 @@ module cln_disp #(
       .prof_slot_copy     (prof_slot_copy),
       .disp_pin_valid     (disp_pin_valid),
       .disp_pin_slot      (disp_pin_slot),
+      .disp_pin_tag       (disp_pin_tag),
+      .disp_map_valid     (disp_map_valid),
+      .map_ready          (map_ready),
+      .disp_map_go        (disp_map_go),
+      .disp_map_tag       (disp_map_tag),
+      .disp_map_qaddr     (disp_map_qaddr),
+      .disp_map_qlen      (disp_map_qlen),
+      .disp_map_qenc      (disp_map_qenc),
+      .disp_map_qoff      (disp_map_qoff),
+      .disp_map_taddr     (disp_map_taddr),
+      .disp_map_raddr     (disp_map_raddr),
+      .disp_map_rsize     (disp_map_rsize),
+      .disp_map_cigar     (disp_map_cigar),
+      .disp_map_slot      (disp_map_slot),
+      .disp_map_copy      (disp_map_copy),
+      .map_ext_valid      (map_ext_valid),
+      .disp_ext_ready     (disp_ext_ready),
+      .map_ext_tag        (map_ext_tag),
+      .map_ext_cigar      (map_ext_cigar),
+      .map_ext_slot       (map_ext_slot),
+      .map_ext_copy       (map_ext_copy),
+      .map_ext_qaddr      (map_ext_qaddr),
+      .map_ext_qoff       (map_ext_qoff),
+      .map_ext_qenc       (map_ext_qenc),
+      .map_ext_qrc        (map_ext_qrc),
+      .map_ext_qlen       (map_ext_qlen),
+      .map_ext_taddr      (map_ext_taddr),
+      .map_ext_toff       (map_ext_toff),
+      .map_ext_tenc       (map_ext_tenc),
+      .map_ext_tlen       (map_ext_tlen),
+      .map_ext_raddr      (map_ext_raddr),
+      .map_ext_rsize      (map_ext_rsize),
       .disp_tag_abort_q   (disp_tag_abort_q),
       .disp_tag_squash_q  (disp_tag_squash_q),
+      .disp_tag_map_q     (disp_tag_map_q),
       .disp_new_bind      (disp_new_bind),
       .disp_head_tag      (disp_head_tag),
       .disp_head_slot     (disp_head_slot),
@@ -222,10 +313,16 @@ module cln_disp #(
       .disp_tag_busy_q  (disp_tag_busy_q),
       .disp_tag_abort_q (disp_tag_abort_q),
       .disp_tag_squash_q(disp_tag_squash_q),
-      .disp_new_bind    (disp_new_bind),
-      .disp_head_tag    (disp_head_tag),
-      .disp_head_slot   (disp_head_slot),
+      .disp_pin_valid   (disp_pin_valid),
+      .disp_pin_tag     (disp_pin_tag),
+      .disp_pin_slot    (disp_pin_slot),
       .prof_slot_copy   (prof_slot_copy),
+      .disp_map_go      (disp_map_go),
+      .disp_map_tag     (disp_map_tag),
+      .disp_tag_map_q   (disp_tag_map_q),
+      .disp_map_count_q (disp_map_count_q),
+      .disp_drop        (disp_drop),
+      .disp_drop_tag    (disp_meta_tag),
       .wr_release_valid (wr_release_valid),
       .wr_release_tag   (wr_release_tag),
       .disp_rel_queue   (disp_rel_queue),
@@ -252,7 +349,8 @@ module cln_disp #(
       .disp_tag_kill     (disp_tag_kill)
   );
 
-  assign disp_tag_abort  = disp_tag_abort_q;
+  assign disp_tag_abort = disp_tag_abort_q;
   assign disp_tag_squash = disp_tag_squash_q;
+  assign disp_tag_map = disp_tag_map_q;
 
 endmodule

@@ -15,11 +15,19 @@ module cln_disp_alloc (
     output reg  [31:0] disp_tag_abort_q,
     output reg  [31:0] disp_tag_squash_q,
 
-    // first binding and its pin
-    input wire       disp_new_bind,
-    input wire [4:0] disp_head_tag,
-    input wire [2:0] disp_head_slot,
+    // first binding or map dispatch and its pin
+    input wire       disp_pin_valid,
+    input wire [4:0] disp_pin_tag,
+    input wire [2:0] disp_pin_slot,
     input wire [7:0] prof_slot_copy,
+
+    // map jobs and dropped descriptors
+    input  wire        disp_map_go,
+    input  wire [ 4:0] disp_map_tag,
+    output reg  [31:0] disp_tag_map_q,
+    output reg  [ 3:0] disp_map_count_q,
+    input  wire        disp_drop,
+    input  wire [ 4:0] disp_drop_tag,
 
     // release and unpin
     input  wire       wr_release_valid,
@@ -62,6 +70,8 @@ module cln_disp_alloc (
     end
   end
 
+  wire disp_map_release = wr_release_valid && disp_tag_map_q[wr_release_tag];
+
   integer tag;
 
   always @(posedge clk or negedge rst_n) begin
@@ -78,6 +88,8 @@ module cln_disp_alloc (
       disp_unpin_valid_q <= 1'b0;
       disp_unpin_slot_q <= 3'd0;
       disp_unpin_copy_q <= 1'b0;
+      disp_tag_map_q <= {NUM_TAGS{1'b0}};
+      disp_map_count_q <= 4'd0;
     end else begin
       disp_free_tag_q <= disp_free_tag;
       disp_tag_free_q <= !(&disp_tag_busy_q);
@@ -89,10 +101,18 @@ module cln_disp_alloc (
           disp_tag_abort_q[tag] <= regs_q_abort[disp_sel];
           disp_tag_squash_q[tag] <= regs_q_reset[disp_sel];
           disp_tag_pinned_q[tag] <= 1'b0;
+          disp_tag_map_q[tag] <= 1'b0;
         end else begin
           if (wr_release_valid && wr_release_tag == tag[TAG_W-1:0]) begin
             disp_tag_busy_q[tag]   <= 1'b0;
             disp_tag_pinned_q[tag] <= 1'b0;
+            disp_tag_map_q[tag]    <= 1'b0;
+          end
+          if (disp_drop && disp_drop_tag == tag[TAG_W-1:0]) begin
+            disp_tag_busy_q[tag] <= 1'b0;
+          end
+          if (disp_map_go && disp_map_tag == tag[TAG_W-1:0]) begin
+            disp_tag_map_q[tag] <= 1'b1;
           end
           if (disp_tag_busy_q[tag] && regs_q_abort[disp_tag_queue_q[3*tag+:3]]) begin
             disp_tag_abort_q[tag] <= 1'b1;
@@ -100,12 +120,18 @@ module cln_disp_alloc (
           if (disp_tag_busy_q[tag] && regs_q_reset[disp_tag_queue_q[3*tag+:3]]) begin
             disp_tag_squash_q[tag] <= 1'b1;
           end
-          if (disp_new_bind && disp_head_tag == tag[TAG_W-1:0]) begin
+          if (disp_pin_valid && disp_pin_tag == tag[TAG_W-1:0]) begin
             disp_tag_pinned_q[tag] <= 1'b1;
-            disp_tag_slot_q[3*tag+:3] <= disp_head_slot;
-            disp_tag_copy_q[tag] <= prof_slot_copy[disp_head_slot];
+            disp_tag_slot_q[3*tag+:3] <= disp_pin_slot;
+            disp_tag_copy_q[tag] <= prof_slot_copy[disp_pin_slot];
           end
         end
+      end
+
+      if (disp_map_go && !disp_map_release) begin
+        disp_map_count_q <= disp_map_count_q + 4'd1;
+      end else if (disp_map_release && !disp_map_go) begin
+        disp_map_count_q <= disp_map_count_q - 4'd1;
       end
 
       disp_unpin_valid_q <= wr_release_valid && disp_tag_pinned_q[wr_release_tag];

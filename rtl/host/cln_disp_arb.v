@@ -30,6 +30,9 @@ module cln_disp_arb (
     output wire [63:0] disp_rdma_req_addr,
     output wire [19:0] disp_rdma_req_len,
     input  wire        disp_rsp_done,
+    input  wire        disp_drop,
+    output wire [ 7:0] disp_q_held,
+    input  wire        disp_map_full,
 
     // fetch decisions and their order
     input  wire        disp_tag_free_q,
@@ -100,6 +103,8 @@ module cln_disp_arb (
   reg [7:0] disp_abort_busy_q;
   reg [7:0] disp_reset_busy_q;
   reg [7:0] disp_reset_done_q;
+  reg [7:0] disp_held_q;
+  reg [39:0] disp_fetching_q;
 
   // round robin and fetch issue
   reg [2:0] disp_ptr_q;
@@ -153,13 +158,17 @@ module cln_disp_arb (
           disp_abort_busy_q[queue] || disp_reset_busy_q[queue];
       wire disp_add = disp_decide && disp_sel == queue;
       wire disp_sub = wr_release_valid && disp_rel_queue == queue;
-      wire disp_copied = disp_rsp_done && disp_meta_out[META_W-1-:CLN_QUEUE_W] == queue;
+      wire disp_arrived = disp_rsp_done && disp_meta_out[META_W-1-:CLN_QUEUE_W] == queue;
+      wire disp_copied = disp_arrived && !disp_drop;
+      wire disp_dropped = disp_arrived && disp_drop;
+      wire [4:0] disp_fetching = disp_fetching_q[5*queue+:5];
+      wire disp_rewind = disp_held_q[queue] && !disp_map_full && disp_fetching == 5'd0 && !disp_add;
 
       // a size written while the queue is idle must not leave an index outside the ring
       assign disp_ring_head[16*queue+:16] = disp_head_q[16*queue+:16] & disp_sq_mask;
 
       assign disp_q_idle[queue] = disp_inflight == 6'd0 && !disp_elig_q[queue] &&
-          !disp_abort_busy_q[queue] && !disp_reset_busy_q[queue];
+          !disp_abort_busy_q[queue] && !disp_reset_busy_q[queue] && !disp_held_q[queue];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -171,16 +180,30 @@ module cln_disp_arb (
           disp_abort_busy_q[queue] <= 1'b0;
           disp_reset_busy_q[queue] <= 1'b0;
           disp_reset_done_q[queue] <= 1'b0;
+          disp_held_q[queue] <= 1'b0;
+          disp_fetching_q[5*queue+:5] <= 5'd0;
         end else begin
           disp_cq_used_q[16*queue+:16] <= (wr_cq_tail[16*queue+:16] - regs_cq_head[16*queue+:16]) &
               disp_cq_mask;
           disp_elig_q[queue] <= !disp_stopped && !disp_abort_reset && disp_sq_size_ok &&
-              disp_cq_size_ok && disp_nonempty && disp_credit_ok;
+              disp_cq_size_ok && disp_nonempty && disp_credit_ok && !disp_held_q[queue] &&
+              !disp_dropped;
 
-          if (disp_add && !disp_sub) begin
-            disp_inflight_q[6*queue+:6] <= disp_inflight + 6'd1;
-          end else if (disp_sub && !disp_add) begin
-            disp_inflight_q[6*queue+:6] <= disp_inflight - 6'd1;
+          // a dropped descriptor gives back its credit beside a release
+          disp_inflight_q[6*queue+:6] <= disp_inflight + {5'd0, disp_add} - {5'd0, disp_sub} -
+              {5'd0, disp_dropped};
+
+          if (disp_add && !disp_arrived) begin
+            disp_fetching_q[5*queue+:5] <= disp_fetching + 5'd1;
+          end else if (disp_arrived && !disp_add) begin
+            disp_fetching_q[5*queue+:5] <= disp_fetching - 5'd1;
+          end
+
+          // the queue is fetched again from its ring index once its reads are in and a map tag is free
+          if (disp_dropped) begin
+            disp_held_q[queue] <= 1'b1;
+          end else if (disp_rewind || disp_reset_done_q[queue]) begin
+            disp_held_q[queue] <= 1'b0;
           end
 
           // the visible head passes a descriptor only once its copy has arrived
@@ -188,7 +211,9 @@ module cln_disp_arb (
             disp_head_q[16*queue+:16]   <= 16'd0;
             disp_copied_q[16*queue+:16] <= 16'd0;
           end else begin
-            if (disp_add) begin
+            if (disp_rewind) begin
+              disp_head_q[16*queue+:16] <= disp_copied_q[16*queue+:16];
+            end else if (disp_add) begin
               disp_head_q[16*queue+:16] <= (disp_ring_head[16*queue+:16] + 16'd1) & disp_sq_mask;
             end
             if (disp_copied) begin
@@ -219,6 +244,7 @@ module cln_disp_arb (
   assign disp_q_abort_busy = disp_abort_busy_q;
   assign disp_q_reset_busy = disp_reset_busy_q;
   assign disp_q_reset_done = disp_reset_done_q;
+  assign disp_q_held = disp_held_q;
 
   // weighted round robin
   always @(posedge clk or negedge rst_n) begin

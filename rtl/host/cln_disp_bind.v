@@ -15,6 +15,11 @@ module cln_disp_bind #(
     input  wire [ 15:0] disp_meta_sqidx,
     input  wire [  4:0] disp_meta_tag,
 
+    // dropped map descriptors
+    input  wire [7:0] disp_q_held,
+    input  wire [3:0] disp_map_count_q,
+    output wire       disp_drop,
+
     // engines
     input  wire [NUM_ENGINES-1:0] regs_eng_park,
     output wire [NUM_ENGINES-1:0] disp_job_valid,
@@ -40,10 +45,47 @@ module cln_disp_bind #(
     input  wire [  7:0] prof_slot_copy,
     output wire         disp_pin_valid,
     output wire [  2:0] disp_pin_slot,
+    output wire [  4:0] disp_pin_tag,
+
+    // map jobs
+    output wire        disp_map_valid,
+    input  wire        map_ready,
+    output wire        disp_map_go,
+    output wire [ 4:0] disp_map_tag,
+    output wire [63:0] disp_map_qaddr,
+    output wire [15:0] disp_map_qlen,
+    output wire        disp_map_qenc,
+    output wire [ 1:0] disp_map_qoff,
+    output wire [63:0] disp_map_taddr,
+    output wire [63:0] disp_map_raddr,
+    output wire [31:0] disp_map_rsize,
+    output wire        disp_map_cigar,
+    output wire [ 2:0] disp_map_slot,
+    output wire        disp_map_copy,
+
+    // extension jobs
+    input  wire        map_ext_valid,
+    output wire        disp_ext_ready,
+    input  wire [ 4:0] map_ext_tag,
+    input  wire        map_ext_cigar,
+    input  wire [ 2:0] map_ext_slot,
+    input  wire        map_ext_copy,
+    input  wire [63:0] map_ext_qaddr,
+    input  wire [ 1:0] map_ext_qoff,
+    input  wire        map_ext_qenc,
+    input  wire        map_ext_qrc,
+    input  wire [15:0] map_ext_qlen,
+    input  wire [63:0] map_ext_taddr,
+    input  wire [ 1:0] map_ext_toff,
+    input  wire        map_ext_tenc,
+    input  wire [15:0] map_ext_tlen,
+    input  wire [63:0] map_ext_raddr,
+    input  wire [31:0] map_ext_rsize,
 
     // tag state
     input  wire [31:0] disp_tag_abort_q,
     input  wire [31:0] disp_tag_squash_q,
+    input  wire [31:0] disp_tag_map_q,
     output wire        disp_new_bind,
     output wire [ 4:0] disp_head_tag,
     output wire [ 2:0] disp_head_slot,
@@ -104,16 +146,22 @@ module cln_disp_bind #(
   // job table entry, the job as first bound with the copy and generation it pinned
   localparam JT_W = JOB_W + 1 + CLN_GEN_W;
 
-  // tag table entry
+  // tag table entry, the job's own fields
   localparam TT_COOKIE_LSB = 0;
   localparam TT_QUEUE_LSB = TT_COOKIE_LSB + 64;
   localparam TT_SQIDX_LSB = TT_QUEUE_LSB + CLN_QUEUE_W;
   localparam TT_SLOT_LSB = TT_SQIDX_LSB + CLN_RING_IDX_W;
   localparam TT_GEN_LSB = TT_SLOT_LSB + CLN_SLOT_W;
-  localparam TT_ENGINE_LSB = TT_GEN_LSB + CLN_GEN_W;
-  localparam TT_RADDR_LSB = TT_ENGINE_LSB + ENGINE_W;
-  localparam TT_RSIZE_LSB = TT_RADDR_LSB + 64;
-  localparam TT_W = TT_RSIZE_LSB + 32;
+  localparam TT_W = TT_GEN_LSB + CLN_GEN_W;
+
+  // tag table entry, the fields that every binding rewrites
+  localparam TB_ENGINE_LSB = 0;
+  localparam TB_RADDR_LSB = TB_ENGINE_LSB + ENGINE_W;
+  localparam TB_RSIZE_LSB = TB_RADDR_LSB + 64;
+  localparam TB_W = TB_RSIZE_LSB + 32;
+
+  // extension control word, a local job of DNA
+  localparam [1:0] MODE_LOCAL = 2'd2;
 
   // fifo status used only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,6 +172,7 @@ module cln_disp_bind #(
   // descriptor responses
   wire disp_rsp_take = rdma_rsp_valid && disp_rdma_rsp_ready;
   assign disp_rsp_done = disp_rsp_take && rdma_rsp_last;
+  wire             disp_rsp_done_ok;
 
   // descriptor beats
   reg              disp_rsp_beat_q;
@@ -154,7 +203,7 @@ module cln_disp_bind #(
         disp_rsp_beat_q <= !rdma_rsp_last;
         disp_rsp_err_q  <= rdma_rsp_error;
       end
-      if (disp_rsp_done) begin
+      if (disp_rsp_done_ok) begin
         disp_chk_valid_q <= 1'b1;
         disp_chk_err_q   <= rdma_rsp_error || (disp_rsp_beat_q && disp_rsp_err_q);
       end else if (disp_chk_push) begin
@@ -187,11 +236,15 @@ module cln_disp_bind #(
   wire disp_chk_protein = disp_chk_ctrl[CLN_CTRL_PROTEIN];
   wire disp_chk_cigar = disp_chk_ctrl[CLN_CTRL_CIGAR];
   wire [2:0] disp_chk_slot = disp_chk_ctrl[CLN_CTRL_SLOT_LSB+:3];
-  wire disp_bad_mode = disp_chk_mode == 2'd3 || (disp_chk_ctrl[CLN_CTRL_QRC] && disp_chk_protein);
+  wire [4:0] disp_chk_raddr_line = disp_desc_lo_q[CLN_DESC_RADDR_LSB+:5];
+  wire disp_chk_map = disp_chk_mode == CLN_MODE_MAP;
+  wire disp_bad_mode = disp_chk_protein && (disp_chk_ctrl[CLN_CTRL_QRC] || disp_chk_map);
   wire disp_bad_qlen = disp_chk_qlen == 32'd0 || disp_chk_qlen > CLN_MAX_LEN;
-  wire disp_bad_tlen = disp_chk_tlen == 32'd0 || disp_chk_tlen > CLN_MAX_LEN;
+  wire disp_bad_tlen = !disp_chk_map && (disp_chk_tlen == 32'd0 || disp_chk_tlen > CLN_MAX_LEN);
   wire disp_bad_profile = prof_slot_gen[16*disp_chk_slot+:16] == 16'd0;
-  wire disp_bad_buffer = disp_chk_cigar && (disp_chk_raddr != 2'd0 || disp_chk_rsize < 32'd4);
+  wire disp_bad_buffer = disp_chk_map ?
+      disp_chk_raddr_line != 5'd0 || disp_chk_rsize < CLN_MAP_REC_BYTES :
+      disp_chk_cigar && (disp_chk_raddr != 2'd0 || disp_chk_rsize < 32'd4);
   wire disp_no_traceback = disp_chk_cigar && CLN_HAS_TRACEBACK == 0;
   wire disp_no_protein = disp_chk_protein && CLN_HAS_PROTEIN == 0;
   reg [7:0] disp_chk_status;
@@ -215,6 +268,16 @@ module cln_disp_bind #(
   end
 
   wire disp_chk_bad = disp_chk_status != CLN_ST_OK;
+
+  // a map descriptor is dropped while every map tag is held, counting the one in the check register,
+  // and so is every later descriptor of its queue until the queue is fetched again
+  localparam [4:0] MAP_JOBS = CLN_MAP_JOBS;
+  localparam HI_MODE_LSB = HI_CTRL_LSB + CLN_CTRL_MODE_LSB;
+  wire disp_rsp_error = rdma_rsp_error || (disp_rsp_beat_q && disp_rsp_err_q);
+  wire disp_rsp_map = !disp_rsp_error && rdma_rsp_data[HI_MODE_LSB+:2] == CLN_MODE_MAP;
+  wire [4:0] disp_map_held = {1'b0, disp_map_count_q} + {4'd0, disp_chk_valid_q && disp_chk_map};
+  assign disp_drop = disp_rsp_done && (disp_q_held[disp_meta_queue] || (disp_rsp_map && disp_map_held >= MAP_JOBS));
+  assign disp_rsp_done_ok = disp_rsp_done && !disp_drop;
   wire [JOB_W-1:0] disp_chk_job = {
     disp_desc_lo_q[CLN_DESC_RADDR_LSB+:64],
     disp_desc_lo_q[CLN_DESC_TADDR_LSB+:64],
@@ -235,7 +298,7 @@ module cln_disp_bind #(
   wire [JOB_W-1:0] disp_head;
   wire disp_head_pop;
   wire disp_tt_job;
-  wire disp_good_push = disp_chk_valid_q && !disp_chk_bad && disp_good_in_ready;
+  wire disp_good_push = disp_chk_valid_q && !disp_chk_bad && !disp_chk_map && disp_good_in_ready;
 
   cln_fifo #(
       .DATA_W(JOB_W),
@@ -243,7 +306,7 @@ module cln_disp_bind #(
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (disp_chk_valid_q && !disp_chk_bad),
+      .in_valid (disp_chk_valid_q && !disp_chk_bad && !disp_chk_map),
       .in_ready (disp_good_in_ready),
       .in_data  (disp_chk_job),
       .out_valid(disp_head_valid),
@@ -275,7 +338,22 @@ module cln_disp_bind #(
       .count    (disp_bad_count)
   );
 
-  assign disp_chk_push = disp_good_push || disp_bad_push;
+  // map jobs pin their slot and go to the map stage, the tag table port permitting
+  assign disp_map_valid = disp_chk_valid_q && !disp_chk_bad && disp_chk_map && !disp_tt_job;
+  assign disp_map_go = disp_map_valid && map_ready;
+  assign disp_map_tag = disp_chk_tag_q;
+  assign disp_map_qaddr = disp_desc_lo_q[CLN_DESC_QADDR_LSB+:64];
+  assign disp_map_qlen = disp_chk_qlen[15:0];
+  assign disp_map_qenc = disp_chk_ctrl[CLN_CTRL_QENC];
+  assign disp_map_qoff = disp_chk_ctrl[CLN_CTRL_QOFF_LSB+:2];
+  assign disp_map_taddr = disp_desc_lo_q[CLN_DESC_TADDR_LSB+:64];
+  assign disp_map_raddr = disp_desc_lo_q[CLN_DESC_RADDR_LSB+:64];
+  assign disp_map_rsize = disp_chk_rsize;
+  assign disp_map_cigar = disp_chk_cigar;
+  assign disp_map_slot = disp_chk_slot;
+  assign disp_map_copy = prof_slot_copy[disp_chk_slot];
+
+  assign disp_chk_push = disp_good_push || disp_bad_push || disp_map_go;
 
   // binding, a handed-back job goes ahead of the queued ones and is not pinned again
   reg disp_ret_valid_q;
@@ -294,14 +372,47 @@ module cln_disp_bind #(
   wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
   // a handed-back job of an aborted or reset queue completes here instead of being bound again
   wire [TAG_W-1:0] disp_ret_tag = disp_ret_job[JOB_TAG_LSB+:TAG_W];
-  wire disp_ret_cpl = disp_ret_valid_q && (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
+  // a handed-back extension is bound again even when killed, because its map job completes from the stage
+  wire disp_ret_cpl = disp_ret_valid_q && !disp_tag_map_q[disp_ret_tag] &&
+      (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
   wire disp_ret_cpl_take;
   wire disp_ret_bind = disp_ret_valid_q && !disp_ret_cpl && |disp_eng_free && !disp_head_cpl_offered;
-  assign disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q;
-  wire disp_bind = disp_ret_bind || disp_new_bind;
+  assign disp_ext_ready = !disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
+  wire disp_ext_bind = map_ext_valid && disp_ext_ready;
+  assign disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q &&
+      !map_ext_valid;
+  wire disp_bind = disp_ret_bind || disp_ext_bind || disp_new_bind;
+
+  // extension job record, without cookie or ring position, which stay in the map job's tag table entry
+  wire [CTRL_W-1:0] disp_ext_ctrl = {
+    map_ext_toff,
+    map_ext_qoff,
+    6'd0,
+    map_ext_tenc,
+    map_ext_qenc,
+    map_ext_qrc,
+    map_ext_slot,
+    map_ext_cigar,
+    1'b0,
+    MODE_LOCAL
+  };
+  wire [JOB_W-1:0] disp_ext_job = {
+    map_ext_raddr,
+    map_ext_taddr,
+    map_ext_qaddr,
+    64'd0,
+    map_ext_rsize,
+    map_ext_tlen,
+    map_ext_qlen,
+    disp_ext_ctrl,
+    {CLN_RING_IDX_W{1'b0}},
+    {CLN_QUEUE_W{1'b0}},
+    map_ext_tag
+  };
+
   /* verilator lint_off UNUSEDSIGNAL */
   // the result buffer, cookie and ring index go to the tag table only
-  wire [JOB_W-1:0] disp_bind_job = disp_ret_valid_q ? disp_ret_job : disp_head;
+  wire [JOB_W-1:0] disp_bind_job = disp_ret_valid_q ? disp_ret_job : map_ext_valid ? disp_ext_job : disp_head;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTRL_W-1:0] disp_bind_ctrl = disp_bind_job[JOB_CTRL_LSB+:CTRL_W];
   wire [2:0] disp_bind_slot = disp_bind_ctrl[CLN_CTRL_SLOT_LSB+:3];
@@ -333,10 +444,12 @@ module cln_disp_bind #(
   assign disp_job_qlen = disp_bind_job[JOB_QLEN_LSB+:CLN_LEN_W];
   assign disp_job_tlen = disp_bind_job[JOB_TLEN_LSB+:CLN_LEN_W];
   assign disp_job_slot = disp_bind_slot;
-  assign disp_job_copy = disp_ret_valid_q ? disp_ret_copy : prof_slot_copy[disp_head_slot];
+  assign disp_job_copy = disp_ret_valid_q ? disp_ret_copy : map_ext_valid ? map_ext_copy :
+      prof_slot_copy[disp_head_slot];
 
-  assign disp_pin_valid = disp_new_bind;
-  assign disp_pin_slot = disp_head_slot;
+  assign disp_pin_valid = disp_new_bind || disp_map_go;
+  assign disp_pin_slot = disp_map_go ? disp_chk_slot : disp_head_slot;
+  assign disp_pin_tag = disp_map_go ? disp_chk_tag_q : disp_head_tag;
 
   assign disp_ret_load = |disp_tag_back_q && (!disp_ret_valid_q || disp_ret_bind || disp_ret_cpl_take);
 
@@ -357,11 +470,12 @@ module cln_disp_bind #(
       .DEPTH (NUM_TAGS),
       .ADDR_W(TAG_W)
   ) u_job_table (
-      .clk    (clk),
-      .wr_en  (disp_new_bind),
-      .wr_addr(disp_head_tag),
-      .wr_data({prof_slot_gen[16*disp_head_slot+:16], prof_slot_copy[disp_head_slot], disp_head}),
-      .rd_en  (disp_ret_load),
+      .clk(clk),
+      .wr_en(disp_new_bind || disp_ext_bind),
+      .wr_addr(disp_ext_bind ? map_ext_tag : disp_head_tag),
+      .wr_data(disp_ext_bind ? {{CLN_GEN_W{1'b0}}, map_ext_copy, disp_ext_job} :
+                               {prof_slot_gen[16*disp_head_slot+:16], prof_slot_copy[disp_head_slot], disp_head}),
+      .rd_en(disp_ret_load),
       .rd_addr(disp_back_tag),
       .rd_data(disp_ret_entry)
   );
@@ -396,32 +510,39 @@ module cln_disp_bind #(
     end
   end
 
-  // tag table, written when a job is bound or leaves without an engine, or a failed one arrives
-  assign disp_tt_job = disp_head_pop || disp_ret_bind;
+  // tag table, the job's own fields written when a host job is first bound or leaves without an
+  // engine, a failed descriptor arrives or a map job goes to the stage, and the engine and result buffer
+  // rewritten by every binding, so an extension's binding leaves its map job's fields in place
+  assign disp_tt_job = disp_head_pop || disp_ret_bind || disp_ext_bind;
+  wire disp_tt_chk = disp_bad_push || disp_map_go;
   /* verilator lint_off UNUSEDSIGNAL */
   // the sequence fields go to the engine only
-  wire [JOB_W-1:0] disp_tt_job_rec = disp_ret_bind ? disp_ret_job : disp_head;
+  wire [JOB_W-1:0] disp_tt_job_rec = disp_ret_bind ? disp_ret_job : disp_ext_bind ? disp_ext_job : disp_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [TT_W-1:0] disp_tt_wr_data = disp_tt_job ? {
-    disp_tt_job_rec[JOB_RSIZE_LSB+:32],
-    disp_tt_job_rec[JOB_RADDR_LSB+:64],
-    disp_bind ? disp_bind_engine : {ENGINE_W{1'b0}},
-    disp_bind ? disp_bind_gen : 16'd0,
-    disp_tt_job_rec[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3],
-    disp_tt_job_rec[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
-    disp_tt_job_rec[JOB_QUEUE_LSB+:CLN_QUEUE_W],
-    disp_tt_job_rec[JOB_COOKIE_LSB+:64]
+  wire [TT_W-1:0] disp_tt_wr_data = disp_head_pop ? {
+    disp_new_bind ? disp_bind_gen : 16'd0,
+    disp_head[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3],
+    disp_head[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
+    disp_head[JOB_QUEUE_LSB+:CLN_QUEUE_W],
+    disp_head[JOB_COOKIE_LSB+:64]
   } : {
-    32'd0,
-    64'd0,
-    {ENGINE_W{1'b0}},
-    16'd0,
+    disp_map_go ? prof_slot_gen[16*disp_chk_slot+:16] : 16'd0,
     disp_chk_err_q ? 3'd0 : disp_chk_slot,
     disp_chk_sqidx_q,
     disp_chk_queue_q,
     disp_chk_err_q ? 64'd0 : disp_desc_lo_q[CLN_DESC_COOKIE_LSB+:64]
   };
+  wire [TB_W-1:0] disp_tb_wr_data = disp_tt_job ? {
+    disp_tt_job_rec[JOB_RSIZE_LSB+:32],
+    disp_tt_job_rec[JOB_RADDR_LSB+:64],
+    disp_bind ? disp_bind_engine : {ENGINE_W{1'b0}}
+  } : {
+    disp_map_go ? disp_chk_rsize : 32'd0,
+    disp_map_go ? disp_desc_lo_q[CLN_DESC_RADDR_LSB+:64] : 64'd0,
+    {ENGINE_W{1'b0}}
+  };
   wire [TT_W-1:0] disp_tt_rd_data;
+  wire [TB_W-1:0] disp_tb_rd_data;
 
   cln_ram_1r1w #(
       .DATA_W(TT_W),
@@ -429,12 +550,26 @@ module cln_disp_bind #(
       .ADDR_W(TAG_W)
   ) u_tag_table (
       .clk    (clk),
-      .wr_en  (disp_tt_job || disp_bad_push),
-      .wr_addr(disp_tt_job ? disp_tt_job_rec[JOB_TAG_LSB+:TAG_W] : disp_chk_tag_q),
+      .wr_en  (disp_head_pop || disp_tt_chk),
+      .wr_addr(disp_head_pop ? disp_head_tag : disp_chk_tag_q),
       .wr_data(disp_tt_wr_data),
       .rd_en  (1'b1),
       .rd_addr(wr_tag_rd_tag),
       .rd_data(disp_tt_rd_data)
+  );
+
+  cln_ram_1r1w #(
+      .DATA_W(TB_W),
+      .DEPTH (NUM_TAGS),
+      .ADDR_W(TAG_W)
+  ) u_tag_bind (
+      .clk    (clk),
+      .wr_en  (disp_tt_job || disp_tt_chk),
+      .wr_addr(disp_tt_job ? disp_tt_job_rec[JOB_TAG_LSB+:TAG_W] : disp_chk_tag_q),
+      .wr_data(disp_tb_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(wr_tag_rd_tag),
+      .rd_data(disp_tb_rd_data)
   );
 
   assign disp_tag_cookie = disp_tt_rd_data[TT_COOKIE_LSB+:64];
@@ -442,8 +577,8 @@ module cln_disp_bind #(
   assign disp_tag_sqidx = disp_tt_rd_data[TT_SQIDX_LSB+:CLN_RING_IDX_W];
   assign disp_tag_slot = disp_tt_rd_data[TT_SLOT_LSB+:CLN_SLOT_W];
   assign disp_tag_gen = disp_tt_rd_data[TT_GEN_LSB+:CLN_GEN_W];
-  assign disp_tag_engine = disp_tt_rd_data[TT_ENGINE_LSB+:ENGINE_W];
-  assign disp_tag_raddr = disp_tt_rd_data[TT_RADDR_LSB+:64];
-  assign disp_tag_rsize = disp_tt_rd_data[TT_RSIZE_LSB+:32];
+  assign disp_tag_engine = disp_tb_rd_data[TB_ENGINE_LSB+:ENGINE_W];
+  assign disp_tag_raddr = disp_tb_rd_data[TB_RADDR_LSB+:64];
+  assign disp_tag_rsize = disp_tb_rd_data[TB_RSIZE_LSB+:32];
 
 endmodule

@@ -1,9 +1,10 @@
 module cln_rdma #(
-    parameter NUM_CLIENTS = 6,
-    parameter ID_W        = 5,
-    parameter ADDR_W      = 64,
-    parameter LEN_W       = 20,
-    parameter DATA_W      = 256
+    parameter NUM_CLIENTS  = 6,
+    parameter DEEP_CLIENTS = 0,
+    parameter ID_W         = 5,
+    parameter ADDR_W       = 64,
+    parameter LEN_W        = 20,
+    parameter DATA_W       = 256
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -41,7 +42,9 @@ module cln_rdma #(
   localparam SLOTS = 1 << ID_W;
   localparam RAM_ADDR_W = ID_W + 2;
   localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [3:0] CLIENT_SLOTS = 4'd8;
+  localparam [4:0] CLIENT_SLOTS = 5'd8;
+  localparam [4:0] DEEP_SLOTS = 5'd16;
+  localparam [NUM_CLIENTS-1:0] DEEP = DEEP_CLIENTS;
 
   // outputs stay quiet for a cycle after reset
   reg rdma_run_q;
@@ -65,7 +68,7 @@ module cln_rdma #(
   wire    [              4:0] rdma_alloc_offset;
   wire    [              5:0] rdma_alloc_tail;
   wire                        rdma_alloc_extra;
-  wire    [NUM_CLIENTS*4-1:0] rdma_held;
+  wire    [NUM_CLIENTS*5-1:0] rdma_held;
   wire    [  NUM_CLIENTS-1:0] rdma_queue_ready;
   reg     [        SLOTS-1:0] rdma_free_q;
   reg     [         ID_W-1:0] rdma_free_slot;
@@ -83,7 +86,7 @@ module cln_rdma #(
   genvar c;
   generate
     for (c = 0; c < NUM_CLIENTS; c = c + 1) begin : g_client
-      assign rdma_queue_ready[c] = rdma_held[c*4+:4] != CLIENT_SLOTS;
+      assign rdma_queue_ready[c] = rdma_held[c*5+:5] != (DEEP[c] ? DEEP_SLOTS : CLIENT_SLOTS);
     end
   endgenerate
 
@@ -226,8 +229,9 @@ module cln_rdma #(
   wire [NUM_CLIENTS-1:0] rdma_credit_return;
 
   cln_rdma_seq #(
-      .NUM_CLIENTS(NUM_CLIENTS),
-      .ID_W       (ID_W)
+      .NUM_CLIENTS (NUM_CLIENTS),
+      .DEEP_CLIENTS(DEEP_CLIENTS),
+      .ID_W        (ID_W)
   ) u_seq (
       .clk              (clk),
       .rst_n            (rst_n),

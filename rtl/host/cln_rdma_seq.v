@@ -1,6 +1,7 @@
 module cln_rdma_seq #(
-    parameter NUM_CLIENTS = 6,
-    parameter ID_W        = 5
+    parameter NUM_CLIENTS  = 6,
+    parameter DEEP_CLIENTS = 0,
+    parameter ID_W         = 5
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -13,7 +14,7 @@ module cln_rdma_seq #(
     input  wire [              4:0] seq_push_offset,
     input  wire [              5:0] seq_push_tail,
     input  wire                     seq_push_extra,
-    output wire [NUM_CLIENTS*4-1:0] seq_held,
+    output wire [NUM_CLIENTS*5-1:0] seq_held,
     input  wire [  (1<<ID_W)*3-1:0] seq_arrived,
     input  wire [  NUM_CLIENTS-1:0] seq_credit_return,
     output wire                     seq_release,
@@ -35,6 +36,7 @@ module cln_rdma_seq #(
   // queue entry: slot, len, first, last, offset, tail, extra
   localparam META_W = ID_W + 2 + 1 + 1 + 5 + 6 + 1;
   localparam CREDITS = 4;
+  localparam [NUM_CLIENTS-1:0] DEEP = DEEP_CLIENTS;
 
   wire [NUM_CLIENTS-1:0] seq_grant;
   wire [NUM_CLIENTS-1:0] seq_ready;
@@ -53,35 +55,59 @@ module cln_rdma_seq #(
   genvar c;
   generate
     for (c = 0; c < NUM_CLIENTS; c = c + 1) begin : g_client
-      wire              head_valid;
+      wire head_valid;
       wire [META_W-1:0] head;
       /* verilator lint_off UNUSEDSIGNAL */
       // the occupancy gates the push in the issue stage
-      wire              queue_ready;
+      wire queue_ready;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      cln_fifo #(
-          .DATA_W(META_W),
-          .DEPTH (8)
-      ) u_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(seq_push & seq_push_client[c]),
-          .in_ready(queue_ready),
-          .in_data({
-            seq_push_slot,
-            seq_push_len,
-            seq_push_first,
-            seq_push_last,
-            seq_push_offset,
-            seq_push_tail,
-            seq_push_extra
-          }),
-          .out_valid(head_valid),
-          .out_ready(seq_grant[c] & seq_pop[c]),
-          .out_data(head),
-          .count(seq_held[c*4+:4])
-      );
+      wire [META_W-1:0] push_data = {
+        seq_push_slot,
+        seq_push_len,
+        seq_push_first,
+        seq_push_last,
+        seq_push_offset,
+        seq_push_tail,
+        seq_push_extra
+      };
+
+      // bucket and position reads keep up to 16 bursts in flight
+      if (DEEP[c]) begin : g_deep
+        cln_fifo #(
+            .DATA_W(META_W),
+            .DEPTH (16)
+        ) u_queue (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (seq_push & seq_push_client[c]),
+            .in_ready (queue_ready),
+            .in_data  (push_data),
+            .out_valid(head_valid),
+            .out_ready(seq_grant[c] & seq_pop[c]),
+            .out_data (head),
+            .count    (seq_held[c*5+:5])
+        );
+      end else begin : g_shallow
+        wire [3:0] held;
+
+        cln_fifo #(
+            .DATA_W(META_W),
+            .DEPTH (8)
+        ) u_queue (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (seq_push & seq_push_client[c]),
+            .in_ready (queue_ready),
+            .in_data  (push_data),
+            .out_valid(head_valid),
+            .out_ready(seq_grant[c] & seq_pop[c]),
+            .out_data (head),
+            .count    (held)
+        );
+
+        assign seq_held[c*5+:5] = {1'b0, held};
+      end
 
       wire [ID_W-1:0] slot = head[META_W-1-:ID_W];
       wire [1:0] len = head[15:14];

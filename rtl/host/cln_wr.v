@@ -47,6 +47,28 @@ module cln_wr #(
     input  wire [31:0] disp_tag_rsize,
     input  wire [31:0] disp_tag_abort,
     input  wire [31:0] disp_tag_squash,
+    input  wire [31:0] disp_tag_map,
+
+    // map jobs
+    input  wire         map_cpl_valid,
+    output wire         wr_map_cpl_ready,
+    input  wire [  4:0] map_cpl_tag,
+    input  wire [  7:0] map_cpl_status,
+    input  wire [ 31:0] map_cpl_score,
+    input  wire [ 15:0] map_cpl_minimizers,
+    input  wire [ 12:0] map_cpl_anchors,
+    input  wire [  2:0] map_cpl_chains,
+    input  wire [  7:0] map_cpl_flags,
+    output wire [  4:0] wr_rec_rd_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a record starts on a 32-byte boundary of the checked result buffer
+    input  wire [ 63:0] map_rec_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [255:0] map_rec_data,
+    output wire         wr_ext_done_valid,
+    output wire [  4:0] wr_ext_done_tag,
+    output wire [  7:0] wr_ext_done_status,
+    output wire [ 31:0] wr_ext_done_score,
 
     // release and ring state
     output wire         wr_release_valid,
@@ -86,14 +108,27 @@ module cln_wr #(
   localparam NUM_QUEUES = CLN_NUM_QUEUES;
   localparam NUM_SOURCES = NUM_ENGINES + 1;
   localparam SOURCE_W = $clog2(NUM_SOURCES);
+  localparam NUM_INTAKES = NUM_ENGINES + 2;
+  localparam INTAKE_W = $clog2(NUM_INTAKES);
   localparam TAG_W = CLN_TAG_W;
   localparam NUM_TAGS = CLN_NUM_TAGS;
   localparam B_DEPTH = 32;
   localparam B_COUNT_W = $clog2(B_DEPTH + 1);
-  localparam B_W = 1 + CLN_QUEUE_W + TAG_W;
+  localparam B_W = 2 + CLN_QUEUE_W + TAG_W;
+  localparam EXT_DEPTH = CLN_MAP_JOBS;
+  localparam EXT_W = 8 + 32;
   localparam [31:0] SOURCE_COUNT = NUM_SOURCES;
   localparam [SOURCE_W-1:0] SOURCE_LAST = SOURCE_COUNT[SOURCE_W-1:0] - 1'b1;
+  localparam [31:0] INTAKE_COUNT = NUM_INTAKES;
+  localparam [INTAKE_W-1:0] INTAKE_LAST = INTAKE_COUNT[INTAKE_W-1:0] - 1'b1;
+  localparam [INTAKE_W-1:0] INTAKE_CPL = INTAKE_LAST - 1'b1;
   localparam [NUM_ENGINES-1:0] ENGINE_ONE = 1;
+
+  // kinds of write, in the response queue
+  localparam [1:0] KIND_ENTRY = 2'd0;
+  localparam [1:0] KIND_PAYLOAD = 2'd1;
+  localparam [1:0] KIND_CHAIN = 2'd2;
+  localparam [1:0] KIND_RECORD = 2'd3;
 
   function [15:0] ring_mask;
     input [3:0] log2_size;
@@ -119,6 +154,27 @@ module cln_wr #(
           found = 1'b1;
         end
         index = index == SOURCE_LAST ? {SOURCE_W{1'b0}} : index + 1'b1;
+      end
+    end
+  endfunction
+
+  // first requester at or after start, wrapping round, over the engines and both completion sources
+  function [INTAKE_W-1:0] next_intake;
+    input [NUM_INTAKES-1:0] requests;
+    input [INTAKE_W-1:0] start;
+    integer offset;
+    reg [INTAKE_W-1:0] index;
+    reg found;
+    begin
+      next_intake = start;
+      found = 1'b0;
+      index = start;
+      for (offset = 0; offset < NUM_INTAKES; offset = offset + 1) begin
+        if (!found && requests[index]) begin
+          next_intake = index;
+          found = 1'b1;
+        end
+        index = index == INTAKE_LAST ? {INTAKE_W{1'b0}} : index + 1'b1;
       end
     end
   endfunction
@@ -198,41 +254,57 @@ module cln_wr #(
   end
 
   // result intake
-  reg  [   SOURCE_W-1:0] wr_arb_ptr_q;
-  reg                    wr_valid_s1;
-  reg                    wr_aged_s1;
-  reg  [      TAG_W-1:0] wr_tag_s1;
-  reg  [            7:0] wr_status_s1;
-  reg  [            7:0] wr_flags_s1;
-  reg  [           31:0] wr_score_s1;
-  reg  [           63:0] wr_spans_s1;
-  reg  [           31:0] wr_words_s1;
-  reg  [      TAG_W-1:0] wr_take_tag;
-  reg  [            7:0] wr_take_status;
-  reg  [            7:0] wr_take_flags;
-  reg  [           31:0] wr_take_score;
-  reg  [           63:0] wr_take_spans;
-  reg  [           31:0] wr_take_words;
-  wire                   wr_move_s1;
+  reg [INTAKE_W-1:0] wr_arb_ptr_q;
+  reg wr_valid_s1;
+  reg wr_ext_s1;
+  reg wr_map_s1;
+  reg wr_aged_s1;
+  reg [TAG_W-1:0] wr_tag_s1;
+  reg [7:0] wr_status_s1;
+  reg [7:0] wr_flags_s1;
+  reg [31:0] wr_score_s1;
+  reg [63:0] wr_spans_s1;
+  reg [31:0] wr_words_s1;
+  reg [TAG_W-1:0] wr_take_tag;
+  reg [7:0] wr_take_status;
+  reg [7:0] wr_take_flags;
+  reg [31:0] wr_take_score;
+  reg [63:0] wr_take_spans;
+  reg [31:0] wr_take_words;
+  wire wr_move_s1;
 
-  wire [NUM_SOURCES-1:0] wr_requests = {disp_cpl_valid, eng_res_valid & wr_res_clear};
-  wire                   wr_take = !wr_valid_s1 && |wr_requests;
-  wire [   SOURCE_W-1:0] wr_grant = next_source(wr_requests, wr_arb_ptr_q);
-  wire                   wr_take_cpl = wr_grant == SOURCE_LAST;
+  wire [NUM_INTAKES-1:0] wr_requests = {
+    map_cpl_valid, disp_cpl_valid, eng_res_valid & wr_res_clear
+  };
+  wire wr_take = !wr_valid_s1 && |wr_requests;
+  wire [INTAKE_W-1:0] wr_grant = next_intake(wr_requests, wr_arb_ptr_q);
+  wire wr_take_cpl = wr_grant == INTAKE_CPL;
+  wire wr_take_map = wr_grant == INTAKE_LAST;
+  wire wr_take_result = !wr_take_cpl && !wr_take_map;
 
-  assign wr_res_ready = wr_take && !wr_take_cpl ? ENGINE_ONE << wr_grant : {NUM_ENGINES{1'b0}};
+  assign wr_res_ready = wr_take && wr_take_result ? ENGINE_ONE << wr_grant : {NUM_ENGINES{1'b0}};
   assign wr_cpl_ready = wr_take && wr_take_cpl;
+  assign wr_map_cpl_ready = wr_take && wr_take_map;
 
   integer engine;
   always @* begin
-    wr_take_tag = disp_cpl_tag;
-    wr_take_status = disp_cpl_status;
-    wr_take_flags = 8'd0;
-    wr_take_score = 32'd0;
-    wr_take_spans = 64'd0;
-    wr_take_words = 32'd0;
+    if (wr_take_map) begin
+      wr_take_tag = map_cpl_tag;
+      wr_take_status = map_cpl_status;
+      wr_take_flags = map_cpl_flags;
+      wr_take_score = map_cpl_score;
+      wr_take_spans = {3'd0, map_cpl_anchors, map_cpl_minimizers, 32'd0};
+      wr_take_words = {29'd0, map_cpl_chains};
+    end else begin
+      wr_take_tag = disp_cpl_tag;
+      wr_take_status = disp_cpl_status;
+      wr_take_flags = 8'd0;
+      wr_take_score = 32'd0;
+      wr_take_spans = 64'd0;
+      wr_take_words = 32'd0;
+    end
     for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin
-      if (wr_grant == engine[SOURCE_W-1:0]) begin
+      if (wr_grant == engine[INTAKE_W-1:0]) begin
         wr_take_tag = eng_res_tag[5*engine+:5];
         wr_take_status = eng_res_status[8*engine+:8];
         wr_take_flags = eng_res_flags[8*engine+:8];
@@ -254,12 +326,12 @@ module cln_wr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_arb_ptr_q <= {SOURCE_W{1'b0}};
+      wr_arb_ptr_q <= {INTAKE_W{1'b0}};
       wr_valid_s1  <= 1'b0;
       wr_aged_s1   <= 1'b0;
     end else begin
       if (wr_take) begin
-        wr_arb_ptr_q <= wr_grant == SOURCE_LAST ? {SOURCE_W{1'b0}} : wr_grant + 1'b1;
+        wr_arb_ptr_q <= wr_grant == INTAKE_LAST ? {INTAKE_W{1'b0}} : wr_grant + 1'b1;
         wr_valid_s1  <= 1'b1;
         wr_aged_s1   <= 1'b0;
       end else if (wr_move_s1) begin
@@ -274,6 +346,8 @@ module cln_wr #(
   always @(posedge clk) begin
     if (wr_take) begin
       wr_tag_s1 <= wr_take_tag;
+      wr_ext_s1 <= wr_take_result && disp_tag_map[wr_take_tag];
+      wr_map_s1 <= wr_take_map;
       if (wr_take_abort) begin
         wr_status_s1 <= CLN_ST_ABORTED;
         wr_flags_s1  <= 8'd0;
@@ -298,7 +372,7 @@ module cln_wr #(
 
   // tag table read, the data is valid from the second cycle in stage 1
   assign wr_tag_rd_tag = wr_lane_rd_any ? wr_lane_rd_pick : wr_tag_s1;
-  wire             wr_overflow_s1 = wr_words_s1 > {2'd0, disp_tag_rsize[31:2]};
+  wire             wr_overflow_s1 = !wr_map_s1 && wr_words_s1 > {2'd0, disp_tag_rsize[31:2]};
 
   reg              wr_valid_s2;
   reg  [TAG_W-1:0] wr_tag_s2;
@@ -313,6 +387,7 @@ module cln_wr #(
   reg  [      2:0] wr_slot_s2;
   reg  [     15:0] wr_gen_s2;
   reg  [      1:0] wr_engine_s2;
+  reg              wr_ext_s2;
 
   assign wr_move_s1 = wr_valid_s1 && wr_aged_s1 && !wr_valid_s2;
 
@@ -329,7 +404,8 @@ module cln_wr #(
       wr_sqidx_s2 <= disp_tag_sqidx;
       wr_slot_s2 <= disp_tag_slot;
       wr_gen_s2 <= disp_tag_gen;
-      wr_engine_s2 <= disp_tag_engine;
+      wr_engine_s2 <= wr_map_s1 ? 2'd0 : disp_tag_engine;
+      wr_ext_s2 <= wr_ext_s1;
     end
   end
 
@@ -342,14 +418,25 @@ module cln_wr #(
   reg [46:0] wr_hi_s3;
   reg [2:0] wr_queue_s3;
   reg [TAG_W-1:0] wr_tag_s3;
+  reg wr_ext_s3;
+  reg wr_chain_s3;
+  reg [255:0] wr_chain_s3_data;
+  reg [12:0] wr_rec_lo_s3;
+  reg [7:0] wr_ext_status_s3;
+  reg [31:0] wr_ext_score_s3;
   wire wr_move_s3;
+  wire wr_issue_s3;
+
+  // an extension writes its chain record instead of a ring entry, at the address the map stage gives
+  // one cycle after the tag
+  assign wr_rec_rd_tag = wr_tag_s2;
 
   wire wr_squash_s2 = disp_tag_squash[wr_tag_s2];
   wire wr_skip = wr_valid_s2 && wr_squash_s2;
   wire wr_move_s2 = wr_valid_s2 && !wr_squash_s2 && !wr_valid_s3;
   wire [127:0] wr_alloc_masked;
   wire [11:0] wr_alloc_idx = wr_alloc_masked[16*wr_queue_s2+:12];
-  wire wr_alloc_phase = wr_alloc_phase_q[wr_queue_s2];
+  wire wr_alloc_phase = wr_alloc_phase_q[wr_queue_s2] && !wr_ext_s2;
   wire [255:0] wr_entry = {
     wr_alloc_phase,
     5'd0,
@@ -372,6 +459,7 @@ module cln_wr #(
     if (!rst_n) begin
       wr_valid_s2 <= 1'b0;
       wr_valid_s3 <= 1'b0;
+      wr_chain_s3 <= 1'b0;
     end else begin
       if (wr_move_s1) begin
         wr_valid_s2 <= 1'b1;
@@ -380,8 +468,11 @@ module cln_wr #(
       end
       if (wr_move_s2) begin
         wr_valid_s3 <= 1'b1;
+        wr_chain_s3 <= wr_ext_s2;
       end else if (wr_move_s3) begin
         wr_valid_s3 <= 1'b0;
+      end else if (wr_issue_s3) begin
+        wr_chain_s3 <= 1'b0;
       end
     end
   end
@@ -389,10 +480,20 @@ module cln_wr #(
   always @(posedge clk) begin
     if (wr_move_s2) begin
       wr_entry_s3 <= wr_entry;
-      wr_lo_s3 <= {1'b0, regs_cq_base[64*wr_queue_s2+5+:12]} + {1'b0, wr_alloc_idx};
-      wr_hi_s3 <= regs_cq_base[64*wr_queue_s2+17+:47];
+      if (wr_ext_s2) begin
+        wr_lo_s3 <= {1'b0, map_rec_addr[16:5]};
+        wr_hi_s3 <= map_rec_addr[63:17];
+      end else begin
+        wr_lo_s3 <= {1'b0, regs_cq_base[64*wr_queue_s2+5+:12]} + {1'b0, wr_alloc_idx};
+        wr_hi_s3 <= regs_cq_base[64*wr_queue_s2+17+:47];
+      end
+      wr_rec_lo_s3 <= {1'b0, map_rec_addr[16:5]} + 13'd1;
+      wr_chain_s3_data <= map_rec_data;
+      wr_ext_status_s3 <= wr_status_s2;
+      wr_ext_score_s3 <= wr_score_s2;
       wr_queue_s3 <= wr_queue_s2;
       wr_tag_s3 <= wr_tag_s2;
+      wr_ext_s3 <= wr_ext_s2;
     end
   end
 
@@ -422,15 +523,21 @@ module cln_wr #(
   wire wr_issue = wr_issue_free && |wr_issue_requests;
   wire [SOURCE_W-1:0] wr_issue_grant = next_source(wr_issue_requests, wr_issue_ptr_q);
   wire wr_issue_entry = wr_issue_grant == SOURCE_LAST;
+  assign wr_issue_s3 = wr_issue && wr_issue_entry;
+  wire [1:0] wr_issue_kind = !wr_issue_entry ? KIND_PAYLOAD : !wr_ext_s3 ? KIND_ENTRY :
+      wr_chain_s3 ? KIND_CHAIN : KIND_RECORD;
 
-  assign wr_move_s3 = wr_issue && wr_issue_entry;
+  // a record takes two beats, the chain half first
+  assign wr_move_s3 = wr_issue_s3 && !wr_chain_s3;
   assign wr_lane_take = wr_issue && !wr_issue_entry ? ENGINE_ONE << wr_issue_grant :
       {NUM_ENGINES{1'b0}};
 
   integer source;
+  wire [12:0] wr_s3_lo = wr_ext_s3 && !wr_chain_s3 ? wr_rec_lo_s3 : wr_lo_s3;
+
   always @* begin
-    wr_issue_addr = {wr_hi_s3 + {46'd0, wr_lo_s3[12]}, wr_lo_s3[11:0], 5'd0};
-    wr_issue_data = wr_entry_s3;
+    wr_issue_addr = {wr_hi_s3 + {46'd0, wr_s3_lo[12]}, wr_s3_lo[11:0], 5'd0};
+    wr_issue_data = wr_chain_s3 ? wr_chain_s3_data : wr_entry_s3;
     wr_issue_strb = {CLN_AXI_STRB_W{1'b1}};
     wr_issue_tag  = wr_tag_s3;
     for (source = 0; source < NUM_ENGINES; source = source + 1) begin
@@ -496,22 +603,25 @@ module cln_wr #(
       .rst_n    (rst_n),
       .in_valid (wr_issue),
       .in_ready (wr_b_in_ready),
-      .in_data  ({!wr_issue_entry, wr_queue_s3, wr_issue_tag}),
+      .in_data  ({wr_issue_kind, wr_queue_s3, wr_issue_tag}),
       .out_valid(wr_b_out_valid),
       .out_ready(m_axi_bvalid && m_axi_bready),
       .out_data (wr_b_out),
       .count    (wr_b_count)
   );
 
-  wire             wr_b_payload = wr_b_out[B_W-1];
+  wire [      1:0] wr_b_kind = wr_b_out[B_W-1-:2];
+  wire             wr_b_payload = wr_b_kind == KIND_PAYLOAD;
   wire [      2:0] wr_b_queue = wr_b_out[TAG_W+:CLN_QUEUE_W];
   wire [TAG_W-1:0] wr_b_tag = wr_b_out[0+:TAG_W];
 
-  // a skip owns the release port for its cycle
+  // a skip owns the release and extension ports for its cycle
   assign m_axi_bready = wr_b_out_valid && !(wr_skip && !wr_b_payload);
 
   wire wr_b_take = m_axi_bvalid && m_axi_bready;
-  wire wr_b_entry_take = wr_b_take && !wr_b_payload;
+  wire wr_b_entry_take = wr_b_take && wr_b_kind == KIND_ENTRY;
+  wire wr_b_chain_take = wr_b_take && wr_b_kind == KIND_CHAIN;
+  wire wr_b_record_take = wr_b_take && wr_b_kind == KIND_RECORD;
   wire wr_b_payload_take = wr_b_take && wr_b_payload;
   wire wr_b_live = wr_b_entry_take && !disp_tag_squash[wr_b_tag];
   wire wr_b_error = m_axi_bresp != CLN_RESP_OKAY;
@@ -537,7 +647,7 @@ module cln_wr #(
         end else begin
           wr_pend_count_q[B_COUNT_W*tag+:B_COUNT_W] <= wr_count_next;
           wr_pend_q[tag] <= wr_count_next != {B_COUNT_W{1'b0}};
-          if (wr_down && wr_b_error) begin
+          if ((wr_down || (wr_b_take && !wr_b_entry_take && wr_b_tag == tag)) && wr_b_error) begin
             wr_err_q[tag] <= 1'b1;
           end else if (wr_release_valid_q && wr_release_tag_q == tag) begin
             wr_err_q[tag] <= 1'b0;
@@ -563,7 +673,7 @@ module cln_wr #(
       // a size written while the queue is idle must not leave an index outside the ring
       assign wr_alloc_masked[16*queue+:16] = wr_alloc_idx_q[16*queue+:16] & wr_mask;
       wire wr_b_hit = wr_b_live && wr_b_queue == queue;
-      wire wr_alloc_hit = wr_move_s2 && wr_queue_s2 == queue;
+      wire wr_alloc_hit = wr_move_s2 && !wr_ext_s2 && wr_queue_s2 == queue;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -609,7 +719,7 @@ module cln_wr #(
       wr_release_valid_q <= 1'b0;
       wr_release_tag_q   <= {TAG_W{1'b0}};
     end else begin
-      wr_release_valid_q <= wr_b_entry_take || wr_skip;
+      wr_release_valid_q <= wr_b_entry_take || (wr_skip && !wr_ext_s2);
       if (wr_b_entry_take) begin
         wr_release_tag_q <= wr_b_tag;
       end else if (wr_skip) begin
@@ -617,6 +727,67 @@ module cln_wr #(
       end
     end
   end
+
+  // extension ends, after both beats of the record or at once for a squashed tag
+  reg              wr_chain_err_q;
+  reg              wr_ext_done_valid_q;
+  reg  [TAG_W-1:0] wr_ext_done_tag_q;
+  reg  [      7:0] wr_ext_done_status_q;
+  reg  [     31:0] wr_ext_done_score_q;
+  wire [EXT_W-1:0] wr_ext_out;
+  wire             wr_ext_skip = wr_skip && wr_ext_s2;
+
+  // fifo status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             wr_ext_in_ready;
+  wire             wr_ext_out_valid;
+  wire [      3:0] wr_ext_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one record per map job is in flight, so the fifo never fills
+  cln_fifo #(
+      .DATA_W(EXT_W),
+      .DEPTH (EXT_DEPTH)
+  ) u_ext_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_issue_s3 && wr_issue_kind == KIND_RECORD),
+      .in_ready (wr_ext_in_ready),
+      .in_data  ({wr_ext_status_s3, wr_ext_score_s3}),
+      .out_valid(wr_ext_out_valid),
+      .out_ready(wr_b_record_take),
+      .out_data (wr_ext_out),
+      .count    (wr_ext_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_chain_err_q <= 1'b0;
+      wr_ext_done_valid_q <= 1'b0;
+      wr_ext_done_tag_q <= {TAG_W{1'b0}};
+      wr_ext_done_status_q <= 8'd0;
+      wr_ext_done_score_q <= 32'd0;
+    end else begin
+      if (wr_b_chain_take) begin
+        wr_chain_err_q <= wr_b_error;
+      end
+      wr_ext_done_valid_q <= wr_b_record_take || wr_ext_skip;
+      if (wr_b_record_take) begin
+        wr_ext_done_tag_q <= wr_b_tag;
+        wr_ext_done_status_q <= wr_chain_err_q || wr_b_error ? CLN_ST_WRITE_ERR : wr_ext_out[32+:8];
+        wr_ext_done_score_q <= wr_ext_out[0+:32];
+      end else if (wr_ext_skip) begin
+        wr_ext_done_tag_q <= wr_tag_s2;
+        wr_ext_done_status_q <= wr_status_s2;
+        wr_ext_done_score_q <= wr_score_s2;
+      end
+    end
+  end
+
+  assign wr_ext_done_valid = wr_ext_done_valid_q;
+  assign wr_ext_done_tag = wr_ext_done_tag_q;
+  assign wr_ext_done_status = wr_ext_done_status_q;
+  assign wr_ext_done_score = wr_ext_done_score_q;
 
   assign wr_release_valid = wr_release_valid_q;
   assign wr_release_tag = wr_release_tag_q;

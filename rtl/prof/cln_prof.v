@@ -28,6 +28,11 @@ module cln_prof #(
     input  wire [6*NUM_ENGINES-1:0] eng_tbl_req_row,
     output reg  [  NUM_ENGINES-1:0] prof_tbl_rsp_valid,
     output reg  [            255:0] prof_tbl_rsp_data,
+    input  wire                     map_tbl_req_valid,
+    output wire                     prof_map_tbl_req_ready,
+    input  wire [              2:0] map_tbl_req_slot,
+    input  wire                     map_tbl_req_copy,
+    output reg                      prof_map_tbl_rsp_valid,
     output wire                     prof_rdma_req_valid,
     input  wire                     rdma_req_ready,
     output wire [             63:0] prof_rdma_req_addr,
@@ -483,19 +488,23 @@ module cln_prof #(
     end
   end
 
-  // table read arbitration
-  reg  [NUM_ENGINES-1:0] tbl_mask_q;
-  wire [NUM_ENGINES-1:0] tbl_masked = eng_tbl_req_valid & tbl_mask_q;
-  wire [NUM_ENGINES-1:0] tbl_pick = (|tbl_masked) ? tbl_masked : eng_tbl_req_valid;
-  wire [NUM_ENGINES-1:0] tbl_grant = tbl_pick & (~tbl_pick + 1'b1);
-  reg  [     COPY_W-1:0] tbl_sel_copy;
-  reg  [  ROW_SEL_W-1:0] tbl_sel_row;
+  // table read arbitration, the map stage after the engines, asking for the header row only
+  localparam READERS = NUM_ENGINES + 1;
+  localparam [ROW_SEL_W-1:0] HEADER_ROW = 6'd32;
+  wire [  READERS-1:0] tbl_req_valid = {map_tbl_req_valid, eng_tbl_req_valid};
+  reg  [  READERS-1:0] tbl_mask_q;
+  wire [  READERS-1:0] tbl_masked = tbl_req_valid & tbl_mask_q;
+  wire [  READERS-1:0] tbl_pick = (|tbl_masked) ? tbl_masked : tbl_req_valid;
+  wire [  READERS-1:0] tbl_grant = tbl_pick & (~tbl_pick + 1'b1);
+  reg  [   COPY_W-1:0] tbl_sel_copy;
+  reg  [ROW_SEL_W-1:0] tbl_sel_row;
 
-  assign prof_tbl_req_ready = tbl_grant;
+  assign prof_tbl_req_ready = tbl_grant[NUM_ENGINES-1:0];
+  assign prof_map_tbl_req_ready = tbl_grant[NUM_ENGINES];
 
   always @(*) begin
-    tbl_sel_copy = {COPY_W{1'b0}};
-    tbl_sel_row  = {ROW_SEL_W{1'b0}};
+    tbl_sel_copy = {map_tbl_req_slot, map_tbl_req_copy};
+    tbl_sel_row  = HEADER_ROW;
     for (index = 0; index < NUM_ENGINES; index = index + 1) begin
       if (tbl_grant[index]) begin
         tbl_sel_copy = {eng_tbl_req_slot[CLN_SLOT_W*index+:CLN_SLOT_W], eng_tbl_req_copy[index]};
@@ -506,34 +515,35 @@ module cln_prof #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_mask_q <= {NUM_ENGINES{1'b1}};
-    end else if (|eng_tbl_req_valid) begin
+      tbl_mask_q <= {READERS{1'b1}};
+    end else if (|tbl_req_valid) begin
       tbl_mask_q <= ~((tbl_grant << 1) - 1'b1);
     end
   end
 
   // table read pipeline
-  reg                   rd_valid_q;
-  reg [NUM_ENGINES-1:0] rd_engine_q;
-  reg [     COPY_W-1:0] rd_copy_q;
-  reg [  ROW_SEL_W-1:0] rd_row_q;
-  reg                   out_valid_q;
-  reg [NUM_ENGINES-1:0] out_engine_q;
-  reg [     COPY_W-1:0] out_copy_q;
-  reg                   out_header_q;
-  reg [      HDR_W-1:0] out_hdr_q;
+  reg                 rd_valid_q;
+  reg [  READERS-1:0] rd_engine_q;
+  reg [   COPY_W-1:0] rd_copy_q;
+  reg [ROW_SEL_W-1:0] rd_row_q;
+  reg                 out_valid_q;
+  reg [  READERS-1:0] out_engine_q;
+  reg [   COPY_W-1:0] out_copy_q;
+  reg                 out_header_q;
+  reg [    HDR_W-1:0] out_hdr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q         <= 1'b0;
-      rd_engine_q        <= {NUM_ENGINES{1'b0}};
-      rd_copy_q          <= {COPY_W{1'b0}};
-      rd_row_q           <= {ROW_SEL_W{1'b0}};
-      out_valid_q        <= 1'b0;
-      out_engine_q       <= {NUM_ENGINES{1'b0}};
-      out_copy_q         <= {COPY_W{1'b0}};
-      out_header_q       <= 1'b0;
-      prof_tbl_rsp_valid <= {NUM_ENGINES{1'b0}};
+      rd_valid_q             <= 1'b0;
+      rd_engine_q            <= {READERS{1'b0}};
+      rd_copy_q              <= {COPY_W{1'b0}};
+      rd_row_q               <= {ROW_SEL_W{1'b0}};
+      out_valid_q            <= 1'b0;
+      out_engine_q           <= {READERS{1'b0}};
+      out_copy_q             <= {COPY_W{1'b0}};
+      out_header_q           <= 1'b0;
+      prof_tbl_rsp_valid     <= {NUM_ENGINES{1'b0}};
+      prof_map_tbl_rsp_valid <= 1'b0;
     end else begin
       rd_valid_q <= |tbl_grant;
       if (|tbl_grant) begin
@@ -547,7 +557,8 @@ module cln_prof #(
         out_copy_q   <= rd_copy_q;
         out_header_q <= rd_row_q[ROW_SEL_W-1];
       end
-      prof_tbl_rsp_valid <= out_valid_q ? out_engine_q : {NUM_ENGINES{1'b0}};
+      prof_tbl_rsp_valid <= out_valid_q ? out_engine_q[NUM_ENGINES-1:0] : {NUM_ENGINES{1'b0}};
+      prof_map_tbl_rsp_valid <= out_valid_q && out_engine_q[NUM_ENGINES];
     end
   end
 

@@ -11,7 +11,7 @@ from .defs import (DEFS, FLAG_CLIPPED, FLAG_REJECTED, FLAG_ZDROP, MODE_GLOBAL, M
 
 DESC_BYTES = DEFS["CLN_DESC_BYTES"]
 CPL_BYTES = DEFS["CLN_CPL_BYTES"]
-MODE_INVALID = 3
+MODE_MAP = 3
 
 # name, lsb, width
 DESC_FIELDS = (
@@ -201,13 +201,16 @@ def check_descriptor(desc, slot_generation, build=None):
     build = _build(build)
     if not isinstance(slot_generation, int):
         slot_generation = slot_generation[desc.slot]
-    if desc.mode == MODE_INVALID or (desc.qrc and desc.protein):
+    is_map = desc.mode == MODE_MAP
+    if desc.protein and (desc.qrc or is_map):
         return ST_BAD_MODE
-    if not 1 <= desc.qlen <= defs.MAX_LEN or not 1 <= desc.tlen <= defs.MAX_LEN:
+    if not 1 <= desc.qlen <= defs.MAX_LEN or (not is_map and not 1 <= desc.tlen <= defs.MAX_LEN):
         return ST_BAD_LENGTH
     if slot_generation == 0:
         return ST_BAD_PROFILE
-    if desc.cigar and (desc.raddr % 4 != 0 or desc.rsize < 4):
+    if is_map and (desc.raddr % 32 != 0 or desc.rsize < 64):
+        return ST_BAD_BUFFER
+    if not is_map and desc.cigar and (desc.raddr % 4 != 0 or desc.rsize < 4):
         return ST_BAD_BUFFER
     if (desc.cigar and not build.traceback) or (desc.protein and not build.protein):
         return ST_UNSUPPORTED

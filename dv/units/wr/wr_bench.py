@@ -567,6 +567,11 @@ class Bench:
         self.write_signal("disp_tag_abort", self.abort)
         self.write_signal("disp_tag_squash", self.squash)
         self.write_signal("disp_q_reset_done", self.reset_done)
+        # no tag is a map job's in this bench
+        for name in ("disp_tag_map", "map_cpl_valid", "map_cpl_tag", "map_cpl_status", "map_cpl_score",
+                     "map_cpl_minimizers", "map_cpl_anchors", "map_cpl_chains", "map_cpl_flags", "map_rec_addr",
+                     "map_rec_data"):
+            self.write_signal(name, 0)
 
         base = sum(addr << (64 * q) for q, addr in enumerate(self.cq_base))
         size = sum(log2 << (4 * q) for q, log2 in enumerate(self.cq_log2))
