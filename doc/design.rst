@@ -227,8 +227,9 @@ directions are given.
 Read DMA clients
 ~~~~~~~~~~~~~~~~
 
-Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n. Directions in
-this table are at the read DMA.
+Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n. The four
+clients of the map stage follow the lanes, as given under Map stage. Directions in this table are at the
+read DMA.
 
 .. list-table::
    :header-rows: 1
@@ -378,13 +379,14 @@ boundary of its own.
    * - module
      - contents
    * - ``cln_disp_arb``
-     - queue state, credits and eligibility, weighted round robin, descriptor fetch address, request queue
-       (4 deep), order queue of outstanding fetches (16 deep)
+     - queue state, credits and eligibility, held queues and their rewind, weighted round robin, descriptor
+       fetch address, request queue (4 deep), order queue of outstanding fetches (16 deep)
    * - ``cln_disp_bind``
-     - descriptor beats and checks, job queue (2 deep), failed-descriptor queue (2 deep), engine binding,
-       return register and job table, completions without an engine, tag table
+     - descriptor beats and checks, drops, map dispatch, job queue (2 deep), failed-descriptor queue (2 deep),
+       engine binding of jobs and extensions, return register and job table, completions without an engine,
+       tag table
    * - ``cln_disp_alloc``
-     - tag allocation, per-tag queue, abort and squash marks, pin records, unpin
+     - tag allocation, per-tag queue, abort, squash and map marks, map tag count, pin records, unpin
    * - ``cln_disp_park``
      - hand-back marks and their lowest tag, park outputs, kill vector
 
@@ -433,6 +435,12 @@ The ports of ``cln_disp`` are those of its parts that leave the dispatcher.
    * - ``wr_release_valid``, ``wr_release_tag``
      - in
      - release of a tag
+   * - ``disp_map_*``, ``map_ready``
+     - out, in
+     - map jobs to the map stage, as at ``cln_map``
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - in, out
+     - extension jobs from the map stage, as at ``cln_map``
 
 A fetch holds its entry in the order queue until the last beat of its response is taken, so at most 16
 descriptor reads are outstanding. A response is taken only while the check register is free, and the check
@@ -467,6 +475,15 @@ register and 2 in the job queue.
    * - ``disp_rsp_done``
      - in
      - the last beat of a descriptor response is taken, which pops the order queue
+   * - ``disp_drop``
+     - in
+     - the descriptor of that beat is dropped, which frees its credit and holds its queue
+   * - ``disp_q_held[7:0]``
+     - out
+     - per queue, descriptors are dropped as they arrive and the queue is not fetched from
+   * - ``disp_map_full``
+     - in
+     - eight tags carry the map bit, so a held queue stays held
    * - ``disp_tag_free_q``, ``disp_free_tag_q[4:0]``
      - in
      - a tag is free, and the lowest free tag
@@ -502,6 +519,12 @@ register and 2 in the job queue.
    * - ``disp_meta_queue``, ``disp_meta_sqidx``, ``disp_meta_tag``
      - in
      - queue, ring index and tag of the response
+   * - ``disp_q_held[7:0]``, ``disp_map_count_q[3:0]``
+     - in
+     - held queues, and the tags that carry the map bit
+   * - ``disp_drop``
+     - out
+     - the descriptor whose last beat is taken is dropped
    * - ``regs_eng_park[NUM_ENGINES-1:0]``, ``eng_job_ready[NUM_ENGINES-1:0]``
      - in
      - park requests, and the engines that can take a job
@@ -511,12 +534,34 @@ register and 2 in the job queue.
    * - ``prof_slot_gen[127:0]``, ``prof_slot_copy[7:0]``
      - in
      - generations and active copies of the slots
-   * - ``disp_pin_valid``, ``disp_pin_slot[2:0]``
+   * - ``disp_pin_valid``, ``disp_pin_slot[2:0]``, ``disp_pin_tag[4:0]``
      - out
-     - the pin at a first binding
+     - the pin at a first binding or a map dispatch, and the tag that takes it
+   * - ``disp_map_valid``, ``map_ready``
+     - out, in
+     - a map job that passed its checks goes to the map stage
+   * - ``disp_map_go``
+     - out
+     - the map job is taken, pinned and marked
+   * - ``disp_map_tag[4:0]``, ``disp_map_qaddr[63:0]``, ``disp_map_qlen[15:0]``, ``disp_map_qenc``,
+       ``disp_map_qoff[1:0]``, ``disp_map_taddr[63:0]``, ``disp_map_raddr[63:0]``, ``disp_map_rsize[31:0]``,
+       ``disp_map_cigar``, ``disp_map_slot[2:0]``, ``disp_map_copy``
+     - out
+     - the map job, as at ``cln_map``
+   * - ``map_ext_valid``, ``disp_ext_ready``
+     - in, out
+     - an extension job is bound
+   * - ``map_ext_tag``, ``map_ext_cigar``, ``map_ext_slot``, ``map_ext_copy``, ``map_ext_qaddr``,
+       ``map_ext_qoff``, ``map_ext_qenc``, ``map_ext_qrc``, ``map_ext_qlen``, ``map_ext_taddr``,
+       ``map_ext_toff``, ``map_ext_tenc``, ``map_ext_tlen``, ``map_ext_raddr``, ``map_ext_rsize``
+     - in
+     - the extension job, as at ``cln_map``
    * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
      - in
      - per tag, the queue was aborted or reset, so the job completes without an engine
+   * - ``disp_tag_map_q[31:0]``
+     - in
+     - per tag, the tag belongs to a map job
    * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``
      - out
      - the job at the head of the job queue is bound for the first time, with its tag and slot
@@ -558,9 +603,18 @@ register and 2 in the job queue.
    * - ``disp_tag_busy_q[31:0]``, ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
      - out
      - per tag, busy, queue aborted and queue reset
-   * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``, ``prof_slot_copy``
+   * - ``disp_pin_valid``, ``disp_pin_tag[4:0]``, ``disp_pin_slot[2:0]``, ``prof_slot_copy``
      - in
-     - a first binding, which records the pinned slot and copy of the tag
+     - a pin, which records the pinned slot and copy of the tag
+   * - ``disp_map_go``, ``disp_map_tag[4:0]``
+     - in
+     - a map job goes to the map stage, which sets the map bit of its tag
+   * - ``disp_tag_map_q[31:0]``, ``disp_map_count_q[3:0]``
+     - out
+     - per tag the map bit, and the number of tags that carry it
+   * - ``disp_drop``, ``disp_drop_tag[4:0]``
+     - in
+     - a dropped descriptor, whose tag is freed
    * - ``wr_release_valid``, ``wr_release_tag[4:0]``
      - in
      - release of a tag
@@ -654,6 +708,15 @@ Profile store
    * - ``prof_tbl_rsp_valid[n]``, ``prof_tbl_rsp_data[255:0]``
      - out
      - the row, in request order per engine, at most one engine per cycle, never stalled
+   * - ``map_tbl_req_valid``, ``prof_map_tbl_req_ready``
+     - in, out
+     - header row read handshake of the map stage, arbitrated after the engines
+   * - ``map_tbl_req_slot[2:0]``, ``map_tbl_req_copy``
+     - in
+     - the copy whose header row 32 is read
+   * - ``prof_map_tbl_rsp_valid``
+     - out
+     - the header row is on ``prof_tbl_rsp_data``
    * - ``prof_rdma_req_valid``, ``rdma_req_ready``
      - out, in
      - image read request handshake of read client 1
@@ -752,6 +815,25 @@ reads the dispatcher's tag table. Directions in this table are at the writer.
    * - ``wr_q_fatal[q]``
      - out
      - a completion write of the queue returned an error
+
+Map jobs
+~~~~~~~~
+
+The dispatcher, the writer and the profile store meet the map stage through the ports of ``cln_map``,
+listed under Map stage. The dispatcher also tells the writer which tags belong to map jobs. Directions in
+this table are at the writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``disp_tag_map[31:0]``
+     - in
+     - per tag, the tag carries the map bit from the map job's dispatch to its release, so an engine result
+       under it is an extension and a completion comes from ``map_cpl_*``
 
 Engine internals
 ~~~~~~~~~~~~~~~~
@@ -2656,7 +2738,8 @@ Read DMA
 ~~~~~~~~
 
 ``cln_rdma`` turns client requests into AXI4 read bursts, collects the returning beats in a reorder buffer
-and hands every client its bytes in request order. Its parameters are ``NUM_CLIENTS`` (6), ``ID_W`` (5),
+and hands every client its bytes in request order. Its parameters are ``NUM_CLIENTS`` (6), ``DEEP_CLIENTS``
+(0, a bit per client that may hold 16 bursts instead of 8), ``ID_W`` (5),
 ``ADDR_W`` (64), ``LEN_W`` (20) and ``DATA_W`` (256). Only a data width of 256 bits is supported.
 
 .. list-table::
@@ -2670,7 +2753,8 @@ and hands every client its bytes in request order. Its parameters are ``NUM_CLIE
    * - ``cln_rdma_issue``
      - request queue (2 deep) and burst splitter per client, burst arbiter, AR queue
    * - ``cln_rdma_seq``
-     - burst queue (8 deep) per client, read sequencer, output credits
+     - burst queue per client (8 deep, or 16 for a client set in ``DEEP_CLIENTS``), read sequencer, output
+       credits
    * - ``cln_rdma_pack``
      - byte rotate, merge with the held beat, staging queue (4 beats) per client, response arbiter
    * - ``cln_rdma_arb``
@@ -2840,7 +2924,7 @@ output beat (``tail``, 1 to 32) and whether its bytes span one more aligned beat
        ``seq_push_tail[5:0]``, ``seq_push_extra``
      - in
      - the burst
-   * - ``seq_held[4c +: 4]``
+   * - ``seq_held[5c +: 5]``
      - out
      - slots that the client holds
    * - ``seq_arrived[3*(1<<ID_W)-1:0]``
@@ -2961,7 +3045,16 @@ and releases job tags.
      - completions without an engine
    * - ``wr_tag_rd_tag[4:0]``, ``disp_tag_*``
      - out, in
-     - tag table read, and the abort and squash marks
+     - tag table read, and the abort, squash and map marks
+   * - ``map_cpl_*``, ``wr_map_cpl_ready``
+     - in, out
+     - map job completions, as at ``cln_map``
+   * - ``wr_rec_rd_tag[4:0]``, ``map_rec_addr[63:0]``, ``map_rec_data[255:0]``
+     - out, in, in
+     - chain record read, as at ``cln_map``
+   * - ``wr_ext_done_*``
+     - out
+     - extension ends, as at ``cln_map``
    * - ``disp_q_reset_done[q]``
      - in
      - the end of a queue reset
@@ -3521,3 +3614,32 @@ half from ``map_rec_data`` and the result half in the layout of a completion ent
 response offers ``wr_ext_done`` instead of a completion. It writes the map job's completion entry from
 ``map_cpl_*`` and the tag table, and releases the tag as for any job. A squashed map tag has its writes
 dropped and still gets its ``wr_ext_done``.
+
+The drop is decided as the last beat of a descriptor is taken, from the mode bits of that beat, and the
+count then includes a map job that waits in the check register. A held queue drops every descriptor of its
+own that arrives, frees each tag and credit and leaves ``SQ_HEAD`` in place. Once none of its reads is in
+flight and fewer than eight tags carry the map bit, its fetch index is set back to ``SQ_HEAD`` and it is
+eligible again. A held queue does not count as idle. A map job goes to the stage only in a cycle in which the
+job queue binds nothing, because both take the single pin port and the tag table's write port.
+
+The tag table is kept in two RAMs of 32 entries. One holds the cookie, queue, ring index, slot and
+generation, which are written when a host job is first bound or leaves without an engine, when a failed
+descriptor arrives and when a map job goes to the stage. The other holds the engine and the result buffer,
+which every binding rewrites, so the binding of an extension leaves its map job's fields in place and the
+record and completion entry carry them. An extension is bound as a local DNA job (mode 2) with the fields of
+``map_ext_*`` and the pinned copy it names. Its job table entry holds no cookie, ring index or generation,
+because a rebinding after a hand-back writes only the engine and result buffer. A handed-back extension of
+an aborted or reset queue is bound again rather than completed by the dispatcher, and the engine ends it at
+once with ``ABORTED``, because the map job's completion must come from the stage.
+
+The writer takes a map completion as a third source of its intake, after the dispatcher's completions. Its
+entry carries the minimizer count in bits [143:128], the anchors in [159:144] and the chains in [191:160],
+engine 0 and no CIGAR overflow check. An extension's result takes no ring entry. Stage 2 reads
+``map_rec_addr`` and ``map_rec_data`` under its tag, and stage 3 writes the chain half at ``map_rec_addr``
+and then the result half, with phase 0, at ``map_rec_addr`` + 32, each as a beat of its own. The status and
+score of the result go into a queue of eight entries beside the response queue, and the response of the
+second beat offers ``wr_ext_done`` with them, or with ``WRITE_ERR`` when either beat failed. An error on
+either beat also marks the tag as a payload error does, so the map job's completion becomes ``WRITE_ERR``.
+The record of an aborted extension is written as ``ABORTED``. A squash seen in stage 2 drops the record and
+offers ``wr_ext_done`` at once, and the map stage must still offer the completion of a squashed map job,
+which the writer drops and releases without a write.

@@ -84,6 +84,7 @@
 #define CLN_MODE_GLOBAL        0u
 #define CLN_MODE_SEMI          1u
 #define CLN_MODE_LOCAL         2u
+#define CLN_MODE_MAP           3u
 #define CLN_CTRL_MODE(m)       ((uint32_t)(m) & 0x3u)
 #define CLN_CTRL_PROTEIN       (1u << 2)
 #define CLN_CTRL_CIGAR         (1u << 3)
@@ -135,15 +136,20 @@ struct cln_cpl {
 #define CLN_ST_BAD_PROFILE     0x12u
 #define CLN_ST_BAD_BUFFER      0x13u
 #define CLN_ST_UNSUPPORTED     0x14u
+#define CLN_ST_BAD_INDEX       0x15u
 #define CLN_ST_DESC_READ_ERR   0x20u
 #define CLN_ST_SEQ_READ_ERR    0x21u
 #define CLN_ST_WRITE_ERR       0x22u
 #define CLN_ST_CIGAR_OVERFLOW  0x23u
 #define CLN_ST_END_UNREACHABLE 0x24u
+#define CLN_ST_INDEX_READ_ERR  0x25u
 
 #define CLN_FLAG_CLIPPED       (1u << 0)
 #define CLN_FLAG_REJECTED      (1u << 1)
 #define CLN_FLAG_ZDROP         (1u << 2)
+#define CLN_FLAG_NO_CHAIN      (1u << 4)
+#define CLN_FLAG_TRUNCATED     (1u << 5)
+#define CLN_FLAG_WINDOW_CLIPPED (1u << 6)
 
 /* cigar words */
 #define CLN_CIGAR_M            0u
@@ -171,5 +177,64 @@ struct cln_profile_image {
     uint8_t reserved[18];
     int8_t table[32][32];
 };
+
+/* map jobs: the index header, 64 bytes at the descriptor's target address */
+#define CLN_MAP_JOBS           8u
+#define CLN_MAP_CHAINS_MAX     4u
+#define CLN_MAP_REC_BYTES      64u
+
+struct cln_map_index {
+    uint64_t ref_addr;
+    uint32_t ref_len;
+    uint8_t ref_enc;
+    uint8_t k;
+    uint8_t w;
+    uint8_t bucket_bits;
+    uint64_t bucket_addr;
+    uint64_t pos_addr;
+    uint16_t repeat_limit;
+    uint16_t max_gap;
+    uint16_t max_dist;
+    uint8_t gap_lin;
+    uint8_t gap_log;
+    int16_t min_score;
+    uint8_t min_anchors;
+    uint8_t chains;
+    uint16_t margin;
+    uint8_t reserved[18];
+};
+
+/* bucket table entry v at bucket_addr + 8v, position table entry e at pos_addr + 8e */
+#define CLN_MAP_BKT_OFFSET(e)  ((uint32_t)(e))
+#define CLN_MAP_BKT_COUNT(e)   ((uint32_t)((e) >> 32))
+#define CLN_MAP_POS_REF(e)     ((uint32_t)(e))
+#define CLN_MAP_POS_KEY(e)     ((uint32_t)((e) >> 32) & 0x7FFFFFFFu)
+#define CLN_MAP_POS_MINUS(e)   ((uint32_t)((e) >> 63))
+
+/* chain record c at result_addr + 64c, its result half laid out as a completion entry with phase 0 */
+struct cln_map_chain {
+    uint32_t window_start;
+    uint16_t window_len;
+    uint16_t query_off;
+    uint32_t r0;
+    uint16_t q0;
+    uint16_t q1;
+    uint32_t r1;
+    int32_t score;
+    uint16_t anchors;
+    uint8_t flags;
+    uint8_t index;
+    uint32_t share_words;
+    struct cln_cpl result;
+};
+
+#define CLN_MAP_REC_MINUS      (1u << 0)
+#define CLN_MAP_REC_CLIP_START (1u << 1)
+#define CLN_MAP_REC_CLIP_END   (1u << 2)
+
+/* fields of a map job's completion entry */
+#define CLN_MAP_CPL_MINIMIZERS(c) ((c)->target_start)
+#define CLN_MAP_CPL_ANCHORS(c)    ((c)->target_end)
+#define CLN_MAP_CPL_CHAINS(c)     ((c)->cigar_words)
 
 #endif

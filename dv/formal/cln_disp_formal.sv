@@ -40,7 +40,6 @@ module cln_disp_formal (
   localparam int JOB_SLOT_LSB = CLN_TAG_W + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_CTRL_SLOT_LSB;
   localparam int JOB_W = CLN_TAG_W + CLN_QUEUE_W + CLN_RING_IDX_W + 20 + 2 * CLN_LEN_W + 32 + 4 * 64;
   localparam int TT_GEN_LSB = 64 + CLN_QUEUE_W + CLN_RING_IDX_W + CLN_SLOT_W;
-  localparam int TT_ENGINE_LSB = TT_GEN_LSB + CLN_GEN_W;
 
   // dispatcher outputs
   logic [127:0] disp_sq_head;
@@ -89,6 +88,9 @@ module cln_disp_formal (
   logic [ 31:0] disp_tag_abort;
   logic [ 31:0] disp_tag_squash;
   logic [ 31:0] disp_tag_kill;
+  logic         disp_map_valid;
+  logic [  2:0] disp_map_slot;
+  logic         disp_map_copy;
 
   cln_disp #(
       .NUM_ENGINES(ENGINES)
@@ -166,6 +168,37 @@ module cln_disp_formal (
       .disp_tag_abort     (disp_tag_abort),
       .disp_tag_squash    (disp_tag_squash),
       .disp_tag_kill      (disp_tag_kill),
+      .disp_tag_map       (),
+      .disp_map_valid     (disp_map_valid),
+      .map_ready          (1'b1),
+      .disp_map_tag       (),
+      .disp_map_qaddr     (),
+      .disp_map_qlen      (),
+      .disp_map_qenc      (),
+      .disp_map_qoff      (),
+      .disp_map_taddr     (),
+      .disp_map_raddr     (),
+      .disp_map_rsize     (),
+      .disp_map_cigar     (),
+      .disp_map_slot      (disp_map_slot),
+      .disp_map_copy      (disp_map_copy),
+      .map_ext_valid      (1'b0),
+      .disp_ext_ready     (),
+      .map_ext_tag        (5'd0),
+      .map_ext_cigar      (1'b0),
+      .map_ext_slot       (3'd0),
+      .map_ext_copy       (1'b0),
+      .map_ext_qaddr      (64'd0),
+      .map_ext_qoff       (2'd0),
+      .map_ext_qenc       (1'b0),
+      .map_ext_qrc        (1'b0),
+      .map_ext_qlen       (16'd0),
+      .map_ext_taddr      (64'd0),
+      .map_ext_toff       (2'd0),
+      .map_ext_tenc       (1'b0),
+      .map_ext_tlen       (16'd0),
+      .map_ext_raddr      (64'd0),
+      .map_ext_rsize      (32'd0),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag)
   );
@@ -210,6 +243,18 @@ module cln_disp_formal (
     if (rst_n && rdma_rsp_valid) begin
       assume (disp_rdma_rsp_ready && desc_open_q != 5'd0);
       assume (rdma_rsp_last == desc_second_q);
+    end
+  end
+
+  // host jobs only, so no tag carries the map bit and no queue is held
+  always_comb begin
+    if (rst_n && rdma_rsp_valid && rdma_rsp_last) begin
+      assume (rdma_rsp_data[CLN_DESC_CTRL_LSB-256+CLN_CTRL_MODE_LSB+:2] != CLN_MODE_MAP);
+    end
+    if (rst_n) begin
+      assert (u_disp.disp_tag_map_q == '0 && u_disp.disp_map_count_q == '0);
+      assert (u_disp.disp_q_held == '0 && !u_disp.disp_drop && !disp_map_valid);
+      if (u_disp.u_bind.disp_chk_valid_q) assert (!u_disp.u_bind.disp_chk_map);
     end
   end
 
@@ -356,16 +401,19 @@ module cln_disp_formal (
     end
   end
 
-  // every binding rewrites the tag table entry with the engine and the generation
+  // every binding rewrites the engine, and a first binding the generation
   logic [15:0] bind_gen;
 
   assign bind_gen = life_q == TAG_BACK ? pin_gen_q : prof_slot_gen[16*disp_job_slot+:16];
 
   always_comb begin
     if (rst_n && bind_watch) begin
-      assert (u_disp.u_bind.u_tag_table.wr_en && u_disp.u_bind.u_tag_table.wr_addr == watch_q);
-      assert (u_disp.u_bind.u_tag_table.wr_data[TT_ENGINE_LSB+:2] == 2'(disp_job_valid[1]));
-      assert (u_disp.u_bind.u_tag_table.wr_data[TT_GEN_LSB+:16] == bind_gen);
+      assert (u_disp.u_bind.u_tag_bind.wr_en && u_disp.u_bind.u_tag_bind.wr_addr == watch_q);
+      assert (u_disp.u_bind.u_tag_bind.wr_data[1:0] == 2'(disp_job_valid[1]));
+      if (life_q != TAG_BACK) begin
+        assert (u_disp.u_bind.u_tag_table.wr_en && u_disp.u_bind.u_tag_table.wr_addr == watch_q);
+        assert (u_disp.u_bind.u_tag_table.wr_data[TT_GEN_LSB+:16] == bind_gen);
+      end
     end
   end
 

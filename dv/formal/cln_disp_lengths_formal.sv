@@ -27,7 +27,24 @@ module cln_disp_lengths_formal (
     input logic         wr_cpl_ready,
     input logic [  4:0] wr_tag_rd_tag,
     input logic         wr_release_valid,
-    input logic [  4:0] wr_release_tag
+    input logic [  4:0] wr_release_tag,
+    input logic         map_ready,
+    input logic         map_ext_valid,
+    input logic [  4:0] map_ext_tag,
+    input logic         map_ext_cigar,
+    input logic [  2:0] map_ext_slot,
+    input logic         map_ext_copy,
+    input logic [ 63:0] map_ext_qaddr,
+    input logic [  1:0] map_ext_qoff,
+    input logic         map_ext_qenc,
+    input logic         map_ext_qrc,
+    input logic [ 15:0] map_ext_qlen,
+    input logic [ 63:0] map_ext_taddr,
+    input logic [  1:0] map_ext_toff,
+    input logic         map_ext_tenc,
+    input logic [ 15:0] map_ext_tlen,
+    input logic [ 63:0] map_ext_raddr,
+    input logic [ 31:0] map_ext_rsize
 );
 
   `include "cln_defs.vh"
@@ -84,6 +101,9 @@ module cln_disp_lengths_formal (
   logic [ 31:0] disp_tag_abort;
   logic [ 31:0] disp_tag_squash;
   logic [ 31:0] disp_tag_kill;
+  logic         disp_map_valid;
+  logic [  2:0] disp_map_slot;
+  logic         disp_map_copy;
 
   cln_disp #(
       .NUM_ENGINES(ENGINES)
@@ -161,6 +181,37 @@ module cln_disp_lengths_formal (
       .disp_tag_abort     (disp_tag_abort),
       .disp_tag_squash    (disp_tag_squash),
       .disp_tag_kill      (disp_tag_kill),
+      .disp_tag_map       (),
+      .disp_map_valid     (disp_map_valid),
+      .map_ready          (map_ready),
+      .disp_map_tag       (),
+      .disp_map_qaddr     (),
+      .disp_map_qlen      (),
+      .disp_map_qenc      (),
+      .disp_map_qoff      (),
+      .disp_map_taddr     (),
+      .disp_map_raddr     (),
+      .disp_map_rsize     (),
+      .disp_map_cigar     (),
+      .disp_map_slot      (disp_map_slot),
+      .disp_map_copy      (disp_map_copy),
+      .map_ext_valid      (map_ext_valid),
+      .disp_ext_ready     (),
+      .map_ext_tag        (map_ext_tag),
+      .map_ext_cigar      (map_ext_cigar),
+      .map_ext_slot       (map_ext_slot),
+      .map_ext_copy       (map_ext_copy),
+      .map_ext_qaddr      (map_ext_qaddr),
+      .map_ext_qoff       (map_ext_qoff),
+      .map_ext_qenc       (map_ext_qenc),
+      .map_ext_qrc        (map_ext_qrc),
+      .map_ext_qlen       (map_ext_qlen),
+      .map_ext_taddr      (map_ext_taddr),
+      .map_ext_toff       (map_ext_toff),
+      .map_ext_tenc       (map_ext_tenc),
+      .map_ext_tlen       (map_ext_tlen),
+      .map_ext_raddr      (map_ext_raddr),
+      .map_ext_rsize      (map_ext_rsize),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag)
   );
@@ -180,7 +231,8 @@ module cln_disp_lengths_formal (
     end
   end
 
-  function automatic logic lengths_ok(input logic [CLN_LEN_W-1:0] qlen, input logic [CLN_LEN_W-1:0] tlen);
+  function automatic logic lengths_ok(input logic [CLN_LEN_W-1:0] qlen,
+                                      input logic [CLN_LEN_W-1:0] tlen);
     return qlen != '0 && tlen != '0;
   endfunction
 
@@ -203,14 +255,19 @@ module cln_disp_lengths_formal (
     end
   end
 
+  // the map stage offers extensions of at least one symbol each
+  always_comb begin
+    if (rst_n && map_ext_valid) assume (lengths_ok(map_ext_qlen, map_ext_tlen));
+  end
+
   // every job offered to an engine
   always_comb begin
     if (rst_n && disp_job_valid != '0) assert (lengths_ok(disp_job_qlen, disp_job_tlen));
   end
 
   // job queue, job table, hand-back marks and return register
-  logic [CLN_LEN_W-1:0] head_qlen[2];
-  logic [CLN_LEN_W-1:0] head_tlen[2];
+  logic [CLN_LEN_W-1:0] head_qlen [2];
+  logic [CLN_LEN_W-1:0] head_tlen [2];
   logic [          1:0] count;
   logic                 read_ptr;
   logic                 write_ptr;
@@ -235,15 +292,19 @@ module cln_disp_lengths_formal (
       for (int tag = 0; tag < TAGS; tag++) begin
         if (bound_q[tag]) begin
           assert (u_disp.u_bind.u_job_table.ram_array[tag][CLN_TAG_W-1:0] == CLN_TAG_W'(tag));
-          assert (lengths_ok(u_disp.u_bind.u_job_table.ram_array[tag][QLEN_LSB+:CLN_LEN_W],
-                             u_disp.u_bind.u_job_table.ram_array[tag][TLEN_LSB+:CLN_LEN_W]));
+          assert (lengths_ok(
+              u_disp.u_bind.u_job_table.ram_array[tag][QLEN_LSB+:CLN_LEN_W],
+              u_disp.u_bind.u_job_table.ram_array[tag][TLEN_LSB+:CLN_LEN_W]
+          ));
         end
         if (u_disp.disp_tag_back_q[tag]) assert (bound_q[tag]);
       end
       if (u_disp.u_bind.disp_ret_valid_q) begin
         assert (bound_q[u_disp.u_bind.disp_ret_entry[CLN_TAG_W-1:0]]);
-        assert (lengths_ok(u_disp.u_bind.disp_ret_entry[QLEN_LSB+:CLN_LEN_W],
-                           u_disp.u_bind.disp_ret_entry[TLEN_LSB+:CLN_LEN_W]));
+        assert (lengths_ok(
+            u_disp.u_bind.disp_ret_entry[QLEN_LSB+:CLN_LEN_W],
+            u_disp.u_bind.disp_ret_entry[TLEN_LSB+:CLN_LEN_W]
+        ));
       end
     end
   end

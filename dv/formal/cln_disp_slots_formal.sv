@@ -27,7 +27,8 @@ module cln_disp_slots_formal (
     input logic         wr_cpl_ready,
     input logic [  4:0] wr_tag_rd_tag,
     input logic         wr_release_valid,
-    input logic [  4:0] wr_release_tag
+    input logic [  4:0] wr_release_tag,
+    input logic         map_ready
 );
 
   `include "cln_defs.vh"
@@ -84,6 +85,9 @@ module cln_disp_slots_formal (
   logic [ 31:0] disp_tag_abort;
   logic [ 31:0] disp_tag_squash;
   logic [ 31:0] disp_tag_kill;
+  logic         disp_map_valid;
+  logic [  2:0] disp_map_slot;
+  logic         disp_map_copy;
 
   cln_disp #(
       .NUM_ENGINES(ENGINES)
@@ -161,6 +165,37 @@ module cln_disp_slots_formal (
       .disp_tag_abort     (disp_tag_abort),
       .disp_tag_squash    (disp_tag_squash),
       .disp_tag_kill      (disp_tag_kill),
+      .disp_tag_map       (),
+      .disp_map_valid     (disp_map_valid),
+      .map_ready          (map_ready),
+      .disp_map_tag       (),
+      .disp_map_qaddr     (),
+      .disp_map_qlen      (),
+      .disp_map_qenc      (),
+      .disp_map_qoff      (),
+      .disp_map_taddr     (),
+      .disp_map_raddr     (),
+      .disp_map_rsize     (),
+      .disp_map_cigar     (),
+      .disp_map_slot      (disp_map_slot),
+      .disp_map_copy      (disp_map_copy),
+      .map_ext_valid      (1'b0),
+      .disp_ext_ready     (),
+      .map_ext_tag        (5'd0),
+      .map_ext_cigar      (1'b0),
+      .map_ext_slot       (3'd0),
+      .map_ext_copy       (1'b0),
+      .map_ext_qaddr      (64'd0),
+      .map_ext_qoff       (2'd0),
+      .map_ext_qenc       (1'b0),
+      .map_ext_qrc        (1'b0),
+      .map_ext_qlen       (16'd0),
+      .map_ext_taddr      (64'd0),
+      .map_ext_toff       (2'd0),
+      .map_ext_tenc       (1'b0),
+      .map_ext_tlen       (16'd0),
+      .map_ext_raddr      (64'd0),
+      .map_ext_rsize      (32'd0),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag)
   );
@@ -209,13 +244,18 @@ module cln_disp_slots_formal (
   always_comb begin
     if (rst_n && disp_pin_valid) begin
       assert (loaded(disp_pin_slot));
-      assert (disp_job_valid != '0);
-      assert (disp_job_slot == disp_pin_slot && disp_job_copy == prof_slot_copy[disp_pin_slot]);
+      if (disp_map_valid && map_ready) begin
+        assert (disp_job_valid == '0);
+        assert (disp_map_slot == disp_pin_slot && disp_map_copy == prof_slot_copy[disp_pin_slot]);
+      end else begin
+        assert (disp_job_valid != '0);
+        assert (disp_job_slot == disp_pin_slot && disp_job_copy == prof_slot_copy[disp_pin_slot]);
+      end
     end
   end
 
   // job queue
-  logic [2:0] head_slot[2];
+  logic [2:0] head_slot [2];
   logic [1:0] count;
   logic       read_ptr;
   logic       write_ptr;

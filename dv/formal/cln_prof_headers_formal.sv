@@ -52,47 +52,47 @@ module cln_prof_headers_formal #(
       .NUM_ENGINES(2),
       .NUM_CELLS  (NUM_CELLS)
   ) u_prof (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_prof_addr      (regs_prof_addr),
-      .regs_prof_cmd_valid (regs_prof_cmd_valid),
-      .regs_prof_cmd_slot  (regs_prof_cmd_slot),
-      .prof_busy           (prof_busy),
-      .prof_result_valid   (prof_result_valid),
-      .prof_result_code    (prof_result_code),
-      .prof_result_slot    (prof_result_slot),
-      .prof_result_gen     (prof_result_gen),
-      .prof_slot_committing(prof_slot_committing),
-      .prof_pins           (prof_pins),
-      .prof_slot_gen       (prof_slot_gen),
-      .prof_slot_copy      (prof_slot_copy),
-      .disp_pin_valid      (disp_pin_valid),
-      .disp_pin_slot       (disp_pin_slot),
-      .disp_unpin_valid    (disp_unpin_valid),
-      .disp_unpin_slot     (disp_unpin_slot),
-      .disp_unpin_copy     (disp_unpin_copy),
-      .eng_tbl_req_valid   (eng_tbl_req_valid),
-      .prof_tbl_req_ready  (prof_tbl_req_ready),
-      .eng_tbl_req_slot    (eng_tbl_req_slot),
-      .eng_tbl_req_copy    (eng_tbl_req_copy),
-      .eng_tbl_req_row     (eng_tbl_req_row),
-      .prof_tbl_rsp_valid  (prof_tbl_rsp_valid),
-      .prof_tbl_rsp_data   (prof_tbl_rsp_data),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_prof_addr        (regs_prof_addr),
+      .regs_prof_cmd_valid   (regs_prof_cmd_valid),
+      .regs_prof_cmd_slot    (regs_prof_cmd_slot),
+      .prof_busy             (prof_busy),
+      .prof_result_valid     (prof_result_valid),
+      .prof_result_code      (prof_result_code),
+      .prof_result_slot      (prof_result_slot),
+      .prof_result_gen       (prof_result_gen),
+      .prof_slot_committing  (prof_slot_committing),
+      .prof_pins             (prof_pins),
+      .prof_slot_gen         (prof_slot_gen),
+      .prof_slot_copy        (prof_slot_copy),
+      .disp_pin_valid        (disp_pin_valid),
+      .disp_pin_slot         (disp_pin_slot),
+      .disp_unpin_valid      (disp_unpin_valid),
+      .disp_unpin_slot       (disp_unpin_slot),
+      .disp_unpin_copy       (disp_unpin_copy),
+      .eng_tbl_req_valid     (eng_tbl_req_valid),
+      .prof_tbl_req_ready    (prof_tbl_req_ready),
+      .eng_tbl_req_slot      (eng_tbl_req_slot),
+      .eng_tbl_req_copy      (eng_tbl_req_copy),
+      .eng_tbl_req_row       (eng_tbl_req_row),
+      .prof_tbl_rsp_valid    (prof_tbl_rsp_valid),
+      .prof_tbl_rsp_data     (prof_tbl_rsp_data),
       .map_tbl_req_valid     (1'b0),
       .prof_map_tbl_req_ready(),
       .map_tbl_req_slot      (3'd0),
       .map_tbl_req_copy      (1'b0),
       .prof_map_tbl_rsp_valid(),
-      .prof_rdma_req_valid (prof_rdma_req_valid),
-      .rdma_req_ready      (rdma_req_ready),
-      .prof_rdma_req_addr  (prof_rdma_req_addr),
-      .prof_rdma_req_len   (prof_rdma_req_len),
-      .rdma_rsp_valid      (rdma_rsp_valid),
-      .prof_rdma_rsp_ready (prof_rdma_rsp_ready),
-      .rdma_rsp_data       (rdma_rsp_data),
-      .rdma_rsp_bytes      (rdma_rsp_bytes),
-      .rdma_rsp_last       (rdma_rsp_last),
-      .rdma_rsp_error      (rdma_rsp_error)
+      .prof_rdma_req_valid   (prof_rdma_req_valid),
+      .rdma_req_ready        (rdma_req_ready),
+      .prof_rdma_req_addr    (prof_rdma_req_addr),
+      .prof_rdma_req_len     (prof_rdma_req_len),
+      .rdma_rsp_valid        (rdma_rsp_valid),
+      .prof_rdma_rsp_ready   (prof_rdma_rsp_ready),
+      .rdma_rsp_data         (rdma_rsp_data),
+      .rdma_rsp_bytes        (rdma_rsp_bytes),
+      .rdma_rsp_last         (rdma_rsp_last),
+      .rdma_rsp_error        (rdma_rsp_error)
   );
 
   function automatic logic width_ok(input logic [7:0] width);
@@ -159,10 +159,10 @@ module cln_prof_headers_formal #(
   logic       grant;
   logic [3:0] grant_copy;
   logic       grant_header;
-  logic [1:0] granted_q[3];
+  logic [1:0] granted_q     [3];
   logic [2:0] pinned_read_q;
   logic [2:0] header_read_q;
-  logic [3:0] read_copy_q[3];
+  logic [3:0] read_copy_q   [3];
 
   always_comb begin
     grant = 1'b0;
@@ -271,7 +271,8 @@ module cln_prof_headers_formal #(
       if (state == 3'd3) assert (header_seen_q || u_prof.beat_header);
       if (state == 3'd4 || state == 3'd5) assert (header_seen_q);
       if (prof_busy && header_seen_q) begin
-        assert (u_prof.hdr_width_ok_q == width_ok(u_prof.copy_hdr_q[u_prof.commit_copy_q][WIDTH_LSB+:8]));
+        assert (u_prof.hdr_width_ok_q ==
+                width_ok(u_prof.copy_hdr_q[u_prof.commit_copy_q][WIDTH_LSB+:8]));
       end
       if (pinned_read_q[0]) begin
         assert (u_prof.rd_valid_q && u_prof.rd_row_q[5]);
@@ -302,8 +303,9 @@ module cln_prof_headers_formal #(
   logic [8:0] gap_larger;
 
   assign gap_first = gap_sum(u_prof.hdr_open_q, u_prof.hdr_extend_q);
-  assign gap_second = u_prof.hdr_two_piece_q ?
-      gap_sum(u_prof.hdr_open2_q, u_prof.hdr_extend2_q) : 9'd0;
+  assign gap_second = u_prof.hdr_two_piece_q ? gap_sum(
+      u_prof.hdr_open2_q, u_prof.hdr_extend2_q
+  ) : 9'd0;
   assign gap_larger = (gap_second > gap_first) ? gap_second : gap_first;
 
   // second gap piece in the copies and the header rows, and the gap term

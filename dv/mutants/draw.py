@@ -6,7 +6,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-UNIT_DIRS = ["rtl/host", "rtl/prof", "rtl/engine"]
+UNIT_DIRS = ["rtl/host", "rtl/prof", "rtl/engine", "rtl/map"]
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "suite", "test"]
 
 OPERATORS = [

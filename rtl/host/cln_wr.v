@@ -533,10 +533,11 @@ module cln_wr #(
       {NUM_ENGINES{1'b0}};
 
   integer source;
-  wire [12:0] wr_s3_lo = wr_ext_s3 && !wr_chain_s3 ? wr_rec_lo_s3 : wr_lo_s3;
-
   always @* begin
-    wr_issue_addr = {wr_hi_s3 + {46'd0, wr_s3_lo[12]}, wr_s3_lo[11:0], 5'd0};
+    wr_issue_addr = {wr_hi_s3 + {46'd0, wr_lo_s3[12]}, wr_lo_s3[11:0], 5'd0};
+    if (wr_ext_s3 && !wr_chain_s3) begin
+      wr_issue_addr = {wr_hi_s3 + {46'd0, wr_rec_lo_s3[12]}, wr_rec_lo_s3[11:0], 5'd0};
+    end
     wr_issue_data = wr_chain_s3 ? wr_chain_s3_data : wr_entry_s3;
     wr_issue_strb = {CLN_AXI_STRB_W{1'b1}};
     wr_issue_tag  = wr_tag_s3;
