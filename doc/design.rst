@@ -3463,9 +3463,10 @@ reads. The bucket and position clients may have 16 bursts in flight each.
    * - ``map_hdr_rdma_*``, ``seed_rdma_*``, ``look_bkt_rdma_*``, ``look_pos_rdma_*``
      - out
      - requests and response ready of the four read clients
-   * - ``rdma_rsp_*``
+   * - ``rdma_req_ready[3:0]``, ``rdma_rsp_*``
      - in
-     - response beats of the read DMA, with one valid per client
+     - request ready and response beats of the read DMA, with one ready and one valid per client, header
+       reads in bit 0, the seeder in bit 1, bucket reads in bit 2 and position reads in bit 3
    * - ``map_ext_valid``, ``disp_ext_ready``
      - out, in
      - an extension job to bind, at most one per map job in flight
