@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/map/cln_map_seed.v
 rtl/map/cln_map_sort.v
 rtl/map/cln_map_chain_lane.v
 rtl/map/cln_map_chain.v
