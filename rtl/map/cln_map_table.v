@@ -403,7 +403,7 @@ module cln_map_table (
           map_qaddr_q[64*entry+:64] <= disp_map_qaddr;
           map_qlen_q[16*entry+:16] <= disp_map_qlen;
           map_qenc_q[entry] <= disp_map_qenc;
-          map_qoff_q[2*entry+:2] <= disp_map_qoff;
+          map_qoff_q[2*entry+:2] <= disp_map_qenc ? {1'b0, disp_map_qoff[0]} : disp_map_qoff;
           map_taddr_q[64*entry+:64] <= disp_map_taddr;
           map_raddr_q[64*entry+:64] <= disp_map_raddr;
           map_rsize_q[32*entry+:32] <= disp_map_rsize;
