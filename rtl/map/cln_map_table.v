@@ -310,7 +310,8 @@ module cln_map_table (
   always @* begin
     for (entry = 0; entry < JOBS; entry = entry + 1) begin
       map_ext_req[entry] = map_state_q[3*entry+:3] == ENTRY_EXT && !map_ext_busy_q[entry] &&
-          !map_kill_q[entry] && map_ext_next_q[3*entry+:3] != map_kept_q[3*entry+:3] &&
+          !map_kill_q[entry] && map_status_q[8*entry+:8] == CLN_ST_OK &&
+          map_ext_next_q[3*entry+:3] != map_kept_q[3*entry+:3] &&
           !(map_issue_busy && map_issue_entry_q == entry[ENTRY_W-1:0]);
     end
   end

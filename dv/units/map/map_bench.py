@@ -395,14 +395,15 @@ class Bench:
 
     def step_rows(self):
         dut = self.dut
+        # handshakes complete at the coming edge with the ready driven now
+        self.tbl_ready = int(self.rng.random() >= self.tbl_stall)
+        self.write("prof_map_tbl_req_ready", self.tbl_ready)
         if int(dut.map_tbl_req_valid.value) and self.tbl_ready:
             slot = int(dut.map_tbl_req_slot.value)
             copy = int(dut.map_tbl_req_copy.value)
+            # the row arrives three cycles after the request is accepted
             self.tbl_due.append((self.cycle + 3, slot, copy))
-        # the row arrives three cycles after the request is accepted
-        self.tbl_ready = int(self.rng.random() >= self.tbl_stall)
-        self.write("prof_map_tbl_req_ready", self.tbl_ready)
-        if self.tbl_due and self.tbl_due[0][0] <= self.cycle + 1:
+        if self.tbl_due and self.tbl_due[0][0] <= self.cycle:
             _, slot, copy = self.tbl_due.popleft()
             row = self.band_width[slot][copy] << DEFS["CLN_PROF_WIDTH_LSB"] | self.rng.getrandbits(16)
             row |= self.rng.getrandbits(200) << 24
@@ -414,7 +415,9 @@ class Bench:
     def step_reads(self):
         dut = self.dut
         rng = self.rng
-        # requests taken at the coming edge, with the ready driven in the last cycle
+        # requests taken at the coming edge
+        self.req_ready = [int(rng.random() >= self.req_stall) for _ in range(CLIENTS)]
+        self.write("rdma_req_ready", sum(ready << client for client, ready in enumerate(self.req_ready)))
         valid = [int(getattr(dut, f"{REQ_PORTS[client]}_req_valid").value) for client in range(CLIENTS)]
         for client in range(CLIENTS):
             if valid[client] and self.req_ready[client]:
@@ -431,8 +434,6 @@ class Bench:
                     self.expect(length == 64, f"header read of {length} bytes")
                 self.requests[client].append(request)
                 self.all_requests.append(request)
-        self.req_ready = [int(rng.random() >= self.req_stall) for _ in range(CLIENTS)]
-        self.write("rdma_req_ready", sum(ready << client for client, ready in enumerate(self.req_ready)))
 
         # the beat offered in the last cycle was taken, as ready was high when it was offered
         if self.rsp is not None:
@@ -486,10 +487,10 @@ class Bench:
         cycle = self.cycle
 
         # extension intake
-        if int(dut.map_ext_valid.value) and self.ext_ready:
-            self.take_extension()
         self.ext_ready = int(rng.random() >= self.ext_stall and not self.ext_hold())
         self.write("disp_ext_ready", self.ext_ready)
+        if int(dut.map_ext_valid.value) and self.ext_ready:
+            self.take_extension()
 
         # record port, data one cycle after the tag
         if self.record_check is not None:
@@ -534,10 +535,10 @@ class Bench:
             self.write("wr_ext_done_score", rng.getrandbits(32))
 
         # map completions
-        if int(dut.map_cpl_valid.value) and self.cpl_ready:
-            self.take_completion()
         self.cpl_ready = int(rng.random() >= self.cpl_stall)
         self.write("wr_map_cpl_ready", self.cpl_ready)
+        if int(dut.map_cpl_valid.value) and self.cpl_ready:
+            self.take_completion()
 
     def take_extension(self):
         dut = self.dut
@@ -613,6 +614,12 @@ class Bench:
 
     async def drain(self, limit):
         await self.run(self.idle, limit)
+        # the last completion is taken at the edge after the cycle it was seen in
+        for _ in range(2):
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            await FallingEdge(self.dut.clk)
+            self.step()
         self.expect(not int(self.dut.map_busy.value), "map_busy after every completion")
         for job in self.jobs:
             self.expect(job.cpl is not None, f"job {job.number} never completed")
