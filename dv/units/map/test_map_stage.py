@@ -1,7 +1,7 @@
 import cocotb
 import numpy as np
 
-from cln_model import seq
+from cln_model import mapping, profile, seq
 from cln_model.defs import (ST_BAD_BUFFER, ST_BAD_INDEX, ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE,
                             ST_OK, ST_SEQ_READ_ERR, ST_UNSUPPORTED, ST_WRITE_ERR)
 from map_bench import BKT, HDR, POS, SEED, Bench, Index
@@ -247,3 +247,29 @@ async def test_truncated_anchors(dut):
     job = bench.job(index, read, index.header(repeat_limit=65535, chains=2))
     await bench.drain(150_000)
     assert job.result.truncated and len(job.result.anchors_arrival) == 4096, "the read did not overflow the store"
+
+
+@cocotb.test()
+async def test_model_completion(dut):
+    """Extensions answered with the model's own results give the model's map completion."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    rng = bench.rng
+    index = Index(bench, 8000)
+    scoring = profile.dna_profile(2, -4, 4, 2, band_width=64)
+    models = []
+    for number in range(6):
+        read = random_read(bench, index, rng.randint(100, 200))
+        job = bench.job(index, read, index.header(chains=rng.randint(1, 3)), qenc=number % 2,
+                        qoff=rng.randrange(4), cigar=number % 3 != 0)
+        model = mapping.expected_map_job(job.desc, job.header, job.read, index.reference, index.bucket_table,
+                                         index.position_table, scoring, 5, 0, 0)
+        job.plan = lambda job, chain, model=model: (model.extensions[chain].completion["status"],
+                                                    model.extensions[chain].completion["score"])
+        models.append((job, model))
+    await bench.drain(30_000)
+    for job, model in models:
+        want = mapping.completion_fields(model.completion)
+        assert job.cpl == want, f"job {job.number} completion {job.cpl}, model {want}"
+        halves = [int.from_bytes(data[:32], "little") for _, data in model.records]
+        assert halves == [half for _, _, half in job.expected_exts], f"job {job.number} records differ"
