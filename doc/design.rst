@@ -3192,8 +3192,15 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - contents
    * - ``cln_map``
      - ``rtl/map/cln_map.v``
-     - map table of eight jobs, intake queue, two contexts, header read and checks, anchor banks and their
-       roles, starts and cancels of the parts, chain records, extension issue, completions
+     - the table, the contexts, the three anchor banks and the parts
+   * - ``cln_map_table``
+     - ``rtl/map/cln_map_table.v``
+     - map table of eight jobs in intake order, abort and squash marks, kept chains, extension issue,
+       extension ends, record port, completions
+   * - ``cln_map_ctx``
+     - ``rtl/map/cln_map_ctx.v``
+     - front and back contexts, header read and checks, share words, starts and cancels of the parts, bank
+       roles and the routing of the parts' bank ports
    * - ``cln_map_seed``
      - ``rtl/map/cln_map_seed.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
@@ -3231,12 +3238,161 @@ No bank is written by one job while another job holds it.
 Map table and contexts
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The map table has one entry per map job holding a tag, eight in all, so the intake never stalls the
-dispatcher. An entry holds the job's descriptor fields, the header fields that its chains and extensions
-need, and up to four chains with their windows. A context is the part of a job from its header read to the
-end of its chain selection. Each context runs its header read, seeding and lookup, then its sort, chaining
-and selection, and contexts take these parts in intake order, one job per part at a time. After chain
-selection the entry issues its extensions one at a time, oldest entry first when several are ready.
+The map table has one entry per map job holding a tag, eight in all, so ``map_ready`` stays high while the
+dispatcher keeps its limit. An entry takes the lowest free index at intake and holds the job's descriptor
+fields, the header fields that its extensions need, its counts and status, and the record address of its
+current extension. An 8 x 8 age matrix keeps the intake order of the entries, so the front context, the
+extension issue and the completion each take the oldest entry that asks. The kept chains are written into two
+RAMs of 32 words, one word per entry and chain. The window RAM is read by the extension issue and the record
+RAM by the record port, which reads it in every cycle.
+
+A context is the part of a job from its header read to the end of its chain selection. The front context
+takes the oldest waiting entry, reads its header and the header row of its pinned copy, checks the header,
+and runs the seeder and the lookup into a free bank. The back context takes the job from the front once it
+is idle and runs the sort, the chainer and the picker. Both contexts follow the intake order, so the lookup
+of one job runs beside the sort, chaining and selection of the job before it. A job whose lookup ended with
+an error or without an anchor does not take the back context, and its bank is freed at once.
+
+The header checks take two cycles after the last header beat and the row have arrived. The range flags are
+registered in the first and combined in the order of the status table in the second. Share words
+Wc = ((rsize − 64R) >> 2) / R come from a bit-serial divide by R of 30 cycles, which runs beside the seeding,
+so no divide is placed on a signal path.
+
+.. list-table:: Bank roles
+   :header-rows: 1
+   :widths: 28 72
+
+   * - event
+     - banks
+   * - front starts its lookup
+     - the lowest free bank becomes the front bank, written by the lookup
+   * - front hands its job to the back
+     - the front bank becomes logical bank 0 of the sort and the lowest other free bank logical bank 1
+   * - sort ends
+     - the bank named by ``sort_done_sel`` holds the sorted anchors, read by the chainer and the picker, and
+       the other bank takes the DP words
+   * - back ends, or the front ends without a handoff
+     - the job's banks are freed
+
+The extension issue serves one entry at a time. It takes the oldest entry in its extension phase that has no
+extension in flight, no kill and no ending status, reads the chain's window and forms the addresses in four
+register stages, with each 64-bit sum split into a 32-bit sum and a carry. The query field is the
+descriptor's offset plus the window's query offset for a plus-strand chain, and the descriptor's offset alone
+with reverse complement for a minus-strand chain. The share lies at A + 64R + 4c·Wc and the record at A + 64c.
+The offer holds until ``disp_ext_ready``, and the entry then counts an extension in flight until the
+``wr_ext_done`` of its tag. The record port matches ``wr_rec_rd_tag`` against the tags of the entries in their
+extension phase and answers in the next cycle with the current chain's record word, its index and Wc.
+
+An extension end is registered before its tag is matched. A status that ends the map job is kept as the job's
+status, and an ``OK`` score above the job's best is kept as the best. An entry with no extension in flight
+goes to its completion when it has a kill, an ending status or no chain left. The completion takes the
+oldest such entry, zeroes the counts, score and flags unless the status is ``OK``, and frees the entry when
+``wr_map_cpl_ready`` takes it.
+
+An entry samples the abort and squash marks of its tag in every cycle and keeps a kill once it sees one. A
+waiting entry that is killed goes to its completion without a context. The front context finishes the reads
+it has issued, cancels the seeder and the lookup once their start handshakes are done and before their last
+beats, and ends the job after the lookup's done. The sort, the chainer and the picker have no cancel, so a
+killed job in the back context finishes the part it is in and skips the rest, which takes at most one sort
+of 4,096 anchors. An extension offer that is already raised is held until taken, and the killed extension
+then ends through the engine. A squashed job completes in the same way, and the writer drops its
+completion.
+
+.. list-table:: ``cln_map_table``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``disp_map_*``, ``map_ready``
+     - in, out
+     - map jobs from the dispatcher, as at ``cln_map``
+   * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
+     - in
+     - per tag, the queue was aborted or reset
+   * - ``map_wait_*`` except ``map_wait_take``, ``map_wait_take``
+     - out, in
+     - the oldest waiting entry without a kill, with its descriptor fields, and its take by the front context
+   * - ``map_entry_kill_q[7:0]``
+     - out
+     - per entry, the job's tag was aborted or reset
+   * - ``map_info_*``
+     - in
+     - header fields, share words and lookup counts of the job whose front part ends
+   * - ``map_front_end_*``
+     - in
+     - the job ends in the front context, with an error status or 0
+   * - ``map_back_end_*``
+     - in
+     - the job leaves the back context, with the chains kept and whether a window was clipped
+   * - ``map_chain_wr_en``, ``map_chain_wr_addr[4:0]``, ``pick_chain_*``
+     - in
+     - a kept chain for word {entry, chain} of the chain RAMs
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - out, in
+     - extension jobs, as at ``cln_map``
+   * - ``wr_ext_done_*``
+     - in
+     - extension ends, as at ``cln_map``
+   * - ``wr_rec_rd_tag[4:0]``, ``map_rec_addr[63:0]``, ``map_rec_data[255:0]``
+     - in, out, out
+     - record port, as at ``cln_map``
+   * - ``map_cpl_*``, ``wr_map_cpl_ready``, ``map_busy``
+     - out, in, out
+     - map completions and the busy flag, as at ``cln_map``
+
+.. list-table:: ``cln_map_ctx``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_wait_*`` except ``map_wait_take``, ``map_wait_take``, ``map_entry_kill_q[7:0]``
+     - in, out, in
+     - the oldest waiting entry and its take, and the kills of the entries
+   * - ``map_hdr_rdma_*``, ``hdr_req_ready``, ``hdr_rsp_valid``
+     - out, in, in
+     - header read client
+   * - ``rdma_rsp_data[255:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in
+     - response beats of the header client
+   * - ``map_tbl_req_*``, ``prof_map_tbl_req_ready``, ``prof_map_tbl_rsp_valid``, ``prof_tbl_rsp_data[255:0]``
+     - out, in, in, in
+     - header row of the pinned copy
+   * - ``map_seed_*``, ``seed_start_ready``, ``seed_min_valid``, ``look_min_ready``, ``seed_min_end``
+     - out, in, in, in, in
+     - seeder start and cancel, and the end beat of its minimizer stream
+   * - ``map_look_*``, ``look_start_ready``, ``look_done_*``
+     - out, in, in
+     - lookup start, cancel and done
+   * - ``map_sort_*``, ``sort_start_ready``, ``sort_done_valid``, ``sort_done_sel``
+     - out, in, in, in
+     - sort start, read data and done
+   * - ``map_chain_*``, ``chain_start_ready``, ``chain_done_valid``
+     - out, in, in
+     - chainer start, read data and done, and the writes of kept chains into the table
+   * - ``map_pick_*``, ``pick_start_ready``, ``pick_chain_valid``, ``pick_chain_clip_start``,
+       ``pick_chain_clip_end``, ``pick_done_valid``, ``pick_done_chains[2:0]``
+     - out, in, in, in, in, in, in
+     - picker start, read data, kept chains and done
+   * - ``look_anc_wr_*``, ``sort_rd_en``, ``sort_rd_sel``, ``sort_rd_addr[11:0]``, ``sort_wr_*``, ``chain_rd_en``,
+       ``chain_rd_addr[11:0]``, ``chain_wr_*``, ``pick_anc_rd_*``, ``pick_dp_rd_*``
+     - in
+     - bank ports of the parts
+   * - ``map_bank_*`` except ``map_bank_rd_data``, ``map_bank_rd_data[191:0]``
+     - out, in
+     - the three physical banks, bank b in slice b
+   * - ``map_info_*``, ``map_front_end_*``, ``map_back_end_*``
+     - out
+     - results of the contexts for the table
 
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^
