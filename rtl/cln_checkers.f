@@ -23,6 +23,12 @@ rtl/checkers/cln_unpack_read_checker.sv
 rtl/checkers/cln_unpack_window_checker.sv
 rtl/checkers/cln_wr_checker.sv
 rtl/checkers/cln_wr_lane_checker.sv
+rtl/checkers/cln_map_seed_checker.sv
+rtl/checkers/cln_map_lookup_checker.sv
+rtl/checkers/cln_map_sort_checker.sv
+rtl/checkers/cln_map_chain_checker.sv
+rtl/checkers/cln_map_pick_checker.sv
+rtl/checkers/cln_map_checker.sv
 rtl/checkers/cln_bind_ckpt.sv
 rtl/checkers/cln_bind_common.sv
 rtl/checkers/cln_bind_engine.sv
@@ -31,3 +37,7 @@ rtl/checkers/cln_bind_prof.sv
 rtl/checkers/cln_bind_rdma.sv
 rtl/checkers/cln_bind_wr.sv
 rtl/checkers/cln_bind_unpack.sv
+rtl/checkers/cln_bind_map_seed.sv
+rtl/checkers/cln_bind_map_sort.sv
+rtl/checkers/cln_bind_map_chain.sv
+rtl/checkers/cln_bind_map.sv

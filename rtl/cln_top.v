@@ -612,72 +612,92 @@ module cln_top #(
       .rdma_rsp_error        (rdma_rsp_error)
   );
 
-  // map stage ports held idle until the stage is instantiated
+  // the busy flag of the map stage is not used at the top
   /* verilator lint_off UNUSEDSIGNAL */
-  wire map_unused = &{
-    disp_map_valid,
-    disp_map_tag,
-    disp_map_qaddr,
-    disp_map_qlen,
-    disp_map_qenc,
-    disp_map_qoff,
-    disp_map_taddr,
-    disp_map_raddr,
-    disp_map_rsize,
-    disp_map_cigar,
-    disp_map_slot,
-    disp_map_copy,
-    prof_map_tbl_req_ready,
-    prof_map_tbl_rsp_valid,
-    disp_ext_ready,
-    wr_ext_done_valid,
-    wr_ext_done_tag,
-    wr_ext_done_status,
-    wr_ext_done_score,
-    wr_rec_rd_tag,
-    wr_map_cpl_ready,
-    rdma_req_ready[MAP_POS:MAP_HDR],
-    rdma_rsp_valid[MAP_POS:MAP_HDR]
-  };
+  wire map_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign map_ready = 1'b0;
-  assign map_tbl_req_valid = 1'b0;
-  assign map_tbl_req_slot = 3'd0;
-  assign map_tbl_req_copy = 1'b0;
-  assign map_ext_valid = 1'b0;
-  assign map_ext_tag = 5'd0;
-  assign map_ext_cigar = 1'b0;
-  assign map_ext_slot = 3'd0;
-  assign map_ext_copy = 1'b0;
-  assign map_ext_qaddr = 64'd0;
-  assign map_ext_qoff = 2'd0;
-  assign map_ext_qenc = 1'b0;
-  assign map_ext_qrc = 1'b0;
-  assign map_ext_qlen = 16'd0;
-  assign map_ext_taddr = 64'd0;
-  assign map_ext_toff = 2'd0;
-  assign map_ext_tenc = 1'b0;
-  assign map_ext_tlen = 16'd0;
-  assign map_ext_raddr = 64'd0;
-  assign map_ext_rsize = 32'd0;
-  assign map_rec_addr = 64'd0;
-  assign map_rec_data = 256'd0;
-  assign map_cpl_valid = 1'b0;
-  assign map_cpl_tag = 5'd0;
-  assign map_cpl_status = 8'd0;
-  assign map_cpl_score = 32'd0;
-  assign map_cpl_minimizers = 16'd0;
-  assign map_cpl_anchors = 13'd0;
-  assign map_cpl_chains = 3'd0;
-  assign map_cpl_flags = 8'd0;
-  assign rdma_req_valid[MAP_HDR] = 1'b0;
-  assign rdma_req_valid[MAP_SEED] = 1'b0;
-  assign rdma_req_valid[MAP_BKT] = 1'b0;
-  assign rdma_req_valid[MAP_POS] = 1'b0;
-  assign rdma_req_addr[64*MAP_HDR+:256] = 256'd0;
-  assign rdma_req_len[20*MAP_HDR+:80] = 80'd0;
-  assign rdma_rsp_ready[MAP_POS:MAP_HDR] = 4'd0;
+  cln_map u_map (
+      .clk                    (clk),
+      .rst_n                  (top_rst_n),
+      .disp_map_valid         (disp_map_valid),
+      .map_ready              (map_ready),
+      .disp_map_tag           (disp_map_tag),
+      .disp_map_qaddr         (disp_map_qaddr),
+      .disp_map_qlen          (disp_map_qlen),
+      .disp_map_qenc          (disp_map_qenc),
+      .disp_map_qoff          (disp_map_qoff),
+      .disp_map_taddr         (disp_map_taddr),
+      .disp_map_raddr         (disp_map_raddr),
+      .disp_map_rsize         (disp_map_rsize),
+      .disp_map_cigar         (disp_map_cigar),
+      .disp_map_slot          (disp_map_slot),
+      .disp_map_copy          (disp_map_copy),
+      .map_tbl_req_valid      (map_tbl_req_valid),
+      .prof_map_tbl_req_ready (prof_map_tbl_req_ready),
+      .map_tbl_req_slot       (map_tbl_req_slot),
+      .map_tbl_req_copy       (map_tbl_req_copy),
+      .prof_map_tbl_rsp_valid (prof_map_tbl_rsp_valid),
+      .prof_tbl_rsp_data      (prof_tbl_rsp_data),
+      .disp_tag_abort_q       (disp_tag_abort),
+      .disp_tag_squash_q      (disp_tag_squash),
+      .map_hdr_rdma_req_valid (rdma_req_valid[MAP_HDR]),
+      .map_hdr_rdma_req_addr  (rdma_req_addr[64*MAP_HDR+:64]),
+      .map_hdr_rdma_req_len   (rdma_req_len[20*MAP_HDR+:20]),
+      .map_hdr_rdma_rsp_ready (rdma_rsp_ready[MAP_HDR]),
+      .seed_rdma_req_valid    (rdma_req_valid[MAP_SEED]),
+      .seed_rdma_req_addr     (rdma_req_addr[64*MAP_SEED+:64]),
+      .seed_rdma_req_len      (rdma_req_len[20*MAP_SEED+:20]),
+      .seed_rdma_rsp_ready    (rdma_rsp_ready[MAP_SEED]),
+      .look_bkt_rdma_req_valid(rdma_req_valid[MAP_BKT]),
+      .look_bkt_rdma_req_addr (rdma_req_addr[64*MAP_BKT+:64]),
+      .look_bkt_rdma_req_len  (rdma_req_len[20*MAP_BKT+:20]),
+      .look_bkt_rdma_rsp_ready(rdma_rsp_ready[MAP_BKT]),
+      .look_pos_rdma_req_valid(rdma_req_valid[MAP_POS]),
+      .look_pos_rdma_req_addr (rdma_req_addr[64*MAP_POS+:64]),
+      .look_pos_rdma_req_len  (rdma_req_len[20*MAP_POS+:20]),
+      .look_pos_rdma_rsp_ready(rdma_rsp_ready[MAP_POS]),
+      .rdma_req_ready         (rdma_req_ready[MAP_POS:MAP_HDR]),
+      .rdma_rsp_valid         (rdma_rsp_valid[MAP_POS:MAP_HDR]),
+      .rdma_rsp_data          (rdma_rsp_data),
+      .rdma_rsp_bytes         (rdma_rsp_bytes),
+      .rdma_rsp_last          (rdma_rsp_last),
+      .rdma_rsp_error         (rdma_rsp_error),
+      .map_ext_valid          (map_ext_valid),
+      .disp_ext_ready         (disp_ext_ready),
+      .map_ext_tag            (map_ext_tag),
+      .map_ext_cigar          (map_ext_cigar),
+      .map_ext_slot           (map_ext_slot),
+      .map_ext_copy           (map_ext_copy),
+      .map_ext_qaddr          (map_ext_qaddr),
+      .map_ext_qoff           (map_ext_qoff),
+      .map_ext_qenc           (map_ext_qenc),
+      .map_ext_qrc            (map_ext_qrc),
+      .map_ext_qlen           (map_ext_qlen),
+      .map_ext_taddr          (map_ext_taddr),
+      .map_ext_toff           (map_ext_toff),
+      .map_ext_tenc           (map_ext_tenc),
+      .map_ext_tlen           (map_ext_tlen),
+      .map_ext_raddr          (map_ext_raddr),
+      .map_ext_rsize          (map_ext_rsize),
+      .wr_ext_done_valid      (wr_ext_done_valid),
+      .wr_ext_done_tag        (wr_ext_done_tag),
+      .wr_ext_done_status     (wr_ext_done_status),
+      .wr_ext_done_score      (wr_ext_done_score),
+      .wr_rec_rd_tag          (wr_rec_rd_tag),
+      .map_rec_addr           (map_rec_addr),
+      .map_rec_data           (map_rec_data),
+      .map_cpl_valid          (map_cpl_valid),
+      .wr_map_cpl_ready       (wr_map_cpl_ready),
+      .map_cpl_tag            (map_cpl_tag),
+      .map_cpl_status         (map_cpl_status),
+      .map_cpl_score          (map_cpl_score),
+      .map_cpl_minimizers     (map_cpl_minimizers),
+      .map_cpl_anchors        (map_cpl_anchors),
+      .map_cpl_chains         (map_cpl_chains),
+      .map_cpl_flags          (map_cpl_flags),
+      .map_busy               (map_busy)
+  );
 
   genvar engine;
   generate

@@ -33,4 +33,14 @@ rtl/engine/cln_tb_store.v
 rtl/engine/cln_tb_walk.v
 rtl/engine/cln_tb.v
 rtl/engine/cln_engine.v
+rtl/map/cln_map_seed.v
+rtl/map/cln_map_lookup.v
+rtl/map/cln_map_sort.v
+rtl/map/cln_map_chain_lane.v
+rtl/map/cln_map_chain.v
+rtl/map/cln_map_pick_window.v
+rtl/map/cln_map_pick.v
+rtl/map/cln_map_table.v
+rtl/map/cln_map_ctx.v
+rtl/map/cln_map.v
 rtl/cln_top.v
