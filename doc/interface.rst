@@ -942,10 +942,8 @@ its result buffer are undefined. Extension statuses other than ``SEQ_READ_ERR``,
      - otherwise, including a read that keeps no chain (flag [4])
 
 A read error in the seeding and one in the lookup can both occur. The status is that of the earlier read
-in the order of the table. An abort does not hide an error that the map job has already met, so a job aborted
-during its header read or lookup completes with the error status of a read that failed or a header that is
-out of range, and one aborted during an extension that ends with ``SEQ_READ_ERR``, ``WRITE_ERR`` or
-``UNSUPPORTED`` completes with that status.
+in the order of the table. An abort is the exception to this order. A map job whose queue is aborted before
+its completion entry is written completes with ``ABORTED``, whatever error it has met, as other jobs do.
 
 Limits and ordering
 ~~~~~~~~~~~~~~~~~~~

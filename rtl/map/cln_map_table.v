@@ -754,8 +754,9 @@ module cln_map_table (
   end
 
   // completions, fields zero unless the status is ok
-  wire [7:0] map_final_status = map_status_q[8*map_cpl_index+:8] != CLN_ST_OK ?
-      map_status_q[8*map_cpl_index+:8] : map_kill_q[map_cpl_index] ? CLN_ST_ABORTED : CLN_ST_OK;
+  // an abort beats every other status, as the writer gives it to every job of an aborted queue
+  wire [7:0] map_final_status = map_kill_q[map_cpl_index] ? CLN_ST_ABORTED :
+      map_status_q[8*map_cpl_index+:8];
   wire map_final_ok = map_final_status == CLN_ST_OK;
   wire [2:0] map_final_kept = map_kept_q[3*map_cpl_index+:3];
 

@@ -166,6 +166,8 @@ class MapJob:
 
     def expected_completion(self):
         zero = {"score": 0, "minimizers": 0, "anchors": 0, "chains": 0, "flags": 0}
+        if self.killed:
+            return dict(zero, status=ST_ABORTED)
         if self.header_error:
             return dict(zero, status=ST_INDEX_READ_ERR)
         if self.pre_status is not None:
@@ -180,8 +182,6 @@ class MapJob:
                 return dict(zero, status=ext.status)
             if ext.status == ST_OK:
                 best = max(best, ext.score)
-        if self.killed:
-            return dict(zero, status=ST_ABORTED)
         result = self.result
         flags = 0
         if not result.chains:
