@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/map/cln_map_seed.v
+rtl/map/cln_map_lookup.v
 rtl/map/cln_map_sort.v
 rtl/map/cln_map_chain_lane.v
 rtl/map/cln_map_chain.v
