@@ -4,6 +4,7 @@ SOURCES = [
     "rtl/checkers/cln_fifo_checker.sv",
     "rtl/checkers/cln_bind_common.sv",
     "rtl/checkers/cln_map_seed_checker.sv",
+    "rtl/checkers/cln_map_lookup_checker.sv",
     "rtl/checkers/cln_bind_map_seed.sv",
     "rtl/checkers/cln_map_sort_checker.sv",
     "rtl/checkers/cln_bind_map_sort.sv",
