@@ -1,3 +1,4 @@
+import os
 import random
 from collections import deque
 
@@ -19,7 +20,9 @@ JOBS = DEFS["CLN_MAP_JOBS"]
 BEAT = 32
 ENTRY_WAIT = 1
 ENTRY_EXT = 3
-ANCHORS_MAX = DEFS["CLN_MAP_ANCHORS"]
+
+# MAP_SEED moves every test to other seeds, to reproduce or widen a run
+SEED_OFFSET = int(os.environ.get("MAP_SEED", "0"))
 
 # the fields of map_ext against those of the model's extension descriptor
 EXT_FIELDS = ("qaddr", "qoff", "qenc", "qrc", "qlen", "taddr", "toff", "tenc", "tlen", "raddr", "rsize", "cigar",
@@ -208,9 +211,9 @@ class Extension:
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
-        self.seed = seed
-        self.rng = random.Random(seed)
-        self.np_rng = np.random.default_rng(seed)
+        self.seed = seed + SEED_OFFSET
+        self.rng = random.Random(self.seed)
+        self.np_rng = np.random.default_rng(self.seed)
         self.cycle = 0
         self.memory = Memory()
         self.next_addr = 0x10_0000
