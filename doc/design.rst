@@ -3195,12 +3195,18 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - the table, the contexts, the three anchor banks and the parts
    * - ``cln_map_table``
      - ``rtl/map/cln_map_table.v``
-     - map table of eight jobs in intake order, abort and squash marks, kept chains, extension issue,
-       extension ends, record port, completions
+     - map table of eight jobs in intake order, abort and squash marks, kept chains, extension ends, record
+       port, completions
+   * - ``cln_map_issue``
+     - ``rtl/map/cln_map_issue.v``
+     - extension issue, the address arithmetic of the query, target, share and record
    * - ``cln_map_ctx``
      - ``rtl/map/cln_map_ctx.v``
      - front and back contexts, header read and checks, share words, starts and cancels of the parts, bank
-       roles and the routing of the parts' bank ports
+       roles
+   * - ``cln_map_route``
+     - ``rtl/map/cln_map_route.v``
+     - the parts' bank ports routed to the physical banks by their roles
    * - ``cln_map_seed``
      - ``rtl/map/cln_map_seed.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
@@ -3375,24 +3381,81 @@ completion.
      - lookup start, cancel and done
    * - ``map_sort_*``, ``sort_start_ready``, ``sort_done_valid``, ``sort_done_sel``
      - out, in, in, in
-     - sort start, read data and done
+     - sort start and done
    * - ``map_chain_*``, ``chain_start_ready``, ``chain_done_valid``
      - out, in, in
-     - chainer start, read data and done, and the writes of kept chains into the table
+     - chainer start and done, and the writes of kept chains into the table
    * - ``map_pick_*``, ``pick_start_ready``, ``pick_chain_valid``, ``pick_chain_clip_start``,
        ``pick_chain_clip_end``, ``pick_done_valid``, ``pick_done_chains[2:0]``
      - out, in, in, in, in, in, in
-     - picker start, read data, kept chains and done
+     - picker start, kept chains and done
+   * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``
+     - out
+     - the bank of the front context's lookup, and whether it holds one
+   * - ``map_back_bank0_q[1:0]``, ``map_back_bank1_q[1:0]``, ``map_back_sorted_q``
+     - out
+     - logical banks 0 and 1 of the back context, and the one that holds the sorted anchors
+   * - ``map_route_sort``, ``map_route_chain``, ``map_route_pick``
+     - out
+     - the back context is in its sort, chaining or selection
+   * - ``map_info_*``, ``map_front_end_*``, ``map_back_end_*``
+     - out
+     - results of the contexts for the table
+
+.. list-table:: ``cln_map_issue``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_issue_request``, ``map_issue_pick_entry[2:0]``, ``map_issue_pick_chain[1:0]``
+     - in
+     - an entry is ready, with the oldest ready entry and its next chain, read from the window RAM in this cycle
+   * - ``map_issue_busy``, ``map_issue_entry_q[2:0]``, ``map_issue_chain_q[1:0]``
+     - out
+     - an issue is in progress, for this entry and chain
+   * - ``map_entry_*``
+     - in
+     - descriptor and header fields and the kill of the entry being issued
+   * - ``map_win_rd_data[64:0]``
+     - in
+     - the chain's window start, target length, query offset and strand
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - out, in
+     - extension jobs, as at ``cln_map``
+   * - ``map_issue_rec_addr_q[63:0]``
+     - out
+     - the record address of the chain being issued
+
+.. list-table:: ``cln_map_route``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``, ``map_back_bank0_q[1:0]``, ``map_back_bank1_q[1:0]``,
+       ``map_back_sorted_q``, ``map_route_sort``, ``map_route_chain``, ``map_route_pick``
+     - in
+     - bank roles, as at ``cln_map_ctx``
    * - ``look_anc_wr_*``, ``sort_rd_en``, ``sort_rd_sel``, ``sort_rd_addr[11:0]``, ``sort_wr_*``, ``chain_rd_en``,
        ``chain_rd_addr[11:0]``, ``chain_wr_*``, ``pick_anc_rd_*``, ``pick_dp_rd_*``
      - in
      - bank ports of the parts
+   * - ``map_sort_rd_data[63:0]``, ``map_chain_rd_data[63:0]``, ``map_pick_anc_rd_data[63:0]``,
+       ``map_pick_dp_rd_data[63:0]``
+     - out
+     - read data of the parts, from the bank of each read
    * - ``map_bank_*`` except ``map_bank_rd_data``, ``map_bank_rd_data[191:0]``
      - out, in
      - the three physical banks, bank b in slice b
-   * - ``map_info_*``, ``map_front_end_*``, ``map_back_end_*``
-     - out
-     - results of the contexts for the table
 
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^

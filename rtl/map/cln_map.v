@@ -140,6 +140,16 @@ module cln_map (
   wire                       map_chain_wr_en;
   wire [                4:0] map_chain_wr_addr;
 
+  // bank roles
+  wire [                1:0] map_front_bank_q;
+  wire                       map_front_bank_live_q;
+  wire [                1:0] map_back_bank0_q;
+  wire [                1:0] map_back_bank1_q;
+  wire                       map_back_sorted_q;
+  wire                       map_route_sort;
+  wire                       map_route_chain;
+  wire                       map_route_pick;
+
   // anchor banks
   wire [          BANKS-1:0] map_bank_wr_en;
   wire [BANKS*ANC_IDX_W-1:0] map_bank_wr_addr;
@@ -448,35 +458,6 @@ module cln_map (
       .pick_done_valid       (pick_done_valid),
       .map_pick_done_ready   (map_pick_done_ready),
       .pick_done_chains      (pick_done_chains),
-      .look_anc_wr_en        (look_anc_wr_en),
-      .look_anc_wr_addr      (look_anc_wr_addr),
-      .look_anc_wr_data      (look_anc_wr_data),
-      .sort_rd_en            (sort_rd_en),
-      .sort_rd_sel           (sort_rd_sel),
-      .sort_rd_addr          (sort_rd_addr),
-      .map_sort_rd_data      (map_sort_rd_data),
-      .sort_wr_en            (sort_wr_en),
-      .sort_wr_sel           (sort_wr_sel),
-      .sort_wr_addr          (sort_wr_addr),
-      .sort_wr_data          (sort_wr_data),
-      .chain_rd_en           (chain_rd_en),
-      .chain_rd_addr         (chain_rd_addr),
-      .map_chain_rd_data     (map_chain_rd_data),
-      .chain_wr_en           (chain_wr_en),
-      .chain_wr_addr         (chain_wr_addr),
-      .chain_wr_data         (chain_wr_data),
-      .pick_anc_rd_en        (pick_anc_rd_en),
-      .pick_anc_rd_addr      (pick_anc_rd_addr),
-      .map_pick_anc_rd_data  (map_pick_anc_rd_data),
-      .pick_dp_rd_en         (pick_dp_rd_en),
-      .pick_dp_rd_addr       (pick_dp_rd_addr),
-      .map_pick_dp_rd_data   (map_pick_dp_rd_data),
-      .map_bank_wr_en        (map_bank_wr_en),
-      .map_bank_wr_addr      (map_bank_wr_addr),
-      .map_bank_wr_data      (map_bank_wr_data),
-      .map_bank_rd_en        (map_bank_rd_en),
-      .map_bank_rd_addr      (map_bank_rd_addr),
-      .map_bank_rd_data      (map_bank_rd_data),
       .map_info_valid        (map_info_valid),
       .map_info_entry        (map_info_entry),
       .map_info_ref_addr     (map_info_ref_addr),
@@ -494,7 +475,58 @@ module cln_map (
       .map_back_end_chains   (map_back_end_chains),
       .map_back_end_clipped  (map_back_end_clipped),
       .map_chain_wr_en       (map_chain_wr_en),
-      .map_chain_wr_addr     (map_chain_wr_addr)
+      .map_chain_wr_addr     (map_chain_wr_addr),
+      .map_front_bank_q      (map_front_bank_q),
+      .map_front_bank_live_q (map_front_bank_live_q),
+      .map_back_bank0_q      (map_back_bank0_q),
+      .map_back_bank1_q      (map_back_bank1_q),
+      .map_back_sorted_q     (map_back_sorted_q),
+      .map_route_sort        (map_route_sort),
+      .map_route_chain       (map_route_chain),
+      .map_route_pick        (map_route_pick)
+  );
+
+  // bank routing
+  cln_map_route u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_front_bank_q(map_front_bank_q),
+      .map_front_bank_live_q(map_front_bank_live_q),
+      .map_back_bank0_q(map_back_bank0_q),
+      .map_back_bank1_q(map_back_bank1_q),
+      .map_back_sorted_q(map_back_sorted_q),
+      .map_route_sort(map_route_sort),
+      .map_route_chain(map_route_chain),
+      .map_route_pick(map_route_pick),
+      .look_anc_wr_en(look_anc_wr_en),
+      .look_anc_wr_addr(look_anc_wr_addr),
+      .look_anc_wr_data(look_anc_wr_data),
+      .sort_rd_en(sort_rd_en),
+      .sort_rd_sel(sort_rd_sel),
+      .sort_rd_addr(sort_rd_addr),
+      .map_sort_rd_data(map_sort_rd_data),
+      .sort_wr_en(sort_wr_en),
+      .sort_wr_sel(sort_wr_sel),
+      .sort_wr_addr(sort_wr_addr),
+      .sort_wr_data(sort_wr_data),
+      .chain_rd_en(chain_rd_en),
+      .chain_rd_addr(chain_rd_addr),
+      .map_chain_rd_data(map_chain_rd_data),
+      .chain_wr_en(chain_wr_en),
+      .chain_wr_addr(chain_wr_addr),
+      .chain_wr_data(chain_wr_data),
+      .pick_anc_rd_en(pick_anc_rd_en),
+      .pick_anc_rd_addr(pick_anc_rd_addr),
+      .map_pick_anc_rd_data(map_pick_anc_rd_data),
+      .pick_dp_rd_en(pick_dp_rd_en),
+      .pick_dp_rd_addr(pick_dp_rd_addr),
+      .map_pick_dp_rd_data(map_pick_dp_rd_data),
+      .map_bank_wr_en(map_bank_wr_en),
+      .map_bank_wr_addr(map_bank_wr_addr),
+      .map_bank_wr_data(map_bank_wr_data),
+      .map_bank_rd_en(map_bank_rd_en),
+      .map_bank_rd_addr(map_bank_rd_addr),
+      .map_bank_rd_data(map_bank_rd_data)
   );
 
   // anchor banks

@@ -106,38 +106,15 @@ module cln_map_ctx (
     output wire        map_pick_done_ready,
     input  wire [ 2:0] pick_done_chains,
 
-    // bank ports of the parts
-    input  wire        look_anc_wr_en,
-    input  wire [11:0] look_anc_wr_addr,
-    input  wire [63:0] look_anc_wr_data,
-    input  wire        sort_rd_en,
-    input  wire        sort_rd_sel,
-    input  wire [11:0] sort_rd_addr,
-    output wire [63:0] map_sort_rd_data,
-    input  wire        sort_wr_en,
-    input  wire        sort_wr_sel,
-    input  wire [11:0] sort_wr_addr,
-    input  wire [63:0] sort_wr_data,
-    input  wire        chain_rd_en,
-    input  wire [11:0] chain_rd_addr,
-    output wire [63:0] map_chain_rd_data,
-    input  wire        chain_wr_en,
-    input  wire [11:0] chain_wr_addr,
-    input  wire [63:0] chain_wr_data,
-    input  wire        pick_anc_rd_en,
-    input  wire [11:0] pick_anc_rd_addr,
-    output wire [63:0] map_pick_anc_rd_data,
-    input  wire        pick_dp_rd_en,
-    input  wire [11:0] pick_dp_rd_addr,
-    output wire [63:0] map_pick_dp_rd_data,
-
-    // physical banks
-    output reg  [  2:0] map_bank_wr_en,
-    output reg  [ 35:0] map_bank_wr_addr,
-    output reg  [191:0] map_bank_wr_data,
-    output reg  [  2:0] map_bank_rd_en,
-    output reg  [ 35:0] map_bank_rd_addr,
-    input  wire [191:0] map_bank_rd_data,
+    // bank roles
+    output reg  [1:0] map_front_bank_q,
+    output reg        map_front_bank_live_q,
+    output reg  [1:0] map_back_bank0_q,
+    output reg  [1:0] map_back_bank1_q,
+    output reg        map_back_sorted_q,
+    output wire       map_route_sort,
+    output wire       map_route_chain,
+    output wire       map_route_pick,
 
     // context results for the table
     output wire        map_info_valid,
@@ -166,9 +143,7 @@ module cln_map_ctx (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam ENTRY_W = CLN_MAP_JOB_W;
-  localparam ANC_IDX_W = CLN_MAP_ANC_IDX_W;
   localparam ANC_CNT_W = CLN_MAP_ANC_CNT_W;
-  localparam WORD_W = CLN_MAP_WORD_W;
   localparam BANKS = CLN_MAP_BANKS;
   localparam WORDS_W = 30;
   localparam HDR_BEAT_BITS = 256;
@@ -225,8 +200,6 @@ module cln_map_ctx (
   reg map_front_cigar_q;
   reg [2:0] map_front_slot_q;
   reg map_front_copy_q;
-  reg [1:0] map_front_bank_q;
-  reg map_front_bank_live_q;
 
   // header fields
   reg [63:0] map_hdr_ref_addr_q;
@@ -283,9 +256,6 @@ module cln_map_ctx (
   // back context
   reg [2:0] map_back_state_q;
   reg [ENTRY_W-1:0] map_back_entry_q;
-  reg [1:0] map_back_bank0_q;
-  reg [1:0] map_back_bank1_q;
-  reg map_back_sorted_q;
   reg map_back_start_q;
   reg [ANC_CNT_W-1:0] map_back_count_q;
   reg [4:0] map_back_k_q;
@@ -303,7 +273,6 @@ module cln_map_ctx (
   reg map_back_clipped_q;
 
   reg [2*BANKS-1:0] map_owner_q;
-  reg map_sort_rd_sel_q;
 
   wire map_front_kill = map_entry_kill_q[map_front_entry_q];
   wire map_back_kill = map_entry_kill_q[map_back_entry_q];
@@ -674,7 +643,6 @@ module cln_map_ctx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_owner_q <= {2 * BANKS{1'b0}};
-      map_sort_rd_sel_q <= 1'b0;
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (map_front_state_q == FRONT_VERDICT && !map_hdr_error_q && !map_bad_index_q &&
@@ -696,68 +664,13 @@ module cln_map_ctx (
           map_owner_q[2*bank+:2] <= OWNER_FREE;
         end
       end
-      if (sort_rd_en) begin
-        map_sort_rd_sel_q <= sort_rd_sel;
-      end
     end
   end
 
-  // bank ports
-  wire [1:0] map_sorted_bank = map_back_sorted_q ? map_back_bank1_q : map_back_bank0_q;
-  wire [1:0] map_dp_bank = map_back_sorted_q ? map_back_bank0_q : map_back_bank1_q;
-  wire [1:0] map_sort_wr_bank = sort_wr_sel ? map_back_bank1_q : map_back_bank0_q;
-  wire [1:0] map_sort_rd_bank = sort_rd_sel ? map_back_bank1_q : map_back_bank0_q;
-  wire [1:0] map_sort_data_bank = map_sort_rd_sel_q ? map_back_bank1_q : map_back_bank0_q;
-  wire map_look_writes = map_front_bank_live_q && look_anc_wr_en;
-  wire map_sort_writes = map_back_state_q == BACK_SORT && sort_wr_en;
-  wire map_chain_writes = map_back_state_q == BACK_CHAIN && chain_wr_en;
-  wire map_sort_reads = map_back_state_q == BACK_SORT && sort_rd_en;
-  wire map_chain_reads = map_back_state_q == BACK_CHAIN && chain_rd_en;
-  wire map_pick_anc_reads = map_back_state_q == BACK_PICK && pick_anc_rd_en;
-  wire map_pick_dp_reads = map_back_state_q == BACK_PICK && pick_dp_rd_en;
-
-  always @* begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      map_bank_wr_en[bank] = 1'b0;
-      map_bank_wr_addr[ANC_IDX_W*bank+:ANC_IDX_W] = look_anc_wr_addr;
-      map_bank_wr_data[WORD_W*bank+:WORD_W] = look_anc_wr_data;
-      map_bank_rd_en[bank] = 1'b0;
-      map_bank_rd_addr[ANC_IDX_W*bank+:ANC_IDX_W] = pick_dp_rd_addr;
-      if (map_look_writes && map_front_bank_q == bank[1:0]) begin
-        map_bank_wr_en[bank] = 1'b1;
-      end
-      if (map_sort_writes && map_sort_wr_bank == bank[1:0]) begin
-        map_bank_wr_en[bank] = 1'b1;
-        map_bank_wr_addr[ANC_IDX_W*bank+:ANC_IDX_W] = sort_wr_addr;
-        map_bank_wr_data[WORD_W*bank+:WORD_W] = sort_wr_data;
-      end
-      if (map_chain_writes && map_dp_bank == bank[1:0]) begin
-        map_bank_wr_en[bank] = 1'b1;
-        map_bank_wr_addr[ANC_IDX_W*bank+:ANC_IDX_W] = chain_wr_addr;
-        map_bank_wr_data[WORD_W*bank+:WORD_W] = chain_wr_data;
-      end
-      if (map_pick_dp_reads && map_dp_bank == bank[1:0]) begin
-        map_bank_rd_en[bank] = 1'b1;
-      end
-      if (map_sort_reads && map_sort_rd_bank == bank[1:0]) begin
-        map_bank_rd_en[bank] = 1'b1;
-        map_bank_rd_addr[ANC_IDX_W*bank+:ANC_IDX_W] = sort_rd_addr;
-      end
-      if (map_chain_reads && map_sorted_bank == bank[1:0]) begin
-        map_bank_rd_en[bank] = 1'b1;
-        map_bank_rd_addr[ANC_IDX_W*bank+:ANC_IDX_W] = chain_rd_addr;
-      end
-      if (map_pick_anc_reads && map_sorted_bank == bank[1:0]) begin
-        map_bank_rd_en[bank] = 1'b1;
-        map_bank_rd_addr[ANC_IDX_W*bank+:ANC_IDX_W] = pick_anc_rd_addr;
-      end
-    end
-  end
-
-  assign map_sort_rd_data = map_bank_rd_data[WORD_W*map_sort_data_bank+:WORD_W];
-  assign map_chain_rd_data = map_bank_rd_data[WORD_W*map_sorted_bank+:WORD_W];
-  assign map_pick_anc_rd_data = map_bank_rd_data[WORD_W*map_sorted_bank+:WORD_W];
-  assign map_pick_dp_rd_data = map_bank_rd_data[WORD_W*map_dp_bank+:WORD_W];
+  // roles for the bank routing
+  assign map_route_sort = map_back_state_q == BACK_SORT;
+  assign map_route_chain = map_back_state_q == BACK_CHAIN;
+  assign map_route_pick = map_back_state_q == BACK_PICK;
 
   // read requests
   assign map_hdr_rdma_req_valid = map_hdr_req_pend_q;

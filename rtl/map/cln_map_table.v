@@ -143,14 +143,6 @@ module cln_map_table (
   localparam [2:0] ENTRY_CPL = 3'd4;
   localparam [2:0] ENTRY_OUT = 3'd5;
 
-  // extension issue steps
-  localparam [2:0] ISSUE_IDLE = 3'd0;
-  localparam [2:0] ISSUE_LOAD = 3'd1;
-  localparam [2:0] ISSUE_FIELDS = 3'd2;
-  localparam [2:0] ISSUE_LOW = 3'd3;
-  localparam [2:0] ISSUE_HIGH = 3'd4;
-  localparam [2:0] ISSUE_SHARE = 3'd5;
-  localparam [2:0] ISSUE_OFFER = 3'd6;
 
   // oldest requester by the age matrix, one-hot
   function [JOBS-1:0] oldest;
@@ -261,51 +253,11 @@ module cln_map_table (
   wire [ENTRY_W-1:0] map_rec_entry = encode(map_rec_hit);
 
   // extension issue state
-  reg  [        2:0] map_issue_step_q;
-  reg  [ENTRY_W-1:0] map_issue_entry_q;
-  reg  [        1:0] map_issue_chain_q;
-  reg  [       63:0] map_issue_qaddr_q;
-  reg  [       15:0] map_issue_qlen_q;
-  reg                map_issue_qenc_q;
-  reg  [        1:0] map_issue_qoff_q;
-  reg  [       63:0] map_issue_ref_addr_q;
-  reg                map_issue_ref_enc_q;
-  reg  [       63:0] map_issue_raddr_q;
-  reg  [        2:0] map_issue_chains_q;
-  reg  [WORDS_W-1:0] map_issue_words_q;
-  reg  [       31:0] map_issue_ws_q;
-  reg  [       15:0] map_issue_tlen_q;
-  reg  [       15:0] map_issue_skip_q;
-  reg                map_issue_minus_q;
-  reg  [       15:0] map_issue_qstep_q;
-  reg  [       30:0] map_issue_tstep_q;
-  reg  [WORDS_W-1:0] map_issue_share_words_q;
-  reg  [       32:0] map_issue_qlow_q;
-  reg  [       32:0] map_issue_tlow_q;
-  reg  [       32:0] map_issue_rec_low_q;
-  reg  [       31:0] map_issue_share_off_q;
-  reg  [       32:0] map_issue_share_low_q;
-  reg  [       63:0] map_issue_rec_addr_q;
-
-  reg                map_ext_valid_q;
-  reg  [  TAG_W-1:0] map_ext_tag_q;
-  reg                map_ext_cigar_q;
-  reg  [        2:0] map_ext_slot_q;
-  reg                map_ext_copy_q;
-  reg  [       63:0] map_ext_qaddr_q;
-  reg  [        1:0] map_ext_qoff_q;
-  reg                map_ext_qenc_q;
-  reg                map_ext_qrc_q;
-  reg  [       15:0] map_ext_qlen_q;
-  reg  [       63:0] map_ext_taddr_q;
-  reg  [        1:0] map_ext_toff_q;
-  reg                map_ext_tenc_q;
-  reg  [       15:0] map_ext_tlen_q;
-  reg  [       63:0] map_ext_raddr_q;
-  reg  [       31:0] map_ext_rsize_q;
-
-  wire               map_issue_busy = map_issue_step_q != ISSUE_IDLE;
-  wire               map_ext_taken = map_ext_valid_q && disp_ext_ready;
+  wire               map_issue_busy;
+  wire [ENTRY_W-1:0] map_issue_entry_q;
+  wire [        1:0] map_issue_chain_q;
+  wire [       63:0] map_issue_rec_addr_q;
+  wire               map_ext_taken = map_ext_valid && disp_ext_ready;
 
   always @* begin
     for (entry = 0; entry < JOBS; entry = entry + 1) begin
@@ -356,7 +308,6 @@ module cln_map_table (
   wire [ENTRY_W-1:0] map_cpl_index = encode(map_cpl_pick);
   wire map_cpl_start = !map_cpl_valid_q && map_cpl_req != {JOBS{1'b0}};
   wire map_cpl_taken = map_cpl_valid_q && wr_map_cpl_ready;
-  wire map_issue_drop = map_issue_step_q == ISSUE_SHARE && map_kill_q[map_issue_entry_q];
 
   // entries
   integer other;
@@ -583,158 +534,50 @@ module cln_map_table (
 
   // extension issue, one at a time over every entry
   wire [ENTRY_W-1:0] issue = map_issue_entry_q;
-  wire [16:0] map_issue_qfield = {15'd0, map_issue_qoff_q} + {1'b0, map_issue_skip_q};
-  // the share words of the chains before this one stay below 2^30 because they fit the buffer
-  wire [WORDS_W-1:0] map_issue_cwords = (map_issue_chain_q[0] ? map_issue_words_q : {WORDS_W{1'b0}}) +
-      (map_issue_chain_q[1] ? {map_issue_words_q[WORDS_W-2:0], 1'b0} : {WORDS_W{1'b0}});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_issue_step_q <= ISSUE_IDLE;
-      map_issue_entry_q <= {ENTRY_W{1'b0}};
-      map_issue_chain_q <= 2'd0;
-      map_issue_qaddr_q <= 64'd0;
-      map_issue_qlen_q <= 16'd0;
-      map_issue_qenc_q <= 1'b0;
-      map_issue_qoff_q <= 2'd0;
-      map_issue_ref_addr_q <= 64'd0;
-      map_issue_ref_enc_q <= 1'b0;
-      map_issue_raddr_q <= 64'd0;
-      map_issue_chains_q <= 3'd0;
-      map_issue_words_q <= {WORDS_W{1'b0}};
-      map_issue_ws_q <= 32'd0;
-      map_issue_tlen_q <= 16'd0;
-      map_issue_skip_q <= 16'd0;
-      map_issue_minus_q <= 1'b0;
-      map_issue_qstep_q <= 16'd0;
-      map_issue_tstep_q <= 31'd0;
-      map_issue_share_words_q <= {WORDS_W{1'b0}};
-      map_issue_qlow_q <= 33'd0;
-      map_issue_tlow_q <= 33'd0;
-      map_issue_rec_low_q <= 33'd0;
-      map_issue_share_off_q <= 32'd0;
-      map_issue_share_low_q <= 33'd0;
-      map_issue_rec_addr_q <= 64'd0;
-      map_ext_valid_q <= 1'b0;
-      map_ext_tag_q <= {TAG_W{1'b0}};
-      map_ext_cigar_q <= 1'b0;
-      map_ext_slot_q <= 3'd0;
-      map_ext_copy_q <= 1'b0;
-      map_ext_qaddr_q <= 64'd0;
-      map_ext_qoff_q <= 2'd0;
-      map_ext_qenc_q <= 1'b0;
-      map_ext_qrc_q <= 1'b0;
-      map_ext_qlen_q <= 16'd0;
-      map_ext_taddr_q <= 64'd0;
-      map_ext_toff_q <= 2'd0;
-      map_ext_tenc_q <= 1'b0;
-      map_ext_tlen_q <= 16'd0;
-      map_ext_raddr_q <= 64'd0;
-      map_ext_rsize_q <= 32'd0;
-    end else begin
-      case (map_issue_step_q)
-        ISSUE_IDLE: begin
-          if (map_issue_start) begin
-            map_issue_step_q  <= ISSUE_LOAD;
-            map_issue_entry_q <= map_ext_index;
-            map_issue_chain_q <= map_ext_next_q[3*map_ext_index+:2];
-          end
-        end
-
-        // entry fields and the chain's window
-        ISSUE_LOAD: begin
-          map_issue_step_q <= ISSUE_FIELDS;
-          map_issue_qaddr_q <= map_qaddr_q[64*issue+:64];
-          map_issue_qlen_q <= map_qlen_q[16*issue+:16];
-          map_issue_qenc_q <= map_qenc_q[issue];
-          map_issue_qoff_q <= map_qoff_q[2*issue+:2];
-          map_issue_ref_addr_q <= map_ref_addr_q[64*issue+:64];
-          map_issue_ref_enc_q <= map_ref_enc_q[issue];
-          map_issue_raddr_q <= map_raddr_q[64*issue+:64];
-          map_issue_chains_q <= map_chains_q[3*issue+:3];
-          map_issue_words_q <= map_words_q[WORDS_W*issue+:WORDS_W];
-          map_issue_ws_q <= map_win_rd_data[WIN_WS_LSB+:32];
-          map_issue_tlen_q <= map_win_rd_data[WIN_TLEN_LSB+:16];
-          map_issue_skip_q <= map_win_rd_data[WIN_QOFF_LSB+:16];
-          map_issue_minus_q <= map_win_rd_data[WIN_MINUS];
-          map_ext_tag_q <= map_tag_q[TAG_W*issue+:TAG_W];
-          map_ext_cigar_q <= map_cigar_q[issue];
-          map_ext_slot_q <= map_slot_q[3*issue+:3];
-          map_ext_copy_q <= map_copy_q[issue];
-        end
-
-        // symbol offsets, and the words of the shares before this one
-        ISSUE_FIELDS: begin
-          map_issue_step_q <= ISSUE_LOW;
-          map_issue_qstep_q <= map_issue_qenc_q ? map_issue_qfield[16:1] : {1'b0, map_issue_qfield[16:2]};
-          map_issue_tstep_q <= map_issue_ref_enc_q ? map_issue_ws_q[31:1] : {1'b0, map_issue_ws_q[31:2]};
-          map_issue_share_words_q <= map_issue_cwords;
-          map_ext_qenc_q <= map_issue_qenc_q;
-          map_ext_qrc_q <= map_issue_minus_q;
-          map_ext_qlen_q <= map_issue_qlen_q - map_issue_skip_q;
-          map_ext_tenc_q <= map_issue_ref_enc_q;
-          map_ext_tlen_q <= map_issue_tlen_q;
-          map_ext_toff_q <= map_issue_ref_enc_q ? {1'b0, map_issue_ws_q[0]} : map_issue_ws_q[1:0];
-          if (map_issue_minus_q) begin
-            map_ext_qoff_q <= map_issue_qoff_q;
-          end else begin
-            map_ext_qoff_q <= map_issue_qenc_q ? {1'b0, map_issue_qfield[0]} : map_issue_qfield[1:0];
-          end
-        end
-
-        // low halves of the addresses
-        ISSUE_LOW: begin
-          map_issue_step_q <= ISSUE_HIGH;
-          map_issue_qlow_q <= {1'b0, map_issue_qaddr_q[31:0]} +
-              (map_issue_minus_q ? 33'd0 : {17'd0, map_issue_qstep_q});
-          map_issue_tlow_q <= {1'b0, map_issue_ref_addr_q[31:0]} + {2'd0, map_issue_tstep_q};
-          map_issue_rec_low_q <= {1'b0, map_issue_raddr_q[31:0]} + {25'd0, map_issue_chain_q, 6'd0};
-          map_issue_share_off_q <= {23'd0, map_issue_chains_q, 6'd0} + {map_issue_share_words_q, 2'd0};
-          map_ext_rsize_q <= {map_issue_words_q, 2'd0};
-        end
-
-        // high halves
-        ISSUE_HIGH: begin
-          map_issue_step_q <= ISSUE_SHARE;
-          map_ext_qaddr_q <= {
-            map_issue_qaddr_q[63:32] + {31'd0, map_issue_qlow_q[32]}, map_issue_qlow_q[31:0]
-          };
-          map_ext_taddr_q <= {
-            map_issue_ref_addr_q[63:32] + {31'd0, map_issue_tlow_q[32]}, map_issue_tlow_q[31:0]
-          };
-          map_issue_rec_addr_q <= {
-            map_issue_raddr_q[63:32] + {31'd0, map_issue_rec_low_q[32]}, map_issue_rec_low_q[31:0]
-          };
-          map_issue_share_low_q <= {1'b0, map_issue_raddr_q[31:0]} + {1'b0, map_issue_share_off_q};
-        end
-
-        // a job killed before its offer drops the extension
-        ISSUE_SHARE: begin
-          map_ext_raddr_q <= {
-            map_issue_raddr_q[63:32] + {31'd0, map_issue_share_low_q[32]},
-            map_issue_share_low_q[31:0]
-          };
-          if (map_issue_drop) begin
-            map_issue_step_q <= ISSUE_IDLE;
-          end else begin
-            map_issue_step_q <= ISSUE_OFFER;
-            map_ext_valid_q  <= 1'b1;
-          end
-        end
-
-        ISSUE_OFFER: begin
-          if (disp_ext_ready) begin
-            map_issue_step_q <= ISSUE_IDLE;
-            map_ext_valid_q  <= 1'b0;
-          end
-        end
-
-        default: begin
-          map_issue_step_q <= ISSUE_IDLE;
-        end
-      endcase
-    end
-  end
+  cln_map_issue u_issue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .map_issue_request   (map_issue_start),
+      .map_issue_pick_entry(map_ext_index),
+      .map_issue_pick_chain(map_ext_next_q[3*map_ext_index+:2]),
+      .map_issue_busy      (map_issue_busy),
+      .map_issue_entry_q   (map_issue_entry_q),
+      .map_issue_chain_q   (map_issue_chain_q),
+      .map_entry_qaddr     (map_qaddr_q[64*issue+:64]),
+      .map_entry_qlen      (map_qlen_q[16*issue+:16]),
+      .map_entry_qenc      (map_qenc_q[issue]),
+      .map_entry_qoff      (map_qoff_q[2*issue+:2]),
+      .map_entry_ref_addr  (map_ref_addr_q[64*issue+:64]),
+      .map_entry_ref_enc   (map_ref_enc_q[issue]),
+      .map_entry_raddr     (map_raddr_q[64*issue+:64]),
+      .map_entry_chains    (map_chains_q[3*issue+:3]),
+      .map_entry_words     (map_words_q[WORDS_W*issue+:WORDS_W]),
+      .map_entry_tag       (map_tag_q[TAG_W*issue+:TAG_W]),
+      .map_entry_cigar     (map_cigar_q[issue]),
+      .map_entry_slot      (map_slot_q[3*issue+:3]),
+      .map_entry_copy      (map_copy_q[issue]),
+      .map_entry_killed    (map_kill_q[issue]),
+      .map_win_rd_data     (map_win_rd_data),
+      .map_ext_valid       (map_ext_valid),
+      .disp_ext_ready      (disp_ext_ready),
+      .map_ext_tag         (map_ext_tag),
+      .map_ext_cigar       (map_ext_cigar),
+      .map_ext_slot        (map_ext_slot),
+      .map_ext_copy        (map_ext_copy),
+      .map_ext_qaddr       (map_ext_qaddr),
+      .map_ext_qoff        (map_ext_qoff),
+      .map_ext_qenc        (map_ext_qenc),
+      .map_ext_qrc         (map_ext_qrc),
+      .map_ext_qlen        (map_ext_qlen),
+      .map_ext_taddr       (map_ext_taddr),
+      .map_ext_toff        (map_ext_toff),
+      .map_ext_tenc        (map_ext_tenc),
+      .map_ext_tlen        (map_ext_tlen),
+      .map_ext_raddr       (map_ext_raddr),
+      .map_ext_rsize       (map_ext_rsize),
+      .map_issue_rec_addr_q(map_issue_rec_addr_q)
+  );
 
   // extension ends
   always @(posedge clk or negedge rst_n) begin
@@ -810,22 +653,6 @@ module cln_map_table (
   assign map_wait_slot = map_slot_q[3*map_wait_index+:3];
   assign map_wait_copy = map_copy_q[map_wait_index];
 
-  assign map_ext_valid = map_ext_valid_q;
-  assign map_ext_tag = map_ext_tag_q;
-  assign map_ext_cigar = map_ext_cigar_q;
-  assign map_ext_slot = map_ext_slot_q;
-  assign map_ext_copy = map_ext_copy_q;
-  assign map_ext_qaddr = map_ext_qaddr_q;
-  assign map_ext_qoff = map_ext_qoff_q;
-  assign map_ext_qenc = map_ext_qenc_q;
-  assign map_ext_qrc = map_ext_qrc_q;
-  assign map_ext_qlen = map_ext_qlen_q;
-  assign map_ext_taddr = map_ext_taddr_q;
-  assign map_ext_toff = map_ext_toff_q;
-  assign map_ext_tenc = map_ext_tenc_q;
-  assign map_ext_tlen = map_ext_tlen_q;
-  assign map_ext_raddr = map_ext_raddr_q;
-  assign map_ext_rsize = map_ext_rsize_q;
 
   assign map_cpl_valid = map_cpl_valid_q;
   assign map_cpl_tag = map_cpl_tag_q;
