@@ -3281,7 +3281,7 @@ so no divide is placed on a signal path.
      - the job's banks are freed
 
 The extension issue serves one entry at a time. It takes the oldest entry in its extension phase that has no
-extension in flight, no kill and no ending status, reads the chain's window and forms the addresses in four
+extension in flight, no kill and no ending status, reads the chain's window and forms the addresses in five
 register stages, with each 64-bit sum split into a 32-bit sum and a carry. The query field is the
 descriptor's offset plus the window's query offset for a plus-strand chain, and the descriptor's offset alone
 with reverse complement for a minus-strand chain. The share lies at A + 64R + 4c·Wc and the record at A + 64c.
