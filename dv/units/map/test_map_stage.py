@@ -273,3 +273,19 @@ async def test_model_completion(dut):
         assert job.cpl == want, f"job {job.number} completion {job.cpl}, model {want}"
         halves = [int.from_bytes(data[:32], "little") for _, data in model.records]
         assert halves == [half for _, _, half in job.expected_exts], f"job {job.number} records differ"
+
+
+@cocotb.test()
+async def test_index_limits(dut):
+    """k and w at their limits, few and many bucket bits, and an index whose buckets are shuffled."""
+    bench = Bench(dut, 10)
+    await bench.start()
+    rng = bench.rng
+    for k, w, bits, order in ((10, 1, 8, None), (28, 32, 16, "reverse"), (12, 5, 20, bench.np_rng)):
+        index = Index(bench, 5000, k=k, w=w, bits=bits, order=order)
+        for _ in range(3):
+            read = random_read(bench, index, rng.randint(120, 300))
+            bench.job(index, read, index.header(chains=rng.randint(1, 4), repeat_limit=rng.choice((1, 3, 1000))),
+                      qenc=rng.randrange(2), qoff=rng.randrange(4))
+    await bench.drain(60_000)
+    assert sum(job.chains for job in bench.jobs) >= 6, "the limits kept too few chains"
