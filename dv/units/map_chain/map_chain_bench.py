@@ -37,7 +37,7 @@ def locus_anchors(rng, strand, r, q, count, step=(8, 40), indel=3, qlen=65535):
     """Anchors along one diagonal with small indels, as a mapped read gives."""
     anchors = []
     for _ in range(count):
-        if q >= qlen or r >= (1 << 32):
+        if q >= qlen or not 0 <= r < (1 << 32):
             break
         anchors.append(mapping.Anchor(strand, r, q))
         move = rng.randint(*step)
@@ -57,6 +57,8 @@ class Bench:
         random.seed(seed)
         self.cycle = 0
         self.chain_cycles = []
+        self.pick_cycles = []
+        self.ready_stall = 0.3
 
     async def start(self):
         dut = self.dut
@@ -97,7 +99,7 @@ class Bench:
             await self.tick()
         dut.tb_dp_wr_en.value = 0
 
-    async def run_chain(self, count, params, done_stall=0.0):
+    async def run_chain(self, count, params, done_stall=0.3):
         """Starts the chainer and returns its dp words by index and its cycles from start to done."""
         dut = self.dut
         dut.map_chain_count.value = count
@@ -114,6 +116,7 @@ class Bench:
         await self.tick()
         dut.map_chain_start_valid.value = 0
         start = self.cycle
+        done = None
         words = {}
         while True:
             if int(dut.chain_wr_en.value):
@@ -121,10 +124,10 @@ class Bench:
                 assert address not in words, f"dp word {address} written twice"
                 words[address] = int(dut.chain_wr_data.value)
             if int(dut.chain_done_valid.value):
+                done = self.cycle if done is None else done
                 ready = self.rng.random() >= done_stall
                 dut.map_chain_done_ready.value = int(ready)
                 if ready:
-                    done = self.cycle
                     await self.tick()
                     dut.map_chain_done_ready.value = 0
                     break
@@ -134,7 +137,7 @@ class Bench:
         self.chain_cycles.append((count, done - start))
         return [mapping.unpack_dp_word(words[index]) for index in range(count)], done - start
 
-    async def run_pick(self, count, params, ready_stall=0.3):
+    async def run_pick(self, count, params):
         """Starts the picker and returns its chains, each a (Chain, Window) pair, and the done count."""
         dut = self.dut
         dut.map_pick_count.value = count
@@ -151,15 +154,17 @@ class Bench:
             assert self.cycle < limit, "picker never took its start"
         await self.tick()
         dut.map_pick_start_valid.value = 0
+        start = self.cycle
         chains = []
         while True:
-            ready = self.rng.random() >= ready_stall
+            ready = self.rng.random() >= self.ready_stall
             dut.map_pick_chain_ready.value = int(ready)
             dut.map_pick_done_ready.value = int(ready)
             if ready and int(dut.pick_chain_valid.value):
                 chains.append(self.sample_chain())
             if ready and int(dut.pick_done_valid.value):
                 kept = int(dut.pick_done_chains.value)
+                self.pick_cycles.append((count, self.cycle - start))
                 await self.tick()
                 dut.map_pick_chain_ready.value = 0
                 dut.map_pick_done_ready.value = 0
