@@ -290,7 +290,9 @@ module cln_map_ctx (
       map_front_anchors_q == {ANC_CNT_W{1'b0}};
   wire map_front_finish = map_front_ready && map_front_failed;
   wire map_handoff = map_front_state_q == FRONT_HANDOFF && map_back_state_q == BACK_IDLE;
-  // a cancel waits for the start handshake and never meets the part's last beat, so it never meets an idle part
+
+  // a cancel waits for the start handshake and skips the cycle of the part's last beat, so an idle
+  // part sees none
   wire                 map_seed_stop = map_front_kill && map_seed_live_q && !map_seed_pend_q &&
       !map_seed_cancel_q && !map_seed_end;
   wire                 map_look_stop = map_front_kill && map_look_live_q && !map_look_pend_q &&

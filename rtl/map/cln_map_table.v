@@ -596,7 +596,6 @@ module cln_map_table (
     end
   end
 
-  // completions, fields zero unless the status is ok
   // an abort beats every other status, as the writer gives it to every job of an aborted queue
   wire [7:0] map_final_status = map_kill_q[map_cpl_index] ? CLN_ST_ABORTED :
       map_status_q[8*map_cpl_index+:8];
