@@ -1,3 +1,4 @@
+import os
 import random
 from collections import deque
 
@@ -19,7 +20,9 @@ JOBS = DEFS["CLN_MAP_JOBS"]
 BEAT = 32
 ENTRY_WAIT = 1
 ENTRY_EXT = 3
-ANCHORS_MAX = DEFS["CLN_MAP_ANCHORS"]
+
+# MAP_SEED moves every test to other seeds, to reproduce or widen a run
+SEED_OFFSET = int(os.environ.get("MAP_SEED", "0"))
 
 # the fields of map_ext against those of the model's extension descriptor
 EXT_FIELDS = ("qaddr", "qoff", "qenc", "qrc", "qlen", "taddr", "toff", "tenc", "tlen", "raddr", "rsize", "cigar",
@@ -166,6 +169,8 @@ class MapJob:
 
     def expected_completion(self):
         zero = {"score": 0, "minimizers": 0, "anchors": 0, "chains": 0, "flags": 0}
+        if self.killed:
+            return dict(zero, status=ST_ABORTED)
         if self.header_error:
             return dict(zero, status=ST_INDEX_READ_ERR)
         if self.pre_status is not None:
@@ -180,8 +185,6 @@ class MapJob:
                 return dict(zero, status=ext.status)
             if ext.status == ST_OK:
                 best = max(best, ext.score)
-        if self.killed:
-            return dict(zero, status=ST_ABORTED)
         result = self.result
         flags = 0
         if not result.chains:
@@ -208,9 +211,9 @@ class Extension:
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
-        self.seed = seed
-        self.rng = random.Random(seed)
-        self.np_rng = np.random.default_rng(seed)
+        self.seed = seed + SEED_OFFSET
+        self.rng = random.Random(self.seed)
+        self.np_rng = np.random.default_rng(self.seed)
         self.cycle = 0
         self.memory = Memory()
         self.next_addr = 0x10_0000
