@@ -29,6 +29,7 @@ rtl/checkers/cln_map_sort_checker.sv
 rtl/checkers/cln_map_chain_checker.sv
 rtl/checkers/cln_map_pick_checker.sv
 rtl/checkers/cln_map_checker.sv
+rtl/checkers/cln_map_host_checker.sv
 rtl/checkers/cln_bind_ckpt.sv
 rtl/checkers/cln_bind_common.sv
 rtl/checkers/cln_bind_engine.sv

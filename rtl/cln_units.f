@@ -40,7 +40,9 @@ rtl/map/cln_map_chain_lane.v
 rtl/map/cln_map_chain.v
 rtl/map/cln_map_pick_window.v
 rtl/map/cln_map_pick.v
+rtl/map/cln_map_issue.v
 rtl/map/cln_map_table.v
+rtl/map/cln_map_route.v
 rtl/map/cln_map_ctx.v
 rtl/map/cln_map.v
 rtl/cln_top.v

@@ -100,3 +100,29 @@ bind cln_top cln_tag_checker #(
     .disp_back_tag     (u_disp.disp_back_tag),
     .disp_ret_valid_q  (u_disp.u_bind.disp_ret_valid_q)
 );
+
+bind cln_top cln_map_host_checker u_map_host_checker (
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .disp_map_valid   (disp_map_valid),
+    .map_ready        (map_ready),
+    .disp_map_tag     (disp_map_tag),
+    .disp_map_raddr   (disp_map_raddr),
+    .disp_map_rsize   (disp_map_rsize),
+    .map_ext_valid    (map_ext_valid),
+    .disp_ext_ready   (disp_ext_ready),
+    .map_ext_tag      (map_ext_tag),
+    .map_ext_raddr    (map_ext_raddr),
+    .map_ext_rsize    (map_ext_rsize),
+    .disp_tag_map     (disp_tag_map),
+    .wr_issue         (u_wr.wr_issue),
+    .wr_issue_kind    (u_wr.wr_issue_kind),
+    .wr_issue_tag     (u_wr.wr_issue_tag),
+    .wr_issue_addr    (u_wr.wr_issue_addr),
+    .wr_issue_strb    (u_wr.wr_issue_strb),
+    .wr_ext_done_valid(wr_ext_done_valid),
+    .wr_ext_done_tag  (wr_ext_done_tag),
+    .map_cpl_valid    (map_cpl_valid),
+    .wr_map_cpl_ready (wr_map_cpl_ready),
+    .map_cpl_tag      (map_cpl_tag)
+);

@@ -427,9 +427,10 @@ module cln_wr #(
   wire wr_move_s3;
   wire wr_issue_s3;
 
-  // an extension writes its chain record instead of a ring entry, at the address the map stage gives
-  // one cycle after the tag
-  assign wr_rec_rd_tag = wr_tag_s2;
+  // an extension writes its chain record instead of a ring entry. The map stage answers one cycle after
+  // the tag, so the tag of stage 1 is shown as it moves and the record is valid from the first cycle of
+  // stage 2
+  assign wr_rec_rd_tag = wr_move_s1 ? wr_tag_s1 : wr_tag_s2;
 
   wire wr_squash_s2 = disp_tag_squash[wr_tag_s2];
   wire wr_skip = wr_valid_s2 && wr_squash_s2;
