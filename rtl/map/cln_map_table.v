@@ -145,7 +145,7 @@ module cln_map_table (
 
 
   // oldest requester by the age matrix, one-hot
-  function [JOBS-1:0] oldest;
+  function automatic [JOBS-1:0] oldest;
     input [JOBS-1:0] requests;
     input [JOBS*JOBS-1:0] older;
     integer entry;
@@ -164,7 +164,7 @@ module cln_map_table (
     end
   endfunction
 
-  function [ENTRY_W-1:0] encode;
+  function automatic [ENTRY_W-1:0] encode;
     input [JOBS-1:0] onehot;
     integer entry;
     begin
@@ -177,7 +177,7 @@ module cln_map_table (
     end
   endfunction
 
-  function ends_job;
+  function automatic ends_job;
     input [7:0] status;
     begin
       ends_job = status == CLN_ST_SEQ_READ_ERR || status == CLN_ST_WRITE_ERR ||
@@ -232,17 +232,18 @@ module cln_map_table (
 
   integer                    entry;
 
-  always @* begin
+  always @* begin : free_scan
+    integer candidate;
     map_free_entry = {ENTRY_W{1'b0}};
-    for (entry = JOBS - 1; entry >= 0; entry = entry - 1) begin
-      map_free[entry] = map_state_q[3*entry+:3] == ENTRY_FREE;
-      map_live[entry] = !map_free[entry];
-      map_wait_req[entry] = map_state_q[3*entry+:3] == ENTRY_WAIT && !map_kill_q[entry];
-      map_cpl_req[entry] = map_state_q[3*entry+:3] == ENTRY_CPL;
-      map_rec_hit[entry] = map_state_q[3*entry+:3] == ENTRY_EXT &&
-          map_tag_q[TAG_W*entry+:TAG_W] == wr_rec_rd_tag;
-      if (map_free[entry]) begin
-        map_free_entry = entry[ENTRY_W-1:0];
+    for (candidate = JOBS - 1; candidate >= 0; candidate = candidate - 1) begin
+      map_free[candidate] = map_state_q[3*candidate+:3] == ENTRY_FREE;
+      map_live[candidate] = !map_free[candidate];
+      map_wait_req[candidate] = map_state_q[3*candidate+:3] == ENTRY_WAIT && !map_kill_q[candidate];
+      map_cpl_req[candidate] = map_state_q[3*candidate+:3] == ENTRY_CPL;
+      map_rec_hit[candidate] = map_state_q[3*candidate+:3] == ENTRY_EXT &&
+          map_tag_q[TAG_W*candidate+:TAG_W] == wr_rec_rd_tag;
+      if (map_free[candidate]) begin
+        map_free_entry = candidate[ENTRY_W-1:0];
       end
     end
   end
@@ -259,12 +260,13 @@ module cln_map_table (
   wire [       63:0] map_issue_rec_addr_q;
   wire               map_ext_taken = map_ext_valid && disp_ext_ready;
 
-  always @* begin
-    for (entry = 0; entry < JOBS; entry = entry + 1) begin
-      map_ext_req[entry] = map_state_q[3*entry+:3] == ENTRY_EXT && !map_ext_busy_q[entry] &&
-          !map_kill_q[entry] && map_status_q[8*entry+:8] == CLN_ST_OK &&
-          map_ext_next_q[3*entry+:3] != map_kept_q[3*entry+:3] &&
-          !(map_issue_busy && map_issue_entry_q == entry[ENTRY_W-1:0]);
+  always @* begin : ext_scan
+    integer requester;
+    for (requester = 0; requester < JOBS; requester = requester + 1) begin
+      map_ext_req[requester] = map_state_q[3*requester+:3] == ENTRY_EXT && !map_ext_busy_q[requester] &&
+          !map_kill_q[requester] && map_status_q[8*requester+:8] == CLN_ST_OK &&
+          map_ext_next_q[3*requester+:3] != map_kept_q[3*requester+:3] &&
+          !(map_issue_busy && map_issue_entry_q == requester[ENTRY_W-1:0]);
     end
   end
 
@@ -278,10 +280,11 @@ module cln_map_table (
   reg  [        7:0] map_done_status_q;
   reg  [       31:0] map_done_score_q;
 
-  always @* begin
-    for (entry = 0; entry < JOBS; entry = entry + 1) begin
-      map_done_hit[entry] = map_done_valid_q && map_state_q[3*entry+:3] == ENTRY_EXT &&
-          map_ext_busy_q[entry] && map_tag_q[TAG_W*entry+:TAG_W] == map_done_tag_q;
+  always @* begin : done_scan
+    integer owner;
+    for (owner = 0; owner < JOBS; owner = owner + 1) begin
+      map_done_hit[owner] = map_done_valid_q && map_state_q[3*owner+:3] == ENTRY_EXT &&
+          map_ext_busy_q[owner] && map_tag_q[TAG_W*owner+:TAG_W] == map_done_tag_q;
     end
   end
 
