@@ -42,17 +42,22 @@ Units
    * - ``cln_disp``
      - ``rtl/host/cln_disp.v``, ``rtl/host/cln_disp_arb.v``, ``rtl/host/cln_disp_bind.v``,
        ``rtl/host/cln_disp_alloc.v``, ``rtl/host/cln_disp_park.v``
-     - round robin, descriptor fetch and checks, job tags and tag table, credits, pin at first binding,
-       engine binding, park, abort and queue reset sequencing
+     - round robin, descriptor fetch and checks, job tags and tag table, credits, pin at first binding or
+       map dispatch, engine binding of jobs and extensions, the limit of eight map jobs, park, abort and
+       queue reset sequencing
    * - ``cln_rdma``
      - ``rtl/host/cln_rdma.v``
      - AXI4 read master for every client, reorder buffer, byte extraction
    * - ``cln_wr``
      - ``rtl/host/cln_wr.v``, ``rtl/host/cln_wr_lane.v``
-     - completion ring tails and phases, CIGAR payload writes, completion entries, releases
+     - completion ring tails and phases, CIGAR payload writes, completion entries, chain records, map
+       completions, releases
    * - ``cln_prof``
      - ``rtl/prof/cln_prof.v``
      - profile slots, commit fetch and check, generations, pin counts, table reads
+   * - ``cln_map``
+     - ``rtl/map/cln_map*.v``
+     - map jobs from header read to completion, see Map stage
    * - ``cln_engine``
      - ``rtl/engine/cln_engine.v``
      - one lane, band, array, checkpoint store, termination and traceback
