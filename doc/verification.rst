@@ -147,15 +147,18 @@ kept in ``build/formal``.
        at most once, at its binding. The unpin follows the release of a pinned tag by one cycle and names
        the slot and copy that the tag pinned. A tag that never pinned releases no pin, and every unpin
        follows a release. A handed-back tag is bound again without a pin, with the slot, copy and
-       generation that it pinned at its first binding. Every binding rewrites the tag's tag table entry
-       with the engine that takes the job and with that generation. A job is offered to one engine at a
-       time, only while that engine is ready and not parked, and only with a tag that is on no engine.
+       generation that it pinned at its first binding. Every binding rewrites the tag's engine in the tag
+       table, and a first binding also its generation. A job is offered to one engine at a time, only
+       while that engine is ready and not parked, and only with a tag that is on no engine. The harness
+       sends no descriptor of mode 3 and no extension, and asserts that no tag then carries the map bit,
+       no queue is held and no descriptor is dropped, so the map paths are checked in simulation only.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``
      - A tag taken in as an engine result or a dispatcher completion gets exactly one completion entry
        write or one squash release, never both and never two. It is released exactly once, after that
-       write or squash, and never without an intake. An engine result is taken only when no payload
+       write or squash, and never without an intake. No tag carries the map bit in this harness, so the
+       extension and map completion paths are checked in simulation only. An engine result is taken only when no payload
        write of its job is in flight and its engine's lane holds no word of the job. No payload write of
        the tag is issued from intake to release or while the tag is aborted, squashed or marked with a
        write error, and every payload response belongs to a write in flight.
@@ -203,7 +206,8 @@ kept in ``build/formal``.
      - k-induction (``smtbmc bitwuzla``, depth 3) at 64 cells, unbounded
    * - ``cln_disp_lengths``
      - ``cln_disp``
-     - Every job offered to an engine has a query and a target length above 0.
+     - Every job offered to an engine has a query and a target length above 0, with extensions that the
+       harness offers with free fields except lengths above 0, as the map stage guarantees.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_prof_headers``
      - ``cln_prof``
@@ -218,7 +222,8 @@ kept in ``build/formal``.
    * - ``cln_disp_slots``
      - ``cln_disp``
      - Every pin names a slot whose generation is not 0. It comes with the first binding of a job, which
-       is offered with the slot and copy that the pin lands on.
+       is offered with the slot and copy that the pin lands on, or with the dispatch of a map job, which
+       goes to the map stage with them.
      - k-induction (``smtbmc yices``, depth 3), unbounded
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
