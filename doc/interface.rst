@@ -955,7 +955,9 @@ tags. A map descriptor whose data arrives while eight map jobs hold tags is drop
 credit. Its queue's ``SQ_HEAD`` does not move past it, every later descriptor of that queue whose read is in
 flight is dropped in the same way, and the queue is fetched from again, starting at that descriptor, once a
 map job releases its tag. Other queues are not held. A map job that waits for the stage never holds back a
-host job.
+host job. A descriptor with mode 3 counts as a map descriptor for the drop whatever its checks would give,
+and one whose read returned an error does not. A map job whose descriptor has arrived and waits for its
+checks counts among the eight.
 
 An extension job is bound to an engine like a host job, under the map job's tag, with priority over jobs
 that have not been bound yet and behind jobs that a park handed back. It takes no tag, credit or pin of its
