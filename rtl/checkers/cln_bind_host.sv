@@ -89,6 +89,8 @@ bind cln_top cln_tag_checker #(
     .map_cpl_valid     (map_cpl_valid),
     .wr_map_cpl_ready  (wr_map_cpl_ready),
     .map_cpl_tag       (map_cpl_tag),
+    .disp_drop         (u_disp.disp_drop),
+    .disp_drop_tag     (u_disp.disp_meta_tag),
     .wr_ext_done_valid (wr_ext_done_valid),
     .wr_ext_done_tag   (wr_ext_done_tag),
     .disp_job_mode     (disp_job_mode),

@@ -54,6 +54,8 @@ module cln_tag_checker #(
     input logic                     map_cpl_valid,
     input logic                     wr_map_cpl_ready,
     input logic [              4:0] map_cpl_tag,
+    input logic                     disp_drop,
+    input logic [              4:0] disp_drop_tag,
     input logic                     wr_ext_done_valid,
     input logic [              4:0] wr_ext_done_tag,
     input logic [             31:0] disp_tag_pinned_q,
@@ -96,6 +98,7 @@ module cln_tag_checker #(
   logic [   TAGS-1:0] was_back_q;
   logic [16*TAGS-1:0] pin_gen_q;
   logic [   TAGS-1:0] map_go;
+  logic [   TAGS-1:0] dropped;
   logic [   TAGS-1:0] map_cpl_taken;
   logic [   TAGS-1:0] ext_done;
   logic [   TAGS-1:0] map_q;
@@ -134,6 +137,7 @@ module cln_tag_checker #(
         end
       end
       map_go[tag] = disp_map_valid && map_ready && disp_map_tag == 5'(tag);
+      dropped[tag] = disp_drop && disp_drop_tag == 5'(tag);
       map_cpl_taken[tag] = map_cpl_valid && wr_map_cpl_ready && map_cpl_tag == 5'(tag);
       ext_done[tag] = wr_ext_done_valid && wr_ext_done_tag == 5'(tag);
       written[tag] = wr_move_s3 && wr_tag_s3 == 5'(tag);
@@ -163,7 +167,7 @@ module cln_tag_checker #(
         if (handed_back[tag]) life_q[tag] <= TAG_BACK;
         if (cpl_taken[tag] || result_taken[tag] || map_cpl_taken[tag]) life_q[tag] <= TAG_RESULT;
         if (written[tag] || skipped[tag]) life_q[tag] <= TAG_ENDED;
-        if (released[tag]) life_q[tag] <= TAG_FREE;
+        if (released[tag] || dropped[tag]) life_q[tag] <= TAG_FREE;
 
         if (issue[tag]) begin
           map_q[tag] <= 1'b0;
@@ -245,6 +249,10 @@ module cln_tag_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           map_go[tag] |-> life_q[tag] == TAG_FETCHED && !pinned_q[tag] && disp_pin_valid &&
           disp_pin_slot == disp_map_slot);
+
+      // a dropped descriptor leaves the dispatcher with nothing taken
+      drop_fetched :
+      assert property (@(posedge clk) disable iff (!rst_n) dropped[tag] |-> life_q[tag] == TAG_FETCHED);
 
       map_cpl_once :
       assert property (@(posedge clk) disable iff (!rst_n)
