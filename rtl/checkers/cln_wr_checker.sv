@@ -14,6 +14,11 @@ module cln_wr_checker #(
     input logic [       32*NUM_ENGINES-1:0] eng_cig_word,
     input logic                             disp_cpl_valid,
     input logic                             wr_cpl_ready,
+    input logic                             map_cpl_valid,
+    input logic                             wr_map_cpl_ready,
+    input logic [                      4:0] map_cpl_tag,
+    input logic                             wr_ext_done_valid,
+    input logic [                      4:0] wr_ext_done_tag,
     input logic [                      4:0] disp_cpl_tag,
     input logic                             wr_release_valid,
     input logic [                      4:0] wr_release_tag,
@@ -69,7 +74,7 @@ module cln_wr_checker #(
     end
   end
 
-  // tags taken in and not yet released
+  // tags taken in and not yet released, or for an extension not yet ended
   logic [NUM_TAGS-1:0] intake_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,14 +84,18 @@ module cln_wr_checker #(
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         logic taken;
 
-        taken = disp_cpl_valid && wr_cpl_ready && disp_cpl_tag == 5'(tag);
+        taken = disp_cpl_valid && wr_cpl_ready && disp_cpl_tag == 5'(tag) ||
+            map_cpl_valid && wr_map_cpl_ready && map_cpl_tag == 5'(tag);
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
           if (eng_res_valid[engine] && wr_res_ready[engine] && eng_res_tag[5*engine+:5] == 5'(tag)) begin
             taken = 1'b1;
           end
         end
         if (taken) intake_q[tag] <= 1'b1;
-        else if (wr_release_valid && wr_release_tag == 5'(tag)) intake_q[tag] <= 1'b0;
+        else if (wr_release_valid && wr_release_tag == 5'(tag) ||
+                 wr_ext_done_valid && wr_ext_done_tag == 5'(tag)) begin
+          intake_q[tag] <= 1'b0;
+        end
       end
     end
   end
