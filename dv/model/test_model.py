@@ -571,6 +571,24 @@ def test_descriptor_check_order():
     assert host.check_descriptor(desc, [0] * 8, build) == defs.ST_BAD_MODE
 
 
+def test_map_descriptor_checks():
+    build = host.Build(traceback=False, protein=True, adaptive=True)
+    desc = host.Descriptor(qlen=100, tlen=0, mode=3, raddr=0x1000, rsize=64)
+    assert host.check_descriptor(desc, 1, build) is None
+    desc.cigar = True
+    assert host.check_descriptor(desc, 1, build) == defs.ST_UNSUPPORTED
+    desc.cigar = False
+    desc.raddr = 0x1010
+    assert host.check_descriptor(desc, 1, build) == defs.ST_BAD_BUFFER
+    desc.raddr, desc.rsize = 0x1000, 63
+    assert host.check_descriptor(desc, 1, build) == defs.ST_BAD_BUFFER
+    assert host.check_descriptor(desc, 0, build) == defs.ST_BAD_PROFILE
+    desc.qlen = 0
+    assert host.check_descriptor(desc, 0, build) == defs.ST_BAD_LENGTH
+    desc.protein = True
+    assert host.check_descriptor(desc, 0, build) == defs.ST_BAD_MODE
+
+
 def test_expected_completion():
     rng = np.random.default_rng(116)
     query, target = related_pair(rng, 40, 60, 0.1)
