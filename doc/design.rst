@@ -563,10 +563,7 @@ register and 2 in the job queue.
      - the extension job, as at ``cln_map``
    * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
      - in
-     - per tag, the queue was aborted or reset, so the job completes without an engine
-   * - ``disp_tag_map_q[31:0]``
-     - in
-     - per tag, the tag belongs to a map job
+     - per tag, the queue was aborted or reset, so the job or extension completes without an engine
    * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``
      - out
      - the job at the head of the job queue is bound for the first time, with its tag and slot
@@ -4045,9 +4042,9 @@ descriptor arrives and when a map job goes to the stage. The other holds the eng
 which every binding rewrites, so the binding of an extension leaves its map job's fields in place and the
 record and completion entry carry them. An extension is bound as a local DNA job (mode 2) with the fields of
 ``map_ext_*`` and the pinned copy it names. Its job table entry holds no cookie, ring index or generation,
-because a rebinding after a hand-back writes only the engine and result buffer. A handed-back extension of
-an aborted or reset queue is bound again rather than completed by the dispatcher, and the engine ends it at
-once with ``ABORTED``, because the map job's completion must come from the stage.
+because a rebinding after a hand-back writes only the engine and result buffer. An extension offered or
+handed back under an aborted or reset queue is taken by the completion path with ``ABORTED``, as a host job
+is, and the writer ends it as an extension, because the map job's own completion comes from the stage.
 
 The writer takes a map completion as a third source of its intake, after the dispatcher's completions. Its
 entry carries the minimizer count in bits [143:128], the anchors in [159:144] and the chains in [191:160],

@@ -230,7 +230,9 @@ module cln_tag_checker #(
       // a handed-back job of an aborted or reset queue completes without a second binding
       cpl_fetched :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cpl_taken[tag] |-> !map_q[tag] && (life_q[tag] == TAG_FETCHED || life_q[tag] == TAG_BACK));
+          cpl_taken[tag] |-> !map_q[tag] && (life_q[tag] == TAG_FETCHED || life_q[tag] == TAG_BACK) ||
+          map_q[tag] && (life_q[tag] == TAG_MAP || life_q[tag] == TAG_BACK) &&
+          (disp_tag_abort_q[tag] || disp_tag_squash_q[tag]));
 
       result_bound :
       assert property (@(posedge clk) disable iff (!rst_n)

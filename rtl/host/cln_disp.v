@@ -279,7 +279,6 @@ module cln_disp #(
       .map_ext_rsize      (map_ext_rsize),
       .disp_tag_abort_q   (disp_tag_abort_q),
       .disp_tag_squash_q  (disp_tag_squash_q),
-      .disp_tag_map_q     (disp_tag_map_q),
       .disp_new_bind      (disp_new_bind),
       .disp_head_tag      (disp_head_tag),
       .disp_head_slot     (disp_head_slot),

@@ -85,7 +85,6 @@ module cln_disp_bind #(
     // tag state
     input  wire [31:0] disp_tag_abort_q,
     input  wire [31:0] disp_tag_squash_q,
-    input  wire [31:0] disp_tag_map_q,
     output wire        disp_new_bind,
     output wire [ 4:0] disp_head_tag,
     output wire [ 2:0] disp_head_slot,
@@ -372,13 +371,18 @@ module cln_disp_bind #(
   wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
   // a handed-back job of an aborted or reset queue completes here instead of being bound again
   wire [TAG_W-1:0] disp_ret_tag = disp_ret_job[JOB_TAG_LSB+:TAG_W];
-  // a handed-back extension is bound again even when killed, because its map job completes from the stage
-  wire disp_ret_cpl = disp_ret_valid_q && !disp_tag_map_q[disp_ret_tag] &&
-      (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
+  wire disp_ret_cpl = disp_ret_valid_q && (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
   wire disp_ret_cpl_take;
   wire disp_ret_bind = disp_ret_valid_q && !disp_ret_cpl && |disp_eng_free && !disp_head_cpl_offered;
-  assign disp_ext_ready = !disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
-  wire disp_ext_bind = map_ext_valid && disp_ext_ready;
+
+  // an extension of an aborted or reset queue is taken by the completion path instead of an engine, as a
+  // job of the job queue is, and the writer ends it as an extension
+  wire disp_ext_kill = disp_tag_abort_q[map_ext_tag] || disp_tag_squash_q[map_ext_tag];
+  wire disp_ext_cpl = map_ext_valid && disp_ext_kill;
+  wire disp_ext_cpl_take;
+  wire disp_ext_bind_ready = !disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
+  wire disp_ext_bind = map_ext_valid && !disp_ext_kill && disp_ext_bind_ready;
+  assign disp_ext_ready = disp_ext_kill ? disp_ext_cpl_take : disp_ext_bind_ready;
   assign disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q &&
       !map_ext_valid;
   wire disp_bind = disp_ret_bind || disp_ext_bind || disp_new_bind;
@@ -484,18 +488,24 @@ module cln_disp_bind #(
   reg  disp_cpl_hold_q;
   reg  disp_cpl_from_bad_q;
   reg  disp_cpl_from_ret_q;
+  reg  disp_cpl_from_ext_q;
   wire disp_cpl_from_bad = disp_cpl_hold_q ? disp_cpl_from_bad_q : disp_bad_valid;
   wire disp_cpl_from_ret = disp_cpl_hold_q ? disp_cpl_from_ret_q : disp_ret_cpl;
+  wire disp_cpl_from_ext = disp_cpl_hold_q ? disp_cpl_from_ext_q : disp_ext_cpl;
+  wire disp_cpl_from_head = !disp_cpl_from_bad && !disp_cpl_from_ret && !disp_cpl_from_ext;
   wire disp_cpl_take = disp_cpl_valid && wr_cpl_ready;
 
-  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl : disp_head_cpl;
-  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag : disp_head_tag;
+  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl :
+      disp_cpl_from_ext ? disp_ext_cpl : disp_head_cpl;
+  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag :
+      disp_cpl_from_ext ? map_ext_tag : disp_head_tag;
   assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
   assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
   assign disp_ret_cpl_take = disp_cpl_take && !disp_cpl_from_bad && disp_cpl_from_ret;
   // a rebinding waits for an offered completion, which takes the tag table port when accepted
-  assign disp_head_cpl_offered = disp_head_cpl && !disp_cpl_from_bad && !disp_cpl_from_ret;
-  assign disp_head_cpl_take = disp_cpl_take && !disp_cpl_from_bad && !disp_cpl_from_ret;
+  assign disp_ext_cpl_take = disp_cpl_take && !disp_cpl_from_bad && !disp_cpl_from_ret && disp_cpl_from_ext;
+  assign disp_head_cpl_offered = disp_head_cpl && disp_cpl_from_head;
+  assign disp_head_cpl_take = disp_cpl_take && disp_cpl_from_head;
   assign disp_head_pop = disp_new_bind || disp_head_cpl_take;
 
   always @(posedge clk or negedge rst_n) begin
@@ -503,10 +513,12 @@ module cln_disp_bind #(
       disp_cpl_hold_q <= 1'b0;
       disp_cpl_from_bad_q <= 1'b0;
       disp_cpl_from_ret_q <= 1'b0;
+      disp_cpl_from_ext_q <= 1'b0;
     end else begin
       disp_cpl_hold_q <= disp_cpl_valid && !wr_cpl_ready;
       disp_cpl_from_bad_q <= disp_cpl_from_bad;
       disp_cpl_from_ret_q <= disp_cpl_from_ret;
+      disp_cpl_from_ext_q <= disp_cpl_from_ext;
     end
   end
 

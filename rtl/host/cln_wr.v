@@ -346,7 +346,8 @@ module cln_wr #(
   always @(posedge clk) begin
     if (wr_take) begin
       wr_tag_s1 <= wr_take_tag;
-      wr_ext_s1 <= wr_take_result && disp_tag_map[wr_take_tag];
+      // a dispatcher completion under a map tag ends an extension that never reached an engine
+      wr_ext_s1 <= !wr_take_map && disp_tag_map[wr_take_tag];
       wr_map_s1 <= wr_take_map;
       if (wr_take_abort) begin
         wr_status_s1 <= CLN_ST_ABORTED;
