@@ -277,6 +277,10 @@ module cln_map_ctx (
   wire map_front_kill = map_entry_kill_q[map_front_entry_q];
   wire map_back_kill = map_entry_kill_q[map_back_entry_q];
 
+  // free banks for a lookup, and for the second bank of a handoff
+  wire [1:0] map_free_bank = first_free(map_owner_q, 2'd3);
+  wire [1:0] map_other_bank = first_free(map_owner_q, map_front_bank_q);
+
   // handshakes
   wire map_take = map_front_state_q == FRONT_IDLE && map_wait_valid;
   wire map_hdr_beat = hdr_rsp_valid && map_hdr_ready_q;
@@ -435,7 +439,7 @@ module cln_map_ctx (
         end else if (map_bad_buffer_q) begin
           map_front_status_q <= CLN_ST_BAD_BUFFER;
         end else if (!map_front_kill) begin
-          map_front_bank_q <= first_free(map_owner_q, 2'd3);
+          map_front_bank_q <= map_free_bank;
           map_front_bank_live_q <= 1'b1;
           map_seed_pend_q <= 1'b1;
           map_seed_live_q <= 1'b1;
@@ -591,7 +595,7 @@ module cln_map_ctx (
         map_back_state_q <= BACK_SORT;
         map_back_entry_q <= map_front_entry_q;
         map_back_bank0_q <= map_front_bank_q;
-        map_back_bank1_q <= first_free(map_owner_q, map_front_bank_q);
+        map_back_bank1_q <= map_other_bank;
         map_back_start_q <= 1'b1;
         map_back_count_q <= map_front_anchors_q;
         map_back_k_q <= map_hdr_k_q[4:0];
@@ -648,17 +652,13 @@ module cln_map_ctx (
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (map_front_state_q == FRONT_VERDICT && !map_hdr_error_q && !map_bad_index_q &&
-            !map_bad_buffer_q && !map_front_kill && first_free(
-                map_owner_q, 2'd3
-            ) == bank[1:0]) begin
+            !map_bad_buffer_q && !map_front_kill && map_free_bank == bank[1:0]) begin
           map_owner_q[2*bank+:2] <= OWNER_FRONT;
         end
         if (map_front_finish && map_front_bank_live_q && map_front_bank_q == bank[1:0]) begin
           map_owner_q[2*bank+:2] <= OWNER_FREE;
         end
-        if (map_handoff && (map_front_bank_q == bank[1:0] || first_free(
-                map_owner_q, map_front_bank_q
-            ) == bank[1:0])) begin
+        if (map_handoff && (map_front_bank_q == bank[1:0] || map_other_bank == bank[1:0])) begin
           map_owner_q[2*bank+:2] <= OWNER_BACK;
         end
         if (map_back_state_q == BACK_END && (map_back_bank0_q == bank[1:0] ||

@@ -230,62 +230,67 @@ module cln_map_table (
   reg     [        JOBS-1:0] map_done_hit;
   reg     [        JOBS-1:0] map_live;
 
-  integer                    entry;
+  integer                    slot;
 
   always @* begin
     map_free_entry = {ENTRY_W{1'b0}};
-    for (entry = JOBS - 1; entry >= 0; entry = entry - 1) begin
-      map_free[entry] = map_state_q[3*entry+:3] == ENTRY_FREE;
-      map_live[entry] = !map_free[entry];
-      map_wait_req[entry] = map_state_q[3*entry+:3] == ENTRY_WAIT && !map_kill_q[entry];
-      map_cpl_req[entry] = map_state_q[3*entry+:3] == ENTRY_CPL;
-      map_rec_hit[entry] = map_state_q[3*entry+:3] == ENTRY_EXT &&
-          map_tag_q[TAG_W*entry+:TAG_W] == wr_rec_rd_tag;
-      if (map_free[entry]) begin
-        map_free_entry = entry[ENTRY_W-1:0];
+    for (slot = JOBS - 1; slot >= 0; slot = slot - 1) begin
+      map_free[slot] = map_state_q[3*slot+:3] == ENTRY_FREE;
+      map_live[slot] = !map_free[slot];
+      map_wait_req[slot] = map_state_q[3*slot+:3] == ENTRY_WAIT && !map_kill_q[slot];
+      map_cpl_req[slot] = map_state_q[3*slot+:3] == ENTRY_CPL;
+      map_rec_hit[slot] = map_state_q[3*slot+:3] == ENTRY_EXT &&
+          map_tag_q[TAG_W*slot+:TAG_W] == wr_rec_rd_tag;
+      if (map_free[slot]) begin
+        map_free_entry = slot[ENTRY_W-1:0];
       end
     end
   end
 
-  wire               map_intake = disp_map_valid && map_ready;
-  wire [   JOBS-1:0] map_wait_pick = oldest(map_wait_req, map_older_q);
-  wire [ENTRY_W-1:0] map_wait_index = encode(map_wait_pick);
-  wire [ENTRY_W-1:0] map_rec_entry = encode(map_rec_hit);
+  wire                  map_intake = disp_map_valid && map_ready;
+  wire    [   JOBS-1:0] map_wait_pick = oldest(map_wait_req, map_older_q);
+  wire    [ENTRY_W-1:0] map_wait_index = encode(map_wait_pick);
+  wire    [ENTRY_W-1:0] map_rec_entry = encode(map_rec_hit);
 
   // extension issue state
-  wire               map_issue_busy;
-  wire [ENTRY_W-1:0] map_issue_entry_q;
-  wire [        1:0] map_issue_chain_q;
-  wire [       63:0] map_issue_rec_addr_q;
-  wire               map_ext_taken = map_ext_valid && disp_ext_ready;
+  wire                  map_issue_busy;
+  wire    [ENTRY_W-1:0] map_issue_entry_q;
+  wire    [        1:0] map_issue_chain_q;
+  wire    [       63:0] map_issue_rec_addr_q;
+  wire                  map_ext_taken = map_ext_valid && disp_ext_ready;
+
+  integer               ready_slot;
 
   always @* begin
-    for (entry = 0; entry < JOBS; entry = entry + 1) begin
-      map_ext_req[entry] = map_state_q[3*entry+:3] == ENTRY_EXT && !map_ext_busy_q[entry] &&
-          !map_kill_q[entry] && map_status_q[8*entry+:8] == CLN_ST_OK &&
-          map_ext_next_q[3*entry+:3] != map_kept_q[3*entry+:3] &&
-          !(map_issue_busy && map_issue_entry_q == entry[ENTRY_W-1:0]);
+    for (ready_slot = 0; ready_slot < JOBS; ready_slot = ready_slot + 1) begin
+      map_ext_req[ready_slot] = map_state_q[3*ready_slot+:3] == ENTRY_EXT && !map_ext_busy_q[ready_slot] &&
+          !map_kill_q[ready_slot] && map_status_q[8*ready_slot+:8] == CLN_ST_OK &&
+          map_ext_next_q[3*ready_slot+:3] != map_kept_q[3*ready_slot+:3] &&
+          !(map_issue_busy && map_issue_entry_q == ready_slot[ENTRY_W-1:0]);
     end
   end
 
-  wire [   JOBS-1:0] map_ext_pick = oldest(map_ext_req, map_older_q);
-  wire [ENTRY_W-1:0] map_ext_index = encode(map_ext_pick);
-  wire               map_issue_start = !map_issue_busy && map_ext_req != {JOBS{1'b0}};
+  wire    [   JOBS-1:0] map_ext_pick = oldest(map_ext_req, map_older_q);
+  wire    [ENTRY_W-1:0] map_ext_index = encode(map_ext_pick);
+  wire                  map_issue_start = !map_issue_busy && map_ext_req != {JOBS{1'b0}};
 
   // extension ends, registered before the tag is matched
-  reg                map_done_valid_q;
-  reg  [  TAG_W-1:0] map_done_tag_q;
-  reg  [        7:0] map_done_status_q;
-  reg  [       31:0] map_done_score_q;
+  reg                   map_done_valid_q;
+  reg     [  TAG_W-1:0] map_done_tag_q;
+  reg     [        7:0] map_done_status_q;
+  reg     [       31:0] map_done_score_q;
+
+  integer               done_slot;
 
   always @* begin
-    for (entry = 0; entry < JOBS; entry = entry + 1) begin
-      map_done_hit[entry] = map_done_valid_q && map_state_q[3*entry+:3] == ENTRY_EXT &&
-          map_ext_busy_q[entry] && map_tag_q[TAG_W*entry+:TAG_W] == map_done_tag_q;
+    for (done_slot = 0; done_slot < JOBS; done_slot = done_slot + 1) begin
+      map_done_hit[done_slot] = map_done_valid_q && map_state_q[3*done_slot+:3] == ENTRY_EXT &&
+          map_ext_busy_q[done_slot] && map_tag_q[TAG_W*done_slot+:TAG_W] == map_done_tag_q;
     end
   end
 
   wire [ENTRY_W-1:0] map_done_entry = encode(map_done_hit);
+  wire map_done_ends = ends_job(map_done_status_q);
   wire [31:0] map_done_best = map_best_q[32*map_done_entry+:32];
   wire map_done_better = !map_has_best_q[map_done_entry] || $signed(
       map_done_score_q
@@ -310,6 +315,7 @@ module cln_map_table (
   wire map_cpl_taken = map_cpl_valid_q && wr_map_cpl_ready;
 
   // entries
+  integer entry;
   integer other;
 
   always @(posedge clk or negedge rst_n) begin
@@ -422,7 +428,7 @@ module cln_map_table (
         end
         if (map_done_hit[entry]) begin
           map_ext_busy_q[entry] <= 1'b0;
-          if (ends_job(map_done_status_q)) begin
+          if (map_done_ends) begin
             map_status_q[8*entry+:8] <= map_done_status_q;
           end else if (map_done_status_q == CLN_ST_OK && map_done_better) begin
             map_best_q[32*entry+:32] <= map_done_score_q;
