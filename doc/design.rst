@@ -3207,6 +3207,9 @@ stage, and the stage finally asks the writer for the map job's completion entry.
    * - ``cln_map_route``
      - ``rtl/map/cln_map_route.v``
      - the parts' bank ports routed to the physical banks by their roles
+   * - ``cln_map_bank``
+     - ``rtl/map/cln_map_bank.v``
+     - one anchor bank of 4,096 words in 32 RAMs of 128 words
    * - ``cln_map_seed``
      - ``rtl/map/cln_map_seed.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
@@ -3224,8 +3227,10 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
 
 Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
-prefix ``CLN_MAP_``. Every anchor bank is a ``cln_ram_1r1w`` of 4,096 words of 64 bits, whose read data
-follows ``rd_en`` by one cycle. The parts see banks through the read and write ports of their own tables,
+prefix ``CLN_MAP_``. Every anchor bank (``cln_map_bank``) holds 4,096 words of 64 bits in 32 ``cln_ram_1r1w``
+of 128 words, one register file macro each, and its read data follows ``rd_en`` by one cycle and holds
+until the next read. A single ``cln_ram_1r1w`` of 4,096 words would be built from flops, because the wrapper
+tiles at most four macros. The parts see banks through the read and write ports of their own tables,
 and ``cln_map`` routes each port to the physical bank that the part's job holds in that role.
 
 An anchor word holds the query position q' in [15:0], the reference position r in [47:16] and the strand in
@@ -3496,6 +3501,26 @@ sum of the steps below for n ≥ 2 anchors.
 
 A random order of 4,096 anchors has about 2,048 runs, so it takes 11 or 12 merge passes and about 53,400
 cycles. The sort has no cancel and always runs to its done handshake.
+
+.. list-table:: ``cln_map_bank``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``wr_en``, ``wr_addr[11:0]``, ``wr_data[63:0]``
+     - in
+     - write port
+   * - ``rd_en``, ``rd_addr[11:0]``
+     - in
+     - read port
+   * - ``rd_data[63:0]``
+     - out
+     - data of a read, in the cycle after it
 
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^
