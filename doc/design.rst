@@ -3305,9 +3305,9 @@ waiting entry that is killed goes to its completion without a context. The front
 it has issued, cancels the seeder and the lookup once their start handshakes are done and before their last
 beats, and ends the job after the lookup's done. The sort, the chainer and the picker have no cancel, so a
 killed job in the back context finishes the part it is in and skips the rest, which takes at most one sort
-of 4,096 anchors. An extension offer that is already raised is held until taken, and the killed extension
-then ends through the engine. A squashed job completes in the same way, and the writer drops its
-completion.
+of 4,096 anchors. An extension offer that the dispatcher has not taken is withdrawn, so a killed job does
+not wait for an engine, and an extension that was taken ends through the engine. A squashed job completes
+in the same way, and the writer drops its completion.
 
 .. list-table:: ``cln_map_table``
    :header-rows: 1
@@ -3905,7 +3905,8 @@ reads. The bucket and position clients may have 16 bursts in flight each.
        reads in bit 0, the seeder in bit 1, bucket reads in bit 2 and position reads in bit 3
    * - ``map_ext_valid``, ``disp_ext_ready``
      - out, in
-     - an extension job to bind, at most one per map job in flight
+     - an extension job to bind, at most one per map job in flight. An offer is held until taken, except
+       that it is withdrawn two cycles after the map job's tag is aborted or reset
    * - ``map_ext_tag[4:0]``, ``map_ext_cigar``, ``map_ext_slot[2:0]``, ``map_ext_copy``
      - out
      - the map job's tag, CIGAR bit and pinned slot and copy

@@ -973,7 +973,8 @@ extension as holding a job.
      - the map job stops issuing reads, drops its reads as they return and completes with ``ABORTED``
    * - abort, map job in an extension
      - the extension stops as any job does, and the map job completes with ``ABORTED`` once the extension
-       has left its engine. No further extension is issued
+       has left its engine. An extension that is not yet bound to an engine is dropped. No further extension
+       is issued
    * - queue reset, map job in any phase
      - the map job and its extension are squashed without a completion and release the pin, tag and credit
        once every read and write of the map job has returned

@@ -14,6 +14,8 @@ module cln_map_checker (
     input logic        look_bkt_rdma_req_valid,
     input logic        look_pos_rdma_req_valid,
     input logic [ 3:0] rdma_req_ready,
+    input logic [31:0] disp_tag_abort_q,
+    input logic [31:0] disp_tag_squash_q,
     input logic        map_ext_valid,
     input logic        disp_ext_ready,
     input logic [ 4:0] map_ext_tag,
@@ -165,11 +167,20 @@ module cln_map_checker (
   extension_end_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) wr_ext_done_valid |-> ext_q[wr_ext_done_tag]);
 
+  // marks of the last cycle, which the table samples
+  logic [TAGS-1:0] marked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marked_q <= '0;
+    else marked_q <= disp_tag_abort_q | disp_tag_squash_q;
+  end
+
+  // an offer is held until taken, or withdrawn once the tag of its map job is aborted or reset
   extension_held :
   assert property (@(posedge clk) disable iff (!rst_n) map_ext_valid && !disp_ext_ready |=>
-      map_ext_valid && $stable(
+      (map_ext_valid && $stable(
       {map_ext_tag, map_ext_qaddr, map_ext_qlen, map_ext_taddr, map_ext_tlen, map_ext_raddr, map_ext_rsize}
-  ));
+  )) || (!map_ext_valid && marked_q[map_ext_tag]));
 
   // requests and part starts hold until taken
   header_read_held :
@@ -251,6 +262,9 @@ module cln_map_checker (
 
   extension_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) map_ext_valid && !disp_ext_ready);
+
+  extension_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) map_ext_valid && !disp_ext_ready ##1 !map_ext_valid);
 
   table_full :
   cover property (@(posedge clk) disable iff (!rst_n) !map_ready);

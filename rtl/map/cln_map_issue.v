@@ -257,8 +257,9 @@ module cln_map_issue (
           end
         end
 
+        // an offer of a killed job is withdrawn, so the job completes without waiting for an engine
         ISSUE_OFFER: begin
-          if (disp_ext_ready) begin
+          if (disp_ext_ready || map_entry_killed) begin
             map_issue_step_q <= ISSUE_IDLE;
             map_ext_valid_q  <= 1'b0;
           end

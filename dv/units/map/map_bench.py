@@ -302,7 +302,7 @@ class Bench:
         return int(self.dut.u_table.map_tag_q.value) >> (5 * entry) & 31
 
     def phase(self, job):
-        """wait, header, seed, back, ext or done, as seen at the ports and in the contexts."""
+        """wait, header, seed, back, offer, ext, ext_wait or done, as seen at the ports and in the contexts."""
         if job.cpl is not None:
             return "done"
         if job.tag is None:
@@ -313,6 +313,8 @@ class Bench:
             if any(request.owner is job and request.client == SEED for request in self.all_requests):
                 return "seed"
             return "header"
+        if int(self.dut.map_ext_valid.value) and int(self.dut.map_ext_tag.value) == job.tag:
+            return "offer"
         entry, state = self.entry_of(job)
         if state == ENTRY_WAIT:
             return "wait"

@@ -164,7 +164,8 @@ async def kill_in_phases(dut, seed, squash):
     index = Index(bench, reference=reference)
     bench.ext_delay = lambda: rng.randint(150, 300)
     victims = {}
-    for phase in ("wait", "header", "seed", "back", "ext", "ext_wait"):
+    hold = {"until": 0}
+    for phase in ("wait", "header", "seed", "back", "offer", "ext", "ext_wait"):
         # a job ahead of each victim keeps the front context and the extension port busy
         read = index.sample(rng, 300, start=flank + 40)
         bench.job(index, read, index.header(chains=3, min_score=40))
@@ -176,6 +177,9 @@ async def kill_in_phases(dut, seed, squash):
             if bench.phase(job) == phase:
                 bench.kill(job, squash=squash)
                 job.trigger = None
+                # an offer met by a kill is held back from the dispatcher until it is withdrawn
+                if phase == "offer":
+                    hold["until"] = bench.cycle + 20
 
         victim.trigger = trigger
     bench.intake_rate = 1.0
@@ -183,6 +187,8 @@ async def kill_in_phases(dut, seed, squash):
     ext_stall = {"left": 0}
 
     def stall_ext():
+        if bench.cycle < hold["until"]:
+            return True
         if ext_stall["left"] == 0 and rng.random() < 0.01:
             ext_stall["left"] = rng.randint(50, 150)
         if ext_stall["left"]:
@@ -195,6 +201,7 @@ async def kill_in_phases(dut, seed, squash):
         kill = job.squash_cycle if squash else job.abort_cycle
         dut._log.info(f"{phase}: killed at {kill}, completed at {job.cpl_cycle}, {len(job.exts)} extensions")
         assert kill is not None, f"no victim reached phase {phase}"
+    assert not victims["offer"].exts, "the offer of a killed map job was taken"
 
 
 @cocotb.test()
