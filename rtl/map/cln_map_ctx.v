@@ -172,7 +172,7 @@ module cln_map_ctx (
   localparam [1:0] BANK1 = 2'd1;
   localparam [1:0] BANK2 = 2'd2;
 
-  function [1:0] first_free;
+  function automatic [1:0] first_free;
     input [5:0] owners;
     input [1:0] skip;
     begin

@@ -145,7 +145,7 @@ module cln_map_table (
 
 
   // oldest requester by the age matrix, one-hot
-  function [JOBS-1:0] oldest;
+  function automatic [JOBS-1:0] oldest;
     input [JOBS-1:0] requests;
     input [JOBS*JOBS-1:0] older;
     integer entry;
@@ -164,7 +164,7 @@ module cln_map_table (
     end
   endfunction
 
-  function [ENTRY_W-1:0] encode;
+  function automatic [ENTRY_W-1:0] encode;
     input [JOBS-1:0] onehot;
     integer entry;
     begin
@@ -177,7 +177,7 @@ module cln_map_table (
     end
   endfunction
 
-  function ends_job;
+  function automatic ends_job;
     input [7:0] status;
     begin
       ends_job = status == CLN_ST_SEQ_READ_ERR || status == CLN_ST_WRITE_ERR ||
