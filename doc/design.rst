@@ -3309,6 +3309,11 @@ of 4,096 anchors. An extension offer that the dispatcher has not taken is withdr
 not wait for an engine, and an extension that was taken ends through the engine. A squashed job completes
 in the same way, and the writer drops its completion.
 
+Each control module was synthesized on its own in the ASAP7 flow and timed at WC before placement, with 30%
+of the period taken on every input and output. ``cln_map_table``, ``cln_map_ctx``, ``cln_map_issue``,
+``cln_map_route`` and ``cln_map_bank`` meet 2.08 ns with 540, 595, 981, 498 and 1,036 ps of slack. The worst
+paths run from the record port's tag to the record RAM and through the bank routing's read data multiplexer.
+
 .. list-table:: ``cln_map_table``
    :header-rows: 1
    :widths: 34 10 56
