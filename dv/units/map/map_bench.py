@@ -130,6 +130,7 @@ class MapJob:
         self.exts = []
         self.cpl = None
         self.cpl_cycle = None
+        self.cpl_offer = None
         self.header_error = False
         self.seq_error = False
         self.index_error = False
@@ -167,9 +168,17 @@ class MapJob:
     def killed(self):
         return self.abort_cycle is not None or self.squash_cycle is not None
 
+    @property
+    def kill_counts(self):
+        # the table samples a mark a cycle after it is driven and fixes the status as it offers the completion
+        if not self.killed:
+            return False
+        kill = min(cycle for cycle in (self.abort_cycle, self.squash_cycle) if cycle is not None)
+        return self.cpl_offer is None or kill <= self.cpl_offer - 2
+
     def expected_completion(self):
         zero = {"score": 0, "minimizers": 0, "anchors": 0, "chains": 0, "flags": 0}
-        if self.killed:
+        if self.kill_counts:
             return dict(zero, status=ST_ABORTED)
         if self.header_error:
             return dict(zero, status=ST_INDEX_READ_ERR)
@@ -540,6 +549,10 @@ class Bench:
             self.write("wr_ext_done_score", rng.getrandbits(32))
 
         # map completions
+        if int(dut.map_cpl_valid.value):
+            offered = self.find(int(dut.map_cpl_tag.value))
+            if offered is not None and offered.cpl_offer is None:
+                offered.cpl_offer = cycle
         self.cpl_ready = int(rng.random() >= self.cpl_stall)
         self.write("wr_map_cpl_ready", self.cpl_ready)
         if int(dut.map_cpl_valid.value) and self.cpl_ready:
@@ -595,7 +608,8 @@ class Bench:
         self.expect(tag not in self.ext_open, f"job {job.number} completes with an extension in flight")
         open_reads = [request for request in self.all_requests if request.owner is job and not request.done]
         self.expect(not open_reads, f"job {job.number} completes with {len(open_reads)} reads in flight")
-        if not job.killed and not any(ext.status in mapping.MAP_STOPS for ext in job.exts) and want["status"] == 0:
+        if not job.kill_counts and not any(ext.status in mapping.MAP_STOPS for ext in job.exts) and \
+                want["status"] == 0:
             self.expect(len(job.exts) == job.chains, f"job {job.number} ran {len(job.exts)} of {job.chains} "
                         "extensions")
         self.tags[tag] = None

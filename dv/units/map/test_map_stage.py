@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 from cln_model import mapping, profile, seq
-from cln_model.defs import (ST_BAD_BUFFER, ST_BAD_INDEX, ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE,
+from cln_model.defs import (ST_ABORTED, ST_BAD_BUFFER, ST_BAD_INDEX, ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE,
                             ST_OK, ST_SEQ_READ_ERR, ST_UNSUPPORTED, ST_WRITE_ERR)
 from map_bench import BKT, HDR, POS, SEED, Bench, Index
 
@@ -296,3 +296,35 @@ async def test_index_limits(dut):
                       qenc=rng.randrange(2), qoff=rng.randrange(4))
     await bench.drain(60_000)
     assert sum(job.chains for job in bench.jobs) >= 6, "the limits kept too few chains"
+
+
+@cocotb.test()
+async def test_random_kills(dut):
+    """Aborts and queue resets at random cycles of map jobs whose extensions end with random statuses."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    rng = bench.rng
+    reference, flank = repeated_reference(bench)
+    index = Index(bench, reference=reference)
+    bench.ext_delay = lambda: rng.randint(5, 120)
+    statuses = [ST_OK] * 6 + [ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE, ST_SEQ_READ_ERR, ST_WRITE_ERR,
+                              ST_UNSUPPORTED]
+    for _ in range(24):
+        if rng.random() < 0.5:
+            read = index.sample(rng, 250, minus=rng.random() < 0.5, start=flank + rng.randrange(100))
+        else:
+            read = random_read(bench, index, rng.randint(80, 250))
+        job = bench.job(index, read, index.header(chains=rng.randint(1, 3), min_score=40),
+                        plan=lambda job, number: (rng.choice(statuses), rng.randint(0, 500)))
+        if rng.random() < 0.5:
+            def trigger(job, delay=rng.randint(0, 2500), squash=rng.random() < 0.4):
+                if bench.cycle - job.intake_cycle >= delay:
+                    bench.kill(job, squash=squash)
+                    job.trigger = None
+
+            job.trigger = trigger
+    await bench.drain(100_000)
+    aborted = sum(1 for job in bench.jobs if job.cpl["status"] == ST_ABORTED)
+    late = sum(1 for job in bench.jobs if job.killed and not job.kill_counts)
+    dut._log.info(f"{aborted} jobs aborted, {late} kills after the completion was offered, {bench.cycle} cycles")
+    assert aborted >= 5, f"only {aborted} jobs aborted"
