@@ -3267,7 +3267,7 @@ an error or without an anchor does not take the back context, and its bank is fr
 The header checks take two cycles after the last header beat and the row have arrived. The range flags are
 registered in the first and combined in the order of the status table in the second. Share words
 Wc = ((rsize − 64R) >> 2) / R come from a bit-serial divide by R of 30 cycles, which runs beside the seeding,
-so no divide is placed on a signal path.
+so the stage has no divider.
 
 .. list-table:: Bank roles
    :header-rows: 1
@@ -3290,15 +3290,15 @@ extension in flight, no kill and no ending status, reads the chain's window and 
 register stages, with each 64-bit sum split into a 32-bit sum and a carry. The query field is the
 descriptor's offset plus the window's query offset for a plus-strand chain, and the descriptor's offset alone
 with reverse complement for a minus-strand chain. The share lies at A + 64R + 4c·Wc and the record at A + 64c.
-The offer holds until ``disp_ext_ready``, and the entry then counts an extension in flight until the
-``wr_ext_done`` of its tag. The record port matches ``wr_rec_rd_tag`` against the tags of the entries in their
+The offer holds until ``disp_ext_ready`` takes it or the job is killed, and a taken extension counts as in
+flight until the ``wr_ext_done`` of its tag. The record port matches ``wr_rec_rd_tag`` against the tags of the entries in their
 extension phase and answers in the next cycle with the current chain's record word, its index and Wc.
 
 An extension end is registered before its tag is matched. A status that ends the map job is kept as the job's
 status, and an ``OK`` score above the job's best is kept as the best. An entry with no extension in flight
 goes to its completion when it has a kill, an ending status or no chain left. The completion takes the
-oldest such entry, zeroes the counts, score and flags unless the status is ``OK``, and frees the entry when
-``wr_map_cpl_ready`` takes it.
+oldest such entry, gives ``ABORTED`` to a killed job whatever its status, zeroes the counts, score and flags
+unless the status is ``OK``, and frees the entry when ``wr_map_cpl_ready`` takes it.
 
 An entry samples the abort and squash marks of its tag in every cycle and keeps a kill once it sees one. A
 waiting entry that is killed goes to its completion without a context. The front context finishes the reads
