@@ -3302,6 +3302,9 @@ stage, and the stage finally asks the writer for the map job's completion entry.
    * - ``cln_map_route``
      - ``rtl/map/cln_map_route.v``
      - the parts' bank ports routed to the physical banks by their roles
+   * - ``cln_map_bank``
+     - ``rtl/map/cln_map_bank.v``
+     - one anchor bank of 4,096 words in 32 RAMs of 128 words
    * - ``cln_map_seed``
      - ``rtl/map/cln_map_seed.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
@@ -3319,8 +3322,10 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
 
 Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
-prefix ``CLN_MAP_``. Every anchor bank is a ``cln_ram_1r1w`` of 4,096 words of 64 bits, whose read data
-follows ``rd_en`` by one cycle. The parts see banks through the read and write ports of their own tables,
+prefix ``CLN_MAP_``. Every anchor bank (``cln_map_bank``) holds 4,096 words of 64 bits in 32 ``cln_ram_1r1w``
+of 128 words, one register file macro each, and its read data follows ``rd_en`` by one cycle and holds
+until the next read. A single ``cln_ram_1r1w`` of 4,096 words would be built from flops, because the wrapper
+tiles at most four macros. The parts see banks through the read and write ports of their own tables,
 and ``cln_map`` routes each port to the physical bank that the part's job holds in that role.
 
 An anchor word holds the query position q' in [15:0], the reference position r in [47:16] and the strand in
@@ -3357,7 +3362,7 @@ an error or without an anchor does not take the back context, and its bank is fr
 The header checks take two cycles after the last header beat and the row have arrived. The range flags are
 registered in the first and combined in the order of the status table in the second. Share words
 Wc = ((rsize − 64R) >> 2) / R come from a bit-serial divide by R of 30 cycles, which runs beside the seeding,
-so no divide is placed on a signal path.
+so the stage has no divider.
 
 .. list-table:: Bank roles
    :header-rows: 1
@@ -3380,24 +3385,29 @@ extension in flight, no kill and no ending status, reads the chain's window and 
 register stages, with each 64-bit sum split into a 32-bit sum and a carry. The query field is the
 descriptor's offset plus the window's query offset for a plus-strand chain, and the descriptor's offset alone
 with reverse complement for a minus-strand chain. The share lies at A + 64R + 4c·Wc and the record at A + 64c.
-The offer holds until ``disp_ext_ready``, and the entry then counts an extension in flight until the
-``wr_ext_done`` of its tag. The record port matches ``wr_rec_rd_tag`` against the tags of the entries in their
+The offer holds until ``disp_ext_ready`` takes it or the job is killed, and a taken extension counts as in
+flight until the ``wr_ext_done`` of its tag. The record port matches ``wr_rec_rd_tag`` against the tags of the entries in their
 extension phase and answers in the next cycle with the current chain's record word, its index and Wc.
 
 An extension end is registered before its tag is matched. A status that ends the map job is kept as the job's
 status, and an ``OK`` score above the job's best is kept as the best. An entry with no extension in flight
 goes to its completion when it has a kill, an ending status or no chain left. The completion takes the
-oldest such entry, zeroes the counts, score and flags unless the status is ``OK``, and frees the entry when
-``wr_map_cpl_ready`` takes it.
+oldest such entry, gives ``ABORTED`` to a killed job whatever its status, zeroes the counts, score and flags
+unless the status is ``OK``, and frees the entry when ``wr_map_cpl_ready`` takes it.
 
 An entry samples the abort and squash marks of its tag in every cycle and keeps a kill once it sees one. A
 waiting entry that is killed goes to its completion without a context. The front context finishes the reads
 it has issued, cancels the seeder and the lookup once their start handshakes are done and before their last
 beats, and ends the job after the lookup's done. The sort, the chainer and the picker have no cancel, so a
 killed job in the back context finishes the part it is in and skips the rest, which takes at most one sort
-of 4,096 anchors. An extension offer that is already raised is held until taken, and the killed extension
-then ends through the engine. A squashed job completes in the same way, and the writer drops its
-completion.
+of 4,096 anchors. An extension offer that the dispatcher has not taken is withdrawn, so a killed job does
+not wait for an engine, and an extension that was taken ends through the engine. A squashed job completes
+in the same way, and the writer drops its completion.
+
+Each control module was synthesized on its own in the ASAP7 flow and timed at WC before placement, with 30%
+of the period taken on every input and output. ``cln_map_table``, ``cln_map_ctx``, ``cln_map_issue``,
+``cln_map_route`` and ``cln_map_bank`` meet 2.08 ns with 540, 595, 981, 498 and 1,036 ps of slack. The worst
+paths run from the record port's tag to the record RAM and through the bank routing's read data multiplexer.
 
 .. list-table:: ``cln_map_table``
    :header-rows: 1
@@ -3591,6 +3601,26 @@ sum of the steps below for n ≥ 2 anchors.
 
 A random order of 4,096 anchors has about 2,048 runs, so it takes 11 or 12 merge passes and about 53,400
 cycles. The sort has no cancel and always runs to its done handshake.
+
+.. list-table:: ``cln_map_bank``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``wr_en``, ``wr_addr[11:0]``, ``wr_data[63:0]``
+     - in
+     - write port
+   * - ``rd_en``, ``rd_addr[11:0]``
+     - in
+     - read port
+   * - ``rd_data[63:0]``
+     - out
+     - data of a read, in the cycle after it
 
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^
@@ -3975,7 +4005,8 @@ reads. The bucket and position clients may have 16 bursts in flight each.
        reads in bit 0, the seeder in bit 1, bucket reads in bit 2 and position reads in bit 3
    * - ``map_ext_valid``, ``disp_ext_ready``
      - out, in
-     - an extension job to bind, at most one per map job in flight
+     - an extension job to bind, at most one per map job in flight. An offer is held until taken, except
+       that it is withdrawn two cycles after the map job's tag is aborted or reset
    * - ``map_ext_tag[4:0]``, ``map_ext_cigar``, ``map_ext_slot[2:0]``, ``map_ext_copy``
      - out
      - the map job's tag, CIGAR bit and pinned slot and copy

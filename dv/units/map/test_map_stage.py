@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 from cln_model import mapping, profile, seq
-from cln_model.defs import (ST_BAD_BUFFER, ST_BAD_INDEX, ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE,
+from cln_model.defs import (ST_ABORTED, ST_BAD_BUFFER, ST_BAD_INDEX, ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE,
                             ST_OK, ST_SEQ_READ_ERR, ST_UNSUPPORTED, ST_WRITE_ERR)
 from map_bench import BKT, HDR, POS, SEED, Bench, Index
 
@@ -164,7 +164,8 @@ async def kill_in_phases(dut, seed, squash):
     index = Index(bench, reference=reference)
     bench.ext_delay = lambda: rng.randint(150, 300)
     victims = {}
-    for phase in ("wait", "header", "seed", "back", "ext", "ext_wait"):
+    hold = {"until": 0}
+    for phase in ("wait", "header", "seed", "back", "offer", "ext", "ext_wait"):
         # a job ahead of each victim keeps the front context and the extension port busy
         read = index.sample(rng, 300, start=flank + 40)
         bench.job(index, read, index.header(chains=3, min_score=40))
@@ -176,6 +177,9 @@ async def kill_in_phases(dut, seed, squash):
             if bench.phase(job) == phase:
                 bench.kill(job, squash=squash)
                 job.trigger = None
+                # an offer met by a kill is held back from the dispatcher until it is withdrawn
+                if phase == "offer":
+                    hold["until"] = bench.cycle + 20
 
         victim.trigger = trigger
     bench.intake_rate = 1.0
@@ -183,6 +187,8 @@ async def kill_in_phases(dut, seed, squash):
     ext_stall = {"left": 0}
 
     def stall_ext():
+        if bench.cycle < hold["until"]:
+            return True
         if ext_stall["left"] == 0 and rng.random() < 0.01:
             ext_stall["left"] = rng.randint(50, 150)
         if ext_stall["left"]:
@@ -195,6 +201,7 @@ async def kill_in_phases(dut, seed, squash):
         kill = job.squash_cycle if squash else job.abort_cycle
         dut._log.info(f"{phase}: killed at {kill}, completed at {job.cpl_cycle}, {len(job.exts)} extensions")
         assert kill is not None, f"no victim reached phase {phase}"
+    assert not victims["offer"].exts, "the offer of a killed map job was taken"
 
 
 @cocotb.test()
@@ -289,3 +296,35 @@ async def test_index_limits(dut):
                       qenc=rng.randrange(2), qoff=rng.randrange(4))
     await bench.drain(60_000)
     assert sum(job.chains for job in bench.jobs) >= 6, "the limits kept too few chains"
+
+
+@cocotb.test()
+async def test_random_kills(dut):
+    """Aborts and queue resets at random cycles of map jobs whose extensions end with random statuses."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    rng = bench.rng
+    reference, flank = repeated_reference(bench)
+    index = Index(bench, reference=reference)
+    bench.ext_delay = lambda: rng.randint(5, 120)
+    statuses = [ST_OK] * 6 + [ST_BELOW_MIN, ST_CIGAR_OVERFLOW, ST_END_UNREACHABLE, ST_SEQ_READ_ERR, ST_WRITE_ERR,
+                              ST_UNSUPPORTED]
+    for _ in range(24):
+        if rng.random() < 0.5:
+            read = index.sample(rng, 250, minus=rng.random() < 0.5, start=flank + rng.randrange(100))
+        else:
+            read = random_read(bench, index, rng.randint(80, 250))
+        job = bench.job(index, read, index.header(chains=rng.randint(1, 3), min_score=40),
+                        plan=lambda job, number: (rng.choice(statuses), rng.randint(0, 500)))
+        if rng.random() < 0.5:
+            def trigger(job, delay=rng.randint(0, 2500), squash=rng.random() < 0.4):
+                if bench.cycle - job.intake_cycle >= delay:
+                    bench.kill(job, squash=squash)
+                    job.trigger = None
+
+            job.trigger = trigger
+    await bench.drain(100_000)
+    aborted = sum(1 for job in bench.jobs if job.cpl["status"] == ST_ABORTED)
+    late = sum(1 for job in bench.jobs if job.killed and not job.kill_counts)
+    dut._log.info(f"{aborted} jobs aborted, {late} kills after the completion was offered, {bench.cycle} cycles")
+    assert aborted >= 5, f"only {aborted} jobs aborted"
