@@ -4073,9 +4073,10 @@ descriptor arrives and when a map job goes to the stage. The other holds the eng
 which every binding rewrites, so the binding of an extension leaves its map job's fields in place and the
 record and completion entry carry them. An extension is bound as a local DNA job (mode 2) with the fields of
 ``map_ext_*`` and the pinned copy it names. Its job table entry holds no cookie, ring index or generation,
-because a rebinding after a hand-back writes only the engine and result buffer. An extension offered or
-handed back under an aborted or reset queue is taken by the completion path with ``ABORTED``, as a host job
-is, and the writer ends it as an extension, because the map job's own completion comes from the stage.
+because a rebinding after a hand-back writes only the engine and result buffer. No extension is bound while
+its tag is aborted or squashed, and the map stage then withdraws its offer. An extension handed back under
+such a tag completes from the return register with ``ABORTED``, as a host job does, and the writer ends it
+as an extension with ``wr_ext_done``, because the map job's own completion comes from the stage.
 
 The writer takes a map completion as a third source of its intake, after the dispatcher's completions. Its
 entry carries the minimizer count in bits [143:128], the anchors in [159:144] and the chains in [191:160],

@@ -42,6 +42,7 @@ rtl/map/cln_map_pick_window.v
 rtl/map/cln_map_pick.v
 rtl/map/cln_map_issue.v
 rtl/map/cln_map_table.v
+rtl/map/cln_map_bank.v
 rtl/map/cln_map_route.v
 rtl/map/cln_map_ctx.v
 rtl/map/cln_map.v

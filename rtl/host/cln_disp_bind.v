@@ -375,14 +375,10 @@ module cln_disp_bind #(
   wire disp_ret_cpl_take;
   wire disp_ret_bind = disp_ret_valid_q && !disp_ret_cpl && |disp_eng_free && !disp_head_cpl_offered;
 
-  // an extension of an aborted or reset queue is taken by the completion path instead of an engine, as a
-  // job of the job queue is, and the writer ends it as an extension
+  // the map stage withdraws the offer of an aborted or reset extension, which is never bound
   wire disp_ext_kill = disp_tag_abort_q[map_ext_tag] || disp_tag_squash_q[map_ext_tag];
-  wire disp_ext_cpl = map_ext_valid && disp_ext_kill;
-  wire disp_ext_cpl_take;
-  wire disp_ext_bind_ready = !disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
-  wire disp_ext_bind = map_ext_valid && !disp_ext_kill && disp_ext_bind_ready;
-  assign disp_ext_ready = disp_ext_kill ? disp_ext_cpl_take : disp_ext_bind_ready;
+  assign disp_ext_ready = !disp_ext_kill && !disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
+  wire disp_ext_bind = map_ext_valid && disp_ext_ready;
   assign disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q &&
       !map_ext_valid;
   wire disp_bind = disp_ret_bind || disp_ext_bind || disp_new_bind;
@@ -488,22 +484,17 @@ module cln_disp_bind #(
   reg  disp_cpl_hold_q;
   reg  disp_cpl_from_bad_q;
   reg  disp_cpl_from_ret_q;
-  reg  disp_cpl_from_ext_q;
   wire disp_cpl_from_bad = disp_cpl_hold_q ? disp_cpl_from_bad_q : disp_bad_valid;
   wire disp_cpl_from_ret = disp_cpl_hold_q ? disp_cpl_from_ret_q : disp_ret_cpl;
-  wire disp_cpl_from_ext = disp_cpl_hold_q ? disp_cpl_from_ext_q : disp_ext_cpl;
-  wire disp_cpl_from_head = !disp_cpl_from_bad && !disp_cpl_from_ret && !disp_cpl_from_ext;
+  wire disp_cpl_from_head = !disp_cpl_from_bad && !disp_cpl_from_ret;
   wire disp_cpl_take = disp_cpl_valid && wr_cpl_ready;
 
-  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl :
-      disp_cpl_from_ext ? disp_ext_cpl : disp_head_cpl;
-  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag :
-      disp_cpl_from_ext ? map_ext_tag : disp_head_tag;
+  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl : disp_head_cpl;
+  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag : disp_head_tag;
   assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
   assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
   assign disp_ret_cpl_take = disp_cpl_take && !disp_cpl_from_bad && disp_cpl_from_ret;
   // a rebinding waits for an offered completion, which takes the tag table port when accepted
-  assign disp_ext_cpl_take = disp_cpl_take && !disp_cpl_from_bad && !disp_cpl_from_ret && disp_cpl_from_ext;
   assign disp_head_cpl_offered = disp_head_cpl && disp_cpl_from_head;
   assign disp_head_cpl_take = disp_cpl_take && disp_cpl_from_head;
   assign disp_head_pop = disp_new_bind || disp_head_cpl_take;
@@ -513,12 +504,10 @@ module cln_disp_bind #(
       disp_cpl_hold_q <= 1'b0;
       disp_cpl_from_bad_q <= 1'b0;
       disp_cpl_from_ret_q <= 1'b0;
-      disp_cpl_from_ext_q <= 1'b0;
     end else begin
       disp_cpl_hold_q <= disp_cpl_valid && !wr_cpl_ready;
       disp_cpl_from_bad_q <= disp_cpl_from_bad;
       disp_cpl_from_ret_q <= disp_cpl_from_ret;
-      disp_cpl_from_ext_q <= disp_cpl_from_ext;
     end
   end
 
