@@ -2798,7 +2798,9 @@ A request is split into bursts that cover the aligned 32-byte beats holding its 
 crosses a 128-byte line, so it has at most 4 beats and never crosses a 4 KB page. The first burst starts at
 the beat of the first byte, and every later burst starts on a line. Each client splits one request at a
 time while up to two more wait in its request queue. The burst arbiter issues at most one burst per cycle
-and only when a reorder buffer slot is free and the client holds fewer than 8 slots.
+and only when a reorder buffer slot is free and the client holds fewer than 8 slots, or 16 for a client
+set in ``DEEP_CLIENTS``. The top sets it for the bucket and position clients of the map stage, which
+together can then hold every slot while the other clients wait.
 
 .. list-table::
    :header-rows: 1
