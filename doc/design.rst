@@ -4066,8 +4066,9 @@ The drop is decided as the last beat of a descriptor is taken, from the mode bit
 count then includes a map job that waits in the check register. A held queue drops every descriptor of its
 own that arrives, frees each tag and credit and leaves ``SQ_HEAD`` in place. Once none of its reads is in
 flight and fewer than eight tags carry the map bit, its fetch index is set back to ``SQ_HEAD`` and it is
-eligible again. A held queue does not count as idle. A map job goes to the stage only in a cycle in which the
-job queue binds nothing, because both take the single pin port and the tag table's write port.
+eligible again. A held queue does not count as idle. A map job goes to the stage only in a cycle in which no
+binding and no completion from the job queue writes the tag table, because a first binding also takes the
+single pin port.
 
 The tag table is kept in two RAMs of 32 entries. One holds the cookie, queue, ring index, slot and
 generation, which are written when a host job is first bound or leaves without an engine, when a failed
