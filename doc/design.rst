@@ -42,17 +42,22 @@ Units
    * - ``cln_disp``
      - ``rtl/host/cln_disp.v``, ``rtl/host/cln_disp_arb.v``, ``rtl/host/cln_disp_bind.v``,
        ``rtl/host/cln_disp_alloc.v``, ``rtl/host/cln_disp_park.v``
-     - round robin, descriptor fetch and checks, job tags and tag table, credits, pin at first binding,
-       engine binding, park, abort and queue reset sequencing
+     - round robin, descriptor fetch and checks, job tags and tag table, credits, pin at first binding or
+       map dispatch, engine binding of jobs and extensions, the limit of eight map jobs, park, abort and
+       queue reset sequencing
    * - ``cln_rdma``
      - ``rtl/host/cln_rdma.v``
      - AXI4 read master for every client, reorder buffer, byte extraction
    * - ``cln_wr``
      - ``rtl/host/cln_wr.v``, ``rtl/host/cln_wr_lane.v``
-     - completion ring tails and phases, CIGAR payload writes, completion entries, releases
+     - completion ring tails and phases, CIGAR payload writes, completion entries, chain records, map
+       completions, releases
    * - ``cln_prof``
      - ``rtl/prof/cln_prof.v``
      - profile slots, commit fetch and check, generations, pin counts, table reads
+   * - ``cln_map``
+     - ``rtl/map/cln_map*.v``
+     - map jobs from header read to completion, see Map stage
    * - ``cln_engine``
      - ``rtl/engine/cln_engine.v``
      - one lane, band, array, checkpoint store, termination and traceback
@@ -227,8 +232,9 @@ directions are given.
 Read DMA clients
 ~~~~~~~~~~~~~~~~
 
-Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n. Directions in
-this table are at the read DMA.
+Client 0 is the dispatcher, client 1 the profile store and client 2 + n the lane of engine n. The four
+clients of the map stage follow the lanes, as given under Map stage. Directions in this table are at the
+read DMA.
 
 .. list-table::
    :header-rows: 1
@@ -378,13 +384,14 @@ boundary of its own.
    * - module
      - contents
    * - ``cln_disp_arb``
-     - queue state, credits and eligibility, weighted round robin, descriptor fetch address, request queue
-       (4 deep), order queue of outstanding fetches (16 deep)
+     - queue state, credits and eligibility, held queues and their rewind, weighted round robin, descriptor
+       fetch address, request queue (4 deep), order queue of outstanding fetches (16 deep)
    * - ``cln_disp_bind``
-     - descriptor beats and checks, job queue (2 deep), failed-descriptor queue (2 deep), engine binding,
-       return register and job table, completions without an engine, tag table
+     - descriptor beats and checks, drops, map dispatch, job queue (2 deep), failed-descriptor queue (2 deep),
+       engine binding of jobs and extensions, return register and job table, completions without an engine,
+       tag table
    * - ``cln_disp_alloc``
-     - tag allocation, per-tag queue, abort and squash marks, pin records, unpin
+     - tag allocation, per-tag queue, abort, squash and map marks, map tag count, pin records, unpin
    * - ``cln_disp_park``
      - hand-back marks and their lowest tag, park outputs, kill vector
 
@@ -433,6 +440,12 @@ The ports of ``cln_disp`` are those of its parts that leave the dispatcher.
    * - ``wr_release_valid``, ``wr_release_tag``
      - in
      - release of a tag
+   * - ``disp_map_*``, ``map_ready``
+     - out, in
+     - map jobs to the map stage, as at ``cln_map``
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - in, out
+     - extension jobs from the map stage, as at ``cln_map``
 
 A fetch holds its entry in the order queue until the last beat of its response is taken, so at most 16
 descriptor reads are outstanding. A response is taken only while the check register is free, and the check
@@ -467,6 +480,15 @@ register and 2 in the job queue.
    * - ``disp_rsp_done``
      - in
      - the last beat of a descriptor response is taken, which pops the order queue
+   * - ``disp_drop``
+     - in
+     - the descriptor of that beat is dropped, which frees its credit and holds its queue
+   * - ``disp_q_held[7:0]``
+     - out
+     - per queue, descriptors are dropped as they arrive and the queue is not fetched from
+   * - ``disp_map_full``
+     - in
+     - eight tags carry the map bit, so a held queue stays held
    * - ``disp_tag_free_q``, ``disp_free_tag_q[4:0]``
      - in
      - a tag is free, and the lowest free tag
@@ -502,6 +524,12 @@ register and 2 in the job queue.
    * - ``disp_meta_queue``, ``disp_meta_sqidx``, ``disp_meta_tag``
      - in
      - queue, ring index and tag of the response
+   * - ``disp_q_held[7:0]``, ``disp_map_count_q[3:0]``
+     - in
+     - held queues, and the tags that carry the map bit
+   * - ``disp_drop``
+     - out
+     - the descriptor whose last beat is taken is dropped
    * - ``regs_eng_park[NUM_ENGINES-1:0]``, ``eng_job_ready[NUM_ENGINES-1:0]``
      - in
      - park requests, and the engines that can take a job
@@ -511,12 +539,31 @@ register and 2 in the job queue.
    * - ``prof_slot_gen[127:0]``, ``prof_slot_copy[7:0]``
      - in
      - generations and active copies of the slots
-   * - ``disp_pin_valid``, ``disp_pin_slot[2:0]``
+   * - ``disp_pin_valid``, ``disp_pin_slot[2:0]``, ``disp_pin_tag[4:0]``
      - out
-     - the pin at a first binding
+     - the pin at a first binding or a map dispatch, and the tag that takes it
+   * - ``disp_map_valid``, ``map_ready``
+     - out, in
+     - a map job that passed its checks goes to the map stage
+   * - ``disp_map_go``
+     - out
+     - the map job is taken, pinned and marked
+   * - ``disp_map_tag[4:0]``, ``disp_map_qaddr[63:0]``, ``disp_map_qlen[15:0]``, ``disp_map_qenc``,
+       ``disp_map_qoff[1:0]``, ``disp_map_taddr[63:0]``, ``disp_map_raddr[63:0]``, ``disp_map_rsize[31:0]``,
+       ``disp_map_cigar``, ``disp_map_slot[2:0]``, ``disp_map_copy``
+     - out
+     - the map job, as at ``cln_map``
+   * - ``map_ext_valid``, ``disp_ext_ready``
+     - in, out
+     - an extension job is bound
+   * - ``map_ext_tag``, ``map_ext_cigar``, ``map_ext_slot``, ``map_ext_copy``, ``map_ext_qaddr``,
+       ``map_ext_qoff``, ``map_ext_qenc``, ``map_ext_qrc``, ``map_ext_qlen``, ``map_ext_taddr``,
+       ``map_ext_toff``, ``map_ext_tenc``, ``map_ext_tlen``, ``map_ext_raddr``, ``map_ext_rsize``
+     - in
+     - the extension job, as at ``cln_map``
    * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
      - in
-     - per tag, the queue was aborted or reset, so the job completes without an engine
+     - per tag, the queue was aborted or reset, so the job or extension completes without an engine
    * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``
      - out
      - the job at the head of the job queue is bound for the first time, with its tag and slot
@@ -558,9 +605,18 @@ register and 2 in the job queue.
    * - ``disp_tag_busy_q[31:0]``, ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
      - out
      - per tag, busy, queue aborted and queue reset
-   * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``, ``prof_slot_copy``
+   * - ``disp_pin_valid``, ``disp_pin_tag[4:0]``, ``disp_pin_slot[2:0]``, ``prof_slot_copy``
      - in
-     - a first binding, which records the pinned slot and copy of the tag
+     - a pin, which records the pinned slot and copy of the tag
+   * - ``disp_map_go``, ``disp_map_tag[4:0]``
+     - in
+     - a map job goes to the map stage, which sets the map bit of its tag
+   * - ``disp_tag_map_q[31:0]``, ``disp_map_count_q[3:0]``
+     - out
+     - per tag the map bit, and the number of tags that carry it
+   * - ``disp_drop``, ``disp_drop_tag[4:0]``
+     - in
+     - a dropped descriptor, whose tag is freed
    * - ``wr_release_valid``, ``wr_release_tag[4:0]``
      - in
      - release of a tag
@@ -654,6 +710,15 @@ Profile store
    * - ``prof_tbl_rsp_valid[n]``, ``prof_tbl_rsp_data[255:0]``
      - out
      - the row, in request order per engine, at most one engine per cycle, never stalled
+   * - ``map_tbl_req_valid``, ``prof_map_tbl_req_ready``
+     - in, out
+     - header row read handshake of the map stage, arbitrated after the engines
+   * - ``map_tbl_req_slot[2:0]``, ``map_tbl_req_copy``
+     - in
+     - the copy whose header row 32 is read
+   * - ``prof_map_tbl_rsp_valid``
+     - out
+     - the header row is on ``prof_tbl_rsp_data``
    * - ``prof_rdma_req_valid``, ``rdma_req_ready``
      - out, in
      - image read request handshake of read client 1
@@ -752,6 +817,25 @@ reads the dispatcher's tag table. Directions in this table are at the writer.
    * - ``wr_q_fatal[q]``
      - out
      - a completion write of the queue returned an error
+
+Map jobs
+~~~~~~~~
+
+The dispatcher, the writer and the profile store meet the map stage through the ports of ``cln_map``,
+listed under Map stage. The dispatcher also tells the writer which tags belong to map jobs. Directions in
+this table are at the writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``disp_tag_map[31:0]``
+     - in
+     - per tag, the tag carries the map bit from the map job's dispatch to its release, so an engine result
+       under it is an extension and a completion comes from ``map_cpl_*``
 
 Engine internals
 ~~~~~~~~~~~~~~~~
@@ -2721,7 +2805,8 @@ Read DMA
 ~~~~~~~~
 
 ``cln_rdma`` turns client requests into AXI4 read bursts, collects the returning beats in a reorder buffer
-and hands every client its bytes in request order. Its parameters are ``NUM_CLIENTS`` (6), ``ID_W`` (5),
+and hands every client its bytes in request order. Its parameters are ``NUM_CLIENTS`` (6), ``DEEP_CLIENTS``
+(0, a bit per client that may hold 16 bursts instead of 8), ``ID_W`` (5),
 ``ADDR_W`` (64), ``LEN_W`` (20) and ``DATA_W`` (256). Only a data width of 256 bits is supported.
 
 .. list-table::
@@ -2735,7 +2820,8 @@ and hands every client its bytes in request order. Its parameters are ``NUM_CLIE
    * - ``cln_rdma_issue``
      - request queue (2 deep) and burst splitter per client, burst arbiter, AR queue
    * - ``cln_rdma_seq``
-     - burst queue (8 deep) per client, read sequencer, output credits
+     - burst queue per client (8 deep, or 16 for a client set in ``DEEP_CLIENTS``), read sequencer, output
+       credits
    * - ``cln_rdma_pack``
      - byte rotate, merge with the held beat, staging queue (4 beats) per client, response arbiter
    * - ``cln_rdma_arb``
@@ -2777,7 +2863,9 @@ A request is split into bursts that cover the aligned 32-byte beats holding its 
 crosses a 128-byte line, so it has at most 4 beats and never crosses a 4 KB page. The first burst starts at
 the beat of the first byte, and every later burst starts on a line. Each client splits one request at a
 time while up to two more wait in its request queue. The burst arbiter issues at most one burst per cycle
-and only when a reorder buffer slot is free and the client holds fewer than 8 slots.
+and only when a reorder buffer slot is free and the client holds fewer than 8 slots, or 16 for a client
+set in ``DEEP_CLIENTS``. The top sets it for the bucket and position clients of the map stage, which
+together can then hold every slot while the other clients wait.
 
 .. list-table::
    :header-rows: 1
@@ -2905,7 +2993,7 @@ output beat (``tail``, 1 to 32) and whether its bytes span one more aligned beat
        ``seq_push_tail[5:0]``, ``seq_push_extra``
      - in
      - the burst
-   * - ``seq_held[4c +: 4]``
+   * - ``seq_held[5c +: 5]``
      - out
      - slots that the client holds
    * - ``seq_arrived[3*(1<<ID_W)-1:0]``
@@ -3026,7 +3114,16 @@ and releases job tags.
      - completions without an engine
    * - ``wr_tag_rd_tag[4:0]``, ``disp_tag_*``
      - out, in
-     - tag table read, and the abort and squash marks
+     - tag table read, and the abort, squash and map marks
+   * - ``map_cpl_*``, ``wr_map_cpl_ready``
+     - in, out
+     - map job completions, as at ``cln_map``
+   * - ``wr_rec_rd_tag[4:0]``, ``map_rec_addr[63:0]``, ``map_rec_data[255:0]``
+     - out, in, in
+     - chain record read, as at ``cln_map``
+   * - ``wr_ext_done_*``
+     - out
+     - extension ends, as at ``cln_map``
    * - ``disp_q_reset_done[q]``
      - in
      - the end of a queue reset
@@ -3257,8 +3354,24 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - contents
    * - ``cln_map``
      - ``rtl/map/cln_map.v``
-     - map table of eight jobs, intake queue, two contexts, header read and checks, anchor banks and their
-       roles, starts and cancels of the parts, chain records, extension issue, completions
+     - the table, the contexts, the three anchor banks and the parts
+   * - ``cln_map_table``
+     - ``rtl/map/cln_map_table.v``
+     - map table of eight jobs in intake order, abort and squash marks, kept chains, extension ends, record
+       port, completions
+   * - ``cln_map_issue``
+     - ``rtl/map/cln_map_issue.v``
+     - extension issue, the address arithmetic of the query, target, share and record
+   * - ``cln_map_ctx``
+     - ``rtl/map/cln_map_ctx.v``
+     - front and back contexts, header read and checks, share words, starts and cancels of the parts, bank
+       roles
+   * - ``cln_map_route``
+     - ``rtl/map/cln_map_route.v``
+     - the parts' bank ports routed to the physical banks by their roles
+   * - ``cln_map_bank``
+     - ``rtl/map/cln_map_bank.v``
+     - one anchor bank of 4,096 words in 32 RAMs of 128 words
    * - ``cln_map_seed``
      - ``rtl/map/cln_map_seed.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
@@ -3276,8 +3389,10 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
 
 Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
-prefix ``CLN_MAP_``. Every anchor bank is a ``cln_ram_1r1w`` of 4,096 words of 64 bits, whose read data
-follows ``rd_en`` by one cycle. The parts see banks through the read and write ports of their own tables,
+prefix ``CLN_MAP_``. Every anchor bank (``cln_map_bank``) holds 4,096 words of 64 bits in 32 ``cln_ram_1r1w``
+of 128 words, one register file macro each, and its read data follows ``rd_en`` by one cycle and holds
+until the next read. A single ``cln_ram_1r1w`` of 4,096 words would be built from flops, because the wrapper
+tiles at most four macros. The parts see banks through the read and write ports of their own tables,
 and ``cln_map`` routes each port to the physical bank that the part's job holds in that role.
 
 An anchor word holds the query position q' in [15:0], the reference position r in [47:16] and the strand in
@@ -3296,12 +3411,223 @@ No bank is written by one job while another job holds it.
 Map table and contexts
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The map table has one entry per map job holding a tag, eight in all, so the intake never stalls the
-dispatcher. An entry holds the job's descriptor fields, the header fields that its chains and extensions
-need, and up to four chains with their windows. A context is the part of a job from its header read to the
-end of its chain selection. Each context runs its header read, seeding and lookup, then its sort, chaining
-and selection, and contexts take these parts in intake order, one job per part at a time. After chain
-selection the entry issues its extensions one at a time, oldest entry first when several are ready.
+The map table has one entry per map job holding a tag, eight in all, so ``map_ready`` stays high while the
+dispatcher keeps its limit. An entry takes the lowest free index at intake and holds the job's descriptor
+fields, the header fields that its extensions need, its counts and status, and the record address of its
+current extension. An 8 x 8 age matrix keeps the intake order of the entries, so the front context, the
+extension issue and the completion each take the oldest entry that asks. The kept chains are written into two
+RAMs of 32 words, one word per entry and chain. The window RAM is read by the extension issue and the record
+RAM by the record port, which reads it in every cycle.
+
+A context is the part of a job from its header read to the end of its chain selection. The front context
+takes the oldest waiting entry, reads its header and the header row of its pinned copy, checks the header,
+and runs the seeder and the lookup into a free bank. The back context takes the job from the front once it
+is idle and runs the sort, the chainer and the picker. Both contexts follow the intake order, so the lookup
+of one job runs beside the sort, chaining and selection of the job before it. A job whose lookup ended with
+an error or without an anchor does not take the back context, and its bank is freed at once.
+
+The header checks take two cycles after the last header beat and the row have arrived. The range flags are
+registered in the first and combined in the order of the status table in the second. Share words
+Wc = ((rsize − 64R) >> 2) / R come from a bit-serial divide by R of 30 cycles, which runs beside the seeding,
+so the stage has no divider.
+
+.. list-table:: Bank roles
+   :header-rows: 1
+   :widths: 28 72
+
+   * - event
+     - banks
+   * - front starts its lookup
+     - the lowest free bank becomes the front bank, written by the lookup
+   * - front hands its job to the back
+     - the front bank becomes logical bank 0 of the sort and the lowest other free bank logical bank 1
+   * - sort ends
+     - the bank named by ``sort_done_sel`` holds the sorted anchors, read by the chainer and the picker, and
+       the other bank takes the DP words
+   * - back ends, or the front ends without a handoff
+     - the job's banks are freed
+
+The extension issue serves one entry at a time. It takes the oldest entry in its extension phase that has no
+extension in flight, no kill and no ending status, reads the chain's window and forms the addresses in five
+register stages, with each 64-bit sum split into a 32-bit sum and a carry. The query field is the
+descriptor's offset plus the window's query offset for a plus-strand chain, and the descriptor's offset alone
+with reverse complement for a minus-strand chain. The share lies at A + 64R + 4c·Wc and the record at A + 64c.
+The offer holds until ``disp_ext_ready`` takes it or the job is killed, and a taken extension counts as in
+flight until the ``wr_ext_done`` of its tag. The record port matches ``wr_rec_rd_tag`` against the tags of the entries in their
+extension phase and answers in the next cycle with the current chain's record word, its index and Wc.
+
+An extension end is registered before its tag is matched. A status that ends the map job is kept as the job's
+status, and an ``OK`` score above the job's best is kept as the best. An entry with no extension in flight
+goes to its completion when it has a kill, an ending status or no chain left. The completion takes the
+oldest such entry, gives ``ABORTED`` to a killed job whatever its status, zeroes the counts, score and flags
+unless the status is ``OK``, and frees the entry when ``wr_map_cpl_ready`` takes it.
+
+An entry samples the abort and squash marks of its tag in every cycle and keeps a kill once it sees one. A
+waiting entry that is killed goes to its completion without a context. The front context finishes the reads
+it has issued, cancels the seeder and the lookup once their start handshakes are done and before their last
+beats, and ends the job after the lookup's done. The sort, the chainer and the picker have no cancel, so a
+killed job in the back context finishes the part it is in and skips the rest, which takes at most one sort
+of 4,096 anchors. An extension offer that the dispatcher has not taken is withdrawn, so a killed job does
+not wait for an engine, and an extension that was taken ends through the engine. A squashed job completes
+in the same way, and the writer drops its completion.
+
+Each control module was synthesized on its own in the ASAP7 flow and timed at WC before placement, with 30%
+of the period taken on every input and output. ``cln_map_table``, ``cln_map_ctx``, ``cln_map_issue``,
+``cln_map_route`` and ``cln_map_bank`` meet 2.08 ns with 540, 595, 981, 498 and 1,036 ps of slack. The worst
+paths run from the record port's tag to the record RAM and through the bank routing's read data multiplexer.
+
+.. list-table:: ``cln_map_table``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``disp_map_*``, ``map_ready``
+     - in, out
+     - map jobs from the dispatcher, as at ``cln_map``
+   * - ``disp_tag_abort_q[31:0]``, ``disp_tag_squash_q[31:0]``
+     - in
+     - per tag, the queue was aborted or reset
+   * - ``map_wait_*`` except ``map_wait_take``, ``map_wait_take``
+     - out, in
+     - the oldest waiting entry without a kill, with its descriptor fields, and its take by the front context
+   * - ``map_entry_kill_q[7:0]``
+     - out
+     - per entry, the job's tag was aborted or reset
+   * - ``map_info_*``
+     - in
+     - header fields, share words and lookup counts of the job whose front part ends
+   * - ``map_front_end_*``
+     - in
+     - the job ends in the front context, with an error status or 0
+   * - ``map_back_end_*``
+     - in
+     - the job leaves the back context, with the chains kept and whether a window was clipped
+   * - ``map_chain_wr_en``, ``map_chain_wr_addr[4:0]``, ``pick_chain_*``
+     - in
+     - a kept chain for word {entry, chain} of the chain RAMs
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - out, in
+     - extension jobs, as at ``cln_map``
+   * - ``wr_ext_done_*``
+     - in
+     - extension ends, as at ``cln_map``
+   * - ``wr_rec_rd_tag[4:0]``, ``map_rec_addr[63:0]``, ``map_rec_data[255:0]``
+     - in, out, out
+     - record port, as at ``cln_map``
+   * - ``map_cpl_*``, ``wr_map_cpl_ready``, ``map_busy``
+     - out, in, out
+     - map completions and the busy flag, as at ``cln_map``
+
+.. list-table:: ``cln_map_ctx``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_wait_*`` except ``map_wait_take``, ``map_wait_take``, ``map_entry_kill_q[7:0]``
+     - in, out, in
+     - the oldest waiting entry and its take, and the kills of the entries
+   * - ``map_hdr_rdma_*``, ``hdr_req_ready``, ``hdr_rsp_valid``
+     - out, in, in
+     - header read client
+   * - ``rdma_rsp_data[255:0]``, ``rdma_rsp_last``, ``rdma_rsp_error``
+     - in
+     - response beats of the header client
+   * - ``map_tbl_req_*``, ``prof_map_tbl_req_ready``, ``prof_map_tbl_rsp_valid``, ``prof_tbl_rsp_data[255:0]``
+     - out, in, in, in
+     - header row of the pinned copy
+   * - ``map_seed_*``, ``seed_start_ready``, ``seed_min_valid``, ``look_min_ready``, ``seed_min_end``
+     - out, in, in, in, in
+     - seeder start and cancel, and the end beat of its minimizer stream
+   * - ``map_look_*``, ``look_start_ready``, ``look_done_*``
+     - out, in, in
+     - lookup start, cancel and done
+   * - ``map_sort_*``, ``sort_start_ready``, ``sort_done_valid``, ``sort_done_sel``
+     - out, in, in, in
+     - sort start and done
+   * - ``map_chain_*``, ``chain_start_ready``, ``chain_done_valid``
+     - out, in, in
+     - chainer start and done, and the writes of kept chains into the table
+   * - ``map_pick_*``, ``pick_start_ready``, ``pick_chain_valid``, ``pick_chain_clip_start``,
+       ``pick_chain_clip_end``, ``pick_done_valid``, ``pick_done_chains[2:0]``
+     - out, in, in, in, in, in, in
+     - picker start, kept chains and done
+   * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``
+     - out
+     - the bank of the front context's lookup, and whether it holds one
+   * - ``map_back_bank0_q[1:0]``, ``map_back_bank1_q[1:0]``, ``map_back_sorted_q``
+     - out
+     - logical banks 0 and 1 of the back context, and the one that holds the sorted anchors
+   * - ``map_route_sort``, ``map_route_chain``, ``map_route_pick``
+     - out
+     - the back context is in its sort, chaining or selection
+   * - ``map_info_*``, ``map_front_end_*``, ``map_back_end_*``
+     - out
+     - results of the contexts for the table
+
+.. list-table:: ``cln_map_issue``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_issue_request``, ``map_issue_pick_entry[2:0]``, ``map_issue_pick_chain[1:0]``
+     - in
+     - an entry is ready, with the oldest ready entry and its next chain, read from the window RAM in this cycle
+   * - ``map_issue_busy``, ``map_issue_entry_q[2:0]``, ``map_issue_chain_q[1:0]``
+     - out
+     - an issue is in progress, for this entry and chain
+   * - ``map_entry_*``
+     - in
+     - descriptor and header fields and the kill of the entry being issued
+   * - ``map_win_rd_data[64:0]``
+     - in
+     - the chain's window start, target length, query offset and strand
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - out, in
+     - extension jobs, as at ``cln_map``
+   * - ``map_issue_rec_addr_q[63:0]``
+     - out
+     - the record address of the chain being issued
+
+.. list-table:: ``cln_map_route``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``, ``map_back_bank0_q[1:0]``, ``map_back_bank1_q[1:0]``,
+       ``map_back_sorted_q``, ``map_route_sort``, ``map_route_chain``, ``map_route_pick``
+     - in
+     - bank roles, as at ``cln_map_ctx``
+   * - ``look_anc_wr_*``, ``sort_rd_en``, ``sort_rd_sel``, ``sort_rd_addr[11:0]``, ``sort_wr_*``, ``chain_rd_en``,
+       ``chain_rd_addr[11:0]``, ``chain_wr_*``, ``pick_anc_rd_*``, ``pick_dp_rd_*``
+     - in
+     - bank ports of the parts
+   * - ``map_sort_rd_data[63:0]``, ``map_chain_rd_data[63:0]``, ``map_pick_anc_rd_data[63:0]``,
+       ``map_pick_dp_rd_data[63:0]``
+     - out
+     - read data of the parts, from the bank of each read
+   * - ``map_bank_*`` except ``map_bank_rd_data``, ``map_bank_rd_data[191:0]``
+     - out, in
+     - the three physical banks, bank b in slice b
 
 Anchor sort
 ^^^^^^^^^^^
@@ -3342,6 +3668,26 @@ sum of the steps below for n ≥ 2 anchors.
 
 A random order of 4,096 anchors has about 2,048 runs, so it takes 11 or 12 merge passes and about 53,400
 cycles. The sort has no cancel and always runs to its done handshake.
+
+.. list-table:: ``cln_map_bank``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``wr_en``, ``wr_addr[11:0]``, ``wr_data[63:0]``
+     - in
+     - write port
+   * - ``rd_en``, ``rd_addr[11:0]``
+     - in
+     - read port
+   * - ``rd_data[63:0]``
+     - out
+     - data of a read, in the cycle after it
 
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^
@@ -3720,12 +4066,14 @@ reads. The bucket and position clients may have 16 bursts in flight each.
    * - ``map_hdr_rdma_*``, ``seed_rdma_*``, ``look_bkt_rdma_*``, ``look_pos_rdma_*``
      - out
      - requests and response ready of the four read clients
-   * - ``rdma_rsp_*``
+   * - ``rdma_req_ready[3:0]``, ``rdma_rsp_*``
      - in
-     - response beats of the read DMA, with one valid per client
+     - request ready and response beats of the read DMA, with one ready and one valid per client, header
+       reads in bit 0, the seeder in bit 1, bucket reads in bit 2 and position reads in bit 3
    * - ``map_ext_valid``, ``disp_ext_ready``
      - out, in
-     - an extension job to bind, at most one per map job in flight
+     - an extension job to bind, at most one per map job in flight. An offer is held until taken, except
+       that it is withdrawn two cycles after the map job's tag is aborted or reset
    * - ``map_ext_tag[4:0]``, ``map_ext_cigar``, ``map_ext_slot[2:0]``, ``map_ext_copy``
      - out
      - the map job's tag, CIGAR bit and pinned slot and copy
@@ -3778,3 +4126,34 @@ half from ``map_rec_data`` and the result half in the layout of a completion ent
 response offers ``wr_ext_done`` instead of a completion. It writes the map job's completion entry from
 ``map_cpl_*`` and the tag table, and releases the tag as for any job. A squashed map tag has its writes
 dropped and still gets its ``wr_ext_done``.
+
+The drop is decided as the last beat of a descriptor is taken, from the mode bits of that beat, and the
+count then includes a map job that waits in the check register. A held queue drops every descriptor of its
+own that arrives, frees each tag and credit and leaves ``SQ_HEAD`` in place. Once none of its reads is in
+flight and fewer than eight tags carry the map bit, its fetch index is set back to ``SQ_HEAD`` and it is
+eligible again. A held queue does not count as idle. A map job goes to the stage only in a cycle in which no
+binding and no completion from the job queue writes the tag table, because a first binding also takes the
+single pin port.
+
+The tag table is kept in two RAMs of 32 entries. One holds the cookie, queue, ring index, slot and
+generation, which are written when a host job is first bound or leaves without an engine, when a failed
+descriptor arrives and when a map job goes to the stage. The other holds the engine and the result buffer,
+which every binding rewrites, so the binding of an extension leaves its map job's fields in place and the
+record and completion entry carry them. An extension is bound as a local DNA job (mode 2) with the fields of
+``map_ext_*`` and the pinned copy it names. Its job table entry holds no cookie, ring index or generation,
+because a rebinding after a hand-back writes only the engine and result buffer. No extension is bound while
+its tag is aborted or squashed, and the map stage then withdraws its offer. An extension handed back under
+such a tag completes from the return register with ``ABORTED``, as a host job does, and the writer ends it
+as an extension with ``wr_ext_done``, because the map job's own completion comes from the stage.
+
+The writer takes a map completion as a third source of its intake, after the dispatcher's completions. Its
+entry carries the minimizer count in bits [143:128], the anchors in [159:144] and the chains in [191:160],
+engine 0 and no CIGAR overflow check. An extension's result takes no ring entry. Stage 2 reads
+``map_rec_addr`` and ``map_rec_data`` under its tag, and stage 3 writes the chain half at ``map_rec_addr``
+and then the result half, with phase 0, at ``map_rec_addr`` + 32, each as a beat of its own. The status and
+score of the result go into a queue of eight entries beside the response queue, and the response of the
+second beat offers ``wr_ext_done`` with them, or with ``WRITE_ERR`` when either beat failed. An error on
+either beat also marks the tag as a payload error does, so the map job's completion becomes ``WRITE_ERR``.
+The record of an aborted extension is written as ``ABORTED``. A squash seen in stage 2 drops the record and
+offers ``wr_ext_done`` at once, and the map stage must still offer the completion of a squashed map job,
+which the writer drops and releases without a write.

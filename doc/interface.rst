@@ -945,7 +945,8 @@ its result buffer are undefined. Extension statuses other than ``SEQ_READ_ERR``,
      - otherwise, including a read that keeps no chain (flag [4])
 
 A read error in the seeding and one in the lookup can both occur. The status is that of the earlier read
-in the order of the table.
+in the order of the table. An abort is the exception to this order. A map job whose queue is aborted before
+its completion entry is written completes with ``ABORTED``, whatever error it has met, as other jobs do.
 
 Limits and ordering
 ~~~~~~~~~~~~~~~~~~~
@@ -957,7 +958,9 @@ tags. A map descriptor whose data arrives while eight map jobs hold tags is drop
 credit. Its queue's ``SQ_HEAD`` does not move past it, every later descriptor of that queue whose read is in
 flight is dropped in the same way, and the queue is fetched from again, starting at that descriptor, once a
 map job releases its tag. Other queues are not held. A map job that waits for the stage never holds back a
-host job.
+host job. A descriptor with mode 3 counts as a map descriptor for the drop whatever its checks would give,
+and one whose read returned an error does not. A map job whose descriptor has arrived and waits for its
+checks counts among the eight.
 
 An extension job is bound to an engine like a host job, under the map job's tag, with priority over jobs
 that have not been bound yet and behind jobs that a park handed back. It takes no tag, credit or pin of its
@@ -976,9 +979,13 @@ extension as holding a job.
    * - abort, map job in an extension
      - the extension stops as any job does, and the map job completes with ``ABORTED`` once the extension
        has left its engine. No further extension is issued
+   * - abort, extension issued but not yet bound to an engine (every engine parked, for example)
+     - the extension is dropped without running, and the map job completes with ``ABORTED`` at once. It does
+       not wait for an engine
    * - queue reset, map job in any phase
      - the map job and its extension are squashed without a completion and release the pin, tag and credit
-       once every read and write of the map job has returned
+       once every read and write of the map job has returned. An extension that no engine has taken is
+       dropped, so the reset does not wait for an engine
    * - park of the engine that holds an extension that has not started
      - the extension is handed back and bound again, as any job
    * - commit to the map job's slot

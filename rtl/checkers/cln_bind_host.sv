@@ -23,7 +23,13 @@ bind cln_disp cln_disp_checker #(
     .disp_ret_valid_q      (u_bind.disp_ret_valid_q),
     .disp_ret_bind         (u_bind.disp_ret_bind),
     .disp_decide_q         (u_arb.disp_decide_q),
-    .disp_chk_free_q       (u_bind.disp_chk_free_q)
+    .disp_chk_free_q       (u_bind.disp_chk_free_q),
+    .disp_ext_bind         (u_bind.disp_ext_bind),
+    .disp_map_go           (disp_map_go),
+    .disp_drop             (disp_drop),
+    .disp_tag_map_q        (disp_tag_map_q),
+    .disp_map_count_q      (disp_map_count_q),
+    .disp_q_held           (disp_q_held)
 );
 
 bind cln_top cln_axil_checker u_axil_checker (.*);
@@ -71,6 +77,23 @@ bind cln_top cln_tag_checker #(
     .tt_wr_en          (u_disp.u_bind.u_tag_table.wr_en),
     .tt_wr_addr        (u_disp.u_bind.u_tag_table.wr_addr),
     .tt_wr_data        (u_disp.u_bind.u_tag_table.wr_data),
+    .tb_wr_en          (u_disp.u_bind.u_tag_bind.wr_en),
+    .tb_wr_addr        (u_disp.u_bind.u_tag_bind.wr_addr),
+    .tb_wr_data        (u_disp.u_bind.u_tag_bind.wr_data),
+    .disp_map_valid    (disp_map_valid),
+    .map_ready         (map_ready),
+    .disp_map_tag      (disp_map_tag),
+    .disp_map_slot     (disp_map_slot),
+    .disp_tag_map_q    (u_disp.disp_tag_map_q),
+    .disp_map_count_q  (u_disp.disp_map_count_q),
+    .map_cpl_valid     (map_cpl_valid),
+    .wr_map_cpl_ready  (wr_map_cpl_ready),
+    .map_cpl_tag       (map_cpl_tag),
+    .disp_drop         (u_disp.disp_drop),
+    .disp_drop_tag     (u_disp.disp_meta_tag),
+    .wr_ext_done_valid (wr_ext_done_valid),
+    .wr_ext_done_tag   (wr_ext_done_tag),
+    .disp_job_mode     (disp_job_mode),
     .disp_tag_pinned_q (u_disp.u_alloc.disp_tag_pinned_q),
     .disp_tag_slot_q   (u_disp.u_alloc.disp_tag_slot_q),
     .disp_tag_copy_q   (u_disp.u_alloc.disp_tag_copy_q),
@@ -78,4 +101,30 @@ bind cln_top cln_tag_checker #(
     .disp_ret_load     (u_disp.disp_ret_load),
     .disp_back_tag     (u_disp.disp_back_tag),
     .disp_ret_valid_q  (u_disp.u_bind.disp_ret_valid_q)
+);
+
+bind cln_top cln_map_host_checker u_map_host_checker (
+    .clk              (clk),
+    .rst_n            (top_rst_n),
+    .disp_map_valid   (disp_map_valid),
+    .map_ready        (map_ready),
+    .disp_map_tag     (disp_map_tag),
+    .disp_map_raddr   (disp_map_raddr),
+    .disp_map_rsize   (disp_map_rsize),
+    .map_ext_valid    (map_ext_valid),
+    .disp_ext_ready   (disp_ext_ready),
+    .map_ext_tag      (map_ext_tag),
+    .map_ext_raddr    (map_ext_raddr),
+    .map_ext_rsize    (map_ext_rsize),
+    .disp_tag_map     (disp_tag_map),
+    .wr_issue         (u_wr.wr_issue),
+    .wr_issue_kind    (u_wr.wr_issue_kind),
+    .wr_issue_tag     (u_wr.wr_issue_tag),
+    .wr_issue_addr    (u_wr.wr_issue_addr),
+    .wr_issue_strb    (u_wr.wr_issue_strb),
+    .wr_ext_done_valid(wr_ext_done_valid),
+    .wr_ext_done_tag  (wr_ext_done_tag),
+    .map_cpl_valid    (map_cpl_valid),
+    .wr_map_cpl_ready (wr_map_cpl_ready),
+    .map_cpl_tag      (map_cpl_tag)
 );
