@@ -945,7 +945,8 @@ its result buffer are undefined. Extension statuses other than ``SEQ_READ_ERR``,
      - otherwise, including a read that keeps no chain (flag [4])
 
 A read error in the seeding and one in the lookup can both occur. The status is that of the earlier read
-in the order of the table.
+in the order of the table. The read and the index tables are read only after the header has passed its
+checks, so a map job that ends with a header read error, ``BAD_INDEX`` or ``BAD_BUFFER`` reads nothing more.
 
 Limits and ordering
 ~~~~~~~~~~~~~~~~~~~

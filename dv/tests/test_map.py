@@ -231,7 +231,7 @@ class MapJob(Job):
     def describe(self):
         truth = ""
         if self.truth is not None and self.truth.start is not None:
-            truth = f" from {'-' if self.truth.minus else '+'}{self.truth.start}..{self.truth.end}"
+            truth = f" from {'minus' if self.truth.minus else 'plus'} strand {self.truth.start}..{self.truth.end}"
         return f"map job of a {len(self.query)}-symbol read{truth}, cigar {int(self.map_cigar)}"
 
 
@@ -1103,7 +1103,7 @@ async def test_map_park_extension(env):
     await env.cycles(200)
     await host.write(DEFS.REG_ENG_PARK, everyone)
     await host.poll(DEFS.REG_ENG_STATUS, lambda value: value & everyone == everyone)
-    await env.cycles(300)
+    await env.cycles(600)
     env.check(target.entry is None and phases.record_written(0) and not phases.record_written(1),
               "the parked block did not hold the map job between its first and second extension")
     await host.write(DEFS.REG_ENG_PARK, 0)
