@@ -104,6 +104,27 @@ unbanded optimum, which is left out above 1.2 × 10^8 cells because of its run t
 visible. The test fails only on a result that differs from the model, because no target is set for the
 figure.
 
+Map jobs
+~~~~~~~~
+
+The tests of ``test_map.py`` build each reference and its index in host memory with the model's
+``build_index`` and ``pack_header``, and sample reads from the reference with substitutions and indels on
+both strands. Every map completion, chain record and CIGAR share is compared with ``expected_map_job``, with
+the record's engine field left out because the model cannot know it. Apart from the model, the testbench
+recomputes each record's window, query offset and clips from its anchors, counts the hits straight from the
+tables, rescores each chain's CIGAR under the pinned profile against the record's score and spans, and
+derives the completion's score, chain count and flags from the records. The write monitor fails a write
+outside the map job's buffer, and the buffer check fails a write inside it that is neither a kept chain's
+record nor its CIGAR words, and a record issued before its CIGAR words were answered.
+
+The phases of a map job are seen only at the memory port: the header read, the read fetch, the bucket and
+position reads, and the extension's reads of the reference window. A job is held in its header read, its
+seeding or its lookup by holding back the read data of that address range. The sort, chaining and selection
+leave no trace at the port, so their cycles are first measured on the same read alone, and the abort,
+queue reset and commit tests strike at 15%, 45% and 75% of that span after the lookup's last beat. These
+tests run without backpressure or jitter so that the span repeats. Which of the three parts a strike meets
+cannot be told from the ports.
+
 Formal proofs
 -------------
 
