@@ -996,8 +996,8 @@ async def test_map_abort_phases(env):
         await host.wait_jobs(jobs)
         for job in jobs:
             status = job.entry["status"]
-            env.check(status == DEFS.ST_ABORTED or name == "next extension",
-                      f"a map job aborted in its {name} phase completed {status_name(status)}")
+            env.check(status == DEFS.ST_ABORTED, f"a map job aborted in its {name} phase completed "
+                      f"{status_name(status)}")
         env.log.info("%s: %s", name, statuses(jobs))
         await host.set_ctrl(0, enable=True)
 
@@ -1026,7 +1026,7 @@ async def test_map_reset_phases(env):
         done = [job for job in jobs if job.entry is not None]
         env.check(all(job in gone for job in jobs if job.entry is None),
                   f"a map job reset in its {name} phase was neither squashed nor completed")
-        env.check(not done or name == "next extension", f"a map job completed after the reset in its {name} phase")
+        env.check(not done, f"a map job completed after the reset in its {name} phase")
         squashed += [(job, ack) for job in jobs if job in gone]
         env.log.info("%s: %d map jobs squashed", name, len(gone))
 
