@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/map/cln_map_seed.v
+rtl/map/cln_map_lookup.v
+rtl/map/cln_map_sort.v
+rtl/map/cln_map_chain_lane.v
+rtl/map/cln_map_chain.v
+rtl/map/cln_map_pick_window.v
+rtl/map/cln_map_pick.v
+rtl/map/cln_map_table.v
+rtl/map/cln_map_ctx.v
+rtl/map/cln_map.v
