@@ -240,10 +240,30 @@ class MapHost(Host):
         super().__init__(env)
         self.cells_known = False
         self.bursts = []
+        self.map_jobs = []
 
     def on_write(self, burst):
         self.bursts.append(burst)
+        for lo, hi in burst.byte_ranges():
+            if self.owner(lo, hi) is None:
+                self.stray_write(burst, lo, hi)
         super().on_write(burst)
+
+    def stray_write(self, burst, lo, hi):
+        # name the map buffer next to a stray write, which the plain monitor cannot
+        for job in self.map_jobs:
+            if job.raddr - 4096 <= lo < job.raddr + job.rsize + 4096:
+                state = "in flight"
+                if job.entry is not None:
+                    entry = job.entry
+                    state = (f"completed {status_name(entry['status'])} with {entry['words']} chains in an entry "
+                             f"written at cycle {job.entry_cycle}")
+                first = burst.addr & ~(BEAT_BYTES - 1)
+                raw = b"".join(data.to_bytes(BEAT_BYTES, "little") for data, _ in burst.data)[lo - first:hi - first]
+                self.env.fail(f"write to {lo:#x}..{hi:#x} outside every open buffer, at offset {lo - job.raddr} "
+                              f"of the {job.rsize}-byte buffer at {job.raddr:#x} of cookie {job.cookie:#x} "
+                              f"({state}, {job.describe()}), bytes {raw[:32].hex()} over "
+                              f"{self.memory.read(lo, min(hi - lo, 32)).hex()}")
 
     def map_job(self, queue, index, read, cigar=True, slot=0, qenc=None, qoff=None, header=None, header_addr=None,
                 words=48, rsize=None, raddr=None, qlen=None, ctrl=0, isolate=False):
@@ -278,14 +298,17 @@ class MapHost(Host):
         packed = {"cookie": cookie, "qaddr": qaddr, "taddr": header_addr, "raddr": raddr,
                   "qlen": len(symbols) if qlen is None else qlen, "tlen": rng.getrandbits(32), "rsize": rsize,
                   "control": control, "tail": rng.randbytes(DESC_BYTES - 48)}
-        return MapJob(self, queue, packed, {
+        job = MapJob(self, queue, packed, {
             "query": symbols, "target": [], "slot": slot, "mode": MAP, "cigar": False, "map_cigar": cigar,
             "protein": False, "qrc": False, "raddr": raddr, "rsize": rsize, "qaddr": qaddr, "taddr": header_addr,
             "qbytes": qbytes, "tbytes": 0, "qenc": qenc, "tenc": 0, "qoff": qoff, "toff": 0, "blocks": blocks,
             "genome": index, "header": header, "truth": truth})
+        self.map_jobs.append(job)
+        return job
 
     async def submit(self, job, doorbell=True):
         if isinstance(job, MapJob):
+            self.env.log.debug("submit cookie %#x %s", job.cookie, job.describe())
             job.pin_gen = self.active_gen[job.slot]
             if job.raddr % 32 == 0 and job.rsize >= REC:
                 job.region = Region(job.raddr, job.raddr + job.rsize)
@@ -298,6 +321,7 @@ class MapHost(Host):
             super().complete(queue, entry)
             return
         env = self.env
+        env.log.debug("complete cookie %#x %s with %s", job.cookie, job.describe(), status_name(entry["status"]))
         queue.jobs[entry["sqidx"]].remove(job)
         job.entry = entry
         job.complete_cycle = env.cycle
@@ -541,6 +565,16 @@ async def until(env, condition, what, limit=50_000):
     env.fail(f"{what} not seen within {limit} cycles")
 
 
+async def bounded(env, coroutine, what, limit=40_000):
+    task = env.start_task(coroutine)
+    await until(env, task.done, what, limit)
+    return task.result()
+
+
+async def settle(env, jobs, what, limit=40_000):
+    await until(env, lambda: all(job.done.is_set() for job in jobs), what, limit)
+
+
 async def setup(env, queues=None, profiles=None):
     need_model(env)
     host = MapHost(env)
@@ -627,7 +661,7 @@ def copy_reads(rng, reference, starts, length, count):
     return reads
 
 
-@testcase(cycles=200_000)
+@testcase(cycles=80_000)
 async def test_map_reads(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -648,7 +682,7 @@ async def test_map_reads(env):
     env.log.info("map statuses %s, chains %s", statuses(jobs), kept)
 
 
-@testcase(cycles=120_000)
+@testcase(cycles=40_000)
 async def test_map_short_reads(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -682,7 +716,7 @@ async def test_map_short_reads(env):
                       f"with {entry['tstart']} minimizers, {entry['words']} chains and flags {entry['flags']:#x}")
 
 
-@testcase(cycles=150_000)
+@testcase(cycles=40_000)
 async def test_map_repeat_limit(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -716,7 +750,7 @@ async def test_map_repeat_limit(env):
                  [job.entry["tend"] for job in jobs])
 
 
-@testcase(cycles=300_000)
+@testcase(cycles=160_000)
 async def test_map_anchor_overflow(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -736,7 +770,7 @@ async def test_map_anchor_overflow(env):
               f"the repetitive read kept {entry['tend']} anchors with flags {entry['flags']:#x}")
 
 
-@testcase(cycles=120_000)
+@testcase(cycles=30_000)
 async def test_map_nowhere(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -756,7 +790,7 @@ async def test_map_nowhere(env):
                   f"{job.describe()} kept {entry['words']} chains with flags {entry['flags']:#x}")
 
 
-@testcase(cycles=150_000)
+@testcase(cycles=40_000)
 async def test_map_overhang(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -806,7 +840,7 @@ def pair_read(env, index, starts, length):
     env.fail(f"no {length}-symbol read from the copied segment keeps two chains")
 
 
-@testcase(cycles=250_000)
+@testcase(cycles=60_000)
 async def test_map_back_to_back(env):
     rng = env.rng
     host, log = await setup(env, {0: (4, 4)})
@@ -835,7 +869,7 @@ async def test_map_back_to_back(env):
     await host.finish()
 
 
-@testcase(cycles=150_000)
+@testcase(cycles=50_000)
 async def test_map_limit_eight(env):
     rng = env.rng
     host, log = await setup(env, {0: (5, 5), 1: (4, 4)})
@@ -982,7 +1016,7 @@ async def stage_setup(env, queues=None, profiles=None):
     return host, log, Stage(env, host, log, index, other, sort_read, sort_cycles, pair)
 
 
-@testcase(cycles=400_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_abort_phases(env):
     host, log, stage = await stage_setup(env)
     for name in ROUNDS:
@@ -992,8 +1026,8 @@ async def test_map_abort_phases(env):
         await host.set_ctrl(0, enable=True, abort=True)
         await env.cycles(100)
         await stage.release()
-        await host.wait_status_clear(0, DEFS.QSTAT_ABORT_BUSY)
-        await host.wait_jobs(jobs)
+        await settle(env, jobs, f"the completions of map jobs aborted in their {name} phase")
+        await bounded(env, host.wait_status_clear(0, DEFS.QSTAT_ABORT_BUSY), f"the end of the {name} abort")
         for job in jobs:
             status = job.entry["status"]
             env.check(status == DEFS.ST_ABORTED, f"a map job aborted in its {name} phase completed "
@@ -1008,7 +1042,7 @@ async def test_map_abort_phases(env):
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete")
 
 
-@testcase(cycles=400_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_reset_phases(env):
     host, log, stage = await stage_setup(env)
     squashed = []
@@ -1020,7 +1054,7 @@ async def test_map_reset_phases(env):
             await stage.release()
 
         env.start_task(release())
-        gone = await host.reset_queue(0)
+        gone = await bounded(env, host.reset_queue(0), f"the end of the queue reset in the {name} phase")
         ack = env.cycle
         await host.set_ctrl(0, enable=True)
         done = [job for job in jobs if job.entry is not None]
@@ -1041,7 +1075,7 @@ async def test_map_reset_phases(env):
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete or squashed")
 
 
-@testcase(cycles=400_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_commit_phases(env):
     profiles = [default_profile(), dna_profile(match=3, mismatch=-5, gap_open=5, gap_extend=1)]
     host, log, stage = await stage_setup(env, profiles={0: profiles[0]})
@@ -1053,7 +1087,7 @@ async def test_map_commit_phases(env):
             await host.commit(0, profiles[round_index % 2], expect="BUSY")
             refused += 1
         await stage.release()
-        await host.wait_jobs(jobs)
+        await settle(env, jobs, f"the completions of map jobs committed over in their {name} phase")
         for job in jobs:
             env.check(job.entry["gen"] == job.pin_gen, f"a map job committed over in its {name} phase reported "
                       f"generation {job.entry['gen']}, it pinned {job.pin_gen}")
@@ -1062,7 +1096,7 @@ async def test_map_commit_phases(env):
     await host.finish()
 
 
-@testcase(cycles=250_000)
+@testcase(cycles=120_000)
 async def test_map_park_extension(env):
     rng = env.rng
     host, log = await setup(env, {0: (4, 4), 1: (4, 4)})
@@ -1116,7 +1150,7 @@ def reference_byte(index, symbol):
     return index.ref_bytes[0] + (symbol >> 1 if index.enc else symbol >> 2)
 
 
-@testcase(cycles=200_000)
+@testcase(cycles=100_000)
 async def test_map_read_errors(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -1188,7 +1222,7 @@ async def test_map_read_errors(env):
     await host.finish()
 
 
-@testcase(cycles=150_000)
+@testcase(cycles=100_000)
 async def test_map_write_errors(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -1218,7 +1252,7 @@ async def test_map_write_errors(env):
     await host.finish()
 
 
-@testcase(cycles=200_000)
+@testcase(cycles=80_000)
 async def test_map_bad_headers(env):
     rng = env.rng
     narrow = dna_profile(band_width=17)
@@ -1298,7 +1332,7 @@ def host_pair(rng, length, rate=0.05):
     return query, target
 
 
-@testcase(cycles=300_000, read_latency=200, write_latency=200, backpressure=0.1)
+@testcase(cycles=150_000, read_latency=200, write_latency=200, backpressure=0.1)
 async def test_map_mixed_traffic(env):
     rng = env.rng
     profiles = {0: default_profile(), 1: dna_profile(match=1, mismatch=-3, gap_open=5, gap_extend=2, band_width=48)}
@@ -1356,7 +1390,7 @@ def steps(job):
     return len(job.query) + len(job.target) - 1
 
 
-@testcase(cycles=400_000)
+@testcase(cycles=200_000)
 async def test_map_measure(env):
     rng = env.rng
     host, log = await setup(env, {0: (5, 5), 1: (5, 5)})
