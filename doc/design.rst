@@ -3288,12 +3288,18 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - the table, the contexts, the three anchor banks and the parts
    * - ``cln_map_table``
      - ``rtl/map/cln_map_table.v``
-     - map table of eight jobs in intake order, abort and squash marks, kept chains, extension issue,
-       extension ends, record port, completions
+     - map table of eight jobs in intake order, abort and squash marks, kept chains, extension ends, record
+       port, completions
+   * - ``cln_map_issue``
+     - ``rtl/map/cln_map_issue.v``
+     - extension issue, the address arithmetic of the query, target, share and record
    * - ``cln_map_ctx``
      - ``rtl/map/cln_map_ctx.v``
      - front and back contexts, header read and checks, share words, starts and cancels of the parts, bank
-       roles and the routing of the parts' bank ports
+       roles
+   * - ``cln_map_route``
+     - ``rtl/map/cln_map_route.v``
+     - the parts' bank ports routed to the physical banks by their roles
    * - ``cln_map_seed``
      - ``rtl/map/cln_map_seed.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
@@ -3304,10 +3310,10 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - ``rtl/map/cln_map_sort.v``
      - natural merge sort between two banks, one anchor per cycle per pass
    * - ``cln_map_chain``
-     - ``rtl/map/cln_map_chain.v``
+     - ``rtl/map/cln_map_chain.v``, ``rtl/map/cln_map_chain_lane.v``
      - chaining DP over 64 predecessors, scores and predecessors into a third bank
    * - ``cln_map_pick``
-     - ``rtl/map/cln_map_pick.v``
+     - ``rtl/map/cln_map_pick.v``, ``rtl/map/cln_map_pick_window.v``
      - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
 
 Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
@@ -3368,7 +3374,7 @@ so no divide is placed on a signal path.
      - the job's banks are freed
 
 The extension issue serves one entry at a time. It takes the oldest entry in its extension phase that has no
-extension in flight, no kill and no ending status, reads the chain's window and forms the addresses in four
+extension in flight, no kill and no ending status, reads the chain's window and forms the addresses in five
 register stages, with each 64-bit sum split into a 32-bit sum and a carry. The query field is the
 descriptor's offset plus the window's query offset for a plus-strand chain, and the descriptor's offset alone
 with reverse complement for a minus-strand chain. The share lies at A + 64R + 4c·Wc and the record at A + 64c.
@@ -3468,24 +3474,121 @@ completion.
      - lookup start, cancel and done
    * - ``map_sort_*``, ``sort_start_ready``, ``sort_done_valid``, ``sort_done_sel``
      - out, in, in, in
-     - sort start, read data and done
+     - sort start and done
    * - ``map_chain_*``, ``chain_start_ready``, ``chain_done_valid``
      - out, in, in
-     - chainer start, read data and done, and the writes of kept chains into the table
+     - chainer start and done, and the writes of kept chains into the table
    * - ``map_pick_*``, ``pick_start_ready``, ``pick_chain_valid``, ``pick_chain_clip_start``,
        ``pick_chain_clip_end``, ``pick_done_valid``, ``pick_done_chains[2:0]``
      - out, in, in, in, in, in, in
-     - picker start, read data, kept chains and done
+     - picker start, kept chains and done
+   * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``
+     - out
+     - the bank of the front context's lookup, and whether it holds one
+   * - ``map_back_bank0_q[1:0]``, ``map_back_bank1_q[1:0]``, ``map_back_sorted_q``
+     - out
+     - logical banks 0 and 1 of the back context, and the one that holds the sorted anchors
+   * - ``map_route_sort``, ``map_route_chain``, ``map_route_pick``
+     - out
+     - the back context is in its sort, chaining or selection
+   * - ``map_info_*``, ``map_front_end_*``, ``map_back_end_*``
+     - out
+     - results of the contexts for the table
+
+.. list-table:: ``cln_map_issue``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_issue_request``, ``map_issue_pick_entry[2:0]``, ``map_issue_pick_chain[1:0]``
+     - in
+     - an entry is ready, with the oldest ready entry and its next chain, read from the window RAM in this cycle
+   * - ``map_issue_busy``, ``map_issue_entry_q[2:0]``, ``map_issue_chain_q[1:0]``
+     - out
+     - an issue is in progress, for this entry and chain
+   * - ``map_entry_*``
+     - in
+     - descriptor and header fields and the kill of the entry being issued
+   * - ``map_win_rd_data[64:0]``
+     - in
+     - the chain's window start, target length, query offset and strand
+   * - ``map_ext_*``, ``disp_ext_ready``
+     - out, in
+     - extension jobs, as at ``cln_map``
+   * - ``map_issue_rec_addr_q[63:0]``
+     - out
+     - the record address of the chain being issued
+
+.. list-table:: ``cln_map_route``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``, ``map_back_bank0_q[1:0]``, ``map_back_bank1_q[1:0]``,
+       ``map_back_sorted_q``, ``map_route_sort``, ``map_route_chain``, ``map_route_pick``
+     - in
+     - bank roles, as at ``cln_map_ctx``
    * - ``look_anc_wr_*``, ``sort_rd_en``, ``sort_rd_sel``, ``sort_rd_addr[11:0]``, ``sort_wr_*``, ``chain_rd_en``,
        ``chain_rd_addr[11:0]``, ``chain_wr_*``, ``pick_anc_rd_*``, ``pick_dp_rd_*``
      - in
      - bank ports of the parts
+   * - ``map_sort_rd_data[63:0]``, ``map_chain_rd_data[63:0]``, ``map_pick_anc_rd_data[63:0]``,
+       ``map_pick_dp_rd_data[63:0]``
+     - out
+     - read data of the parts, from the bank of each read
    * - ``map_bank_*`` except ``map_bank_rd_data``, ``map_bank_rd_data[191:0]``
      - out, in
      - the three physical banks, bank b in slice b
-   * - ``map_info_*``, ``map_front_end_*``, ``map_back_end_*``
-     - out
-     - results of the contexts for the table
+
+Anchor sort
+^^^^^^^^^^^
+
+``cln_map_sort`` sorts a job's anchors with a natural merge sort between logical banks 0 and 1. A run is a
+maximal stretch of words in address order whose keys never fall. The sort compares the keys in bits [48:0]
+and moves whole words, so bits [63:49] stay with their key.
+
+The sort first scans bank 0 in address order and marks the first word of every run. When the scan finds one
+run, the anchors are already sorted and stay in bank 0. Otherwise the sort runs merge passes. Each pass reads
+the bank that the previous pass wrote (bank 0 for the first) and merges runs 0 and 1, 2 and 3 and so on into
+words 0 to count − 1 of the other bank, taking the word of the left run when two keys are equal. A last run
+without a partner is copied. Each pass marks the runs of the words it writes, and the sort ends after the
+first pass that writes a single run, with ``sort_done_sel`` naming the bank that this pass wrote. After P
+merge passes the anchors are therefore in bank P mod 2. A count of 0 or 1 raises ``sort_done_valid`` in the
+cycle after the start and names bank 0.
+
+The marks are kept one bit per anchor in words 0 to 63 of a ``cln_ram_1r1w`` of 128 words of 64 bits, which
+the wrapper places as a register file macro, and a register of one bit per mark word shows which words hold a
+mark. A pass reads only those words, so it finds the end of a run within a few cycles of its start however
+long the run is, and it overwrites a mark word only after reading it. The scan and each merge pass read every
+word once, one per cycle, and each merge pass writes every word once in address order. The two runs of a
+merge share the read port of their bank. Each run has a prefetch buffer of four words, counting a read in
+flight, and every cycle the read goes to the run with fewer words. This keeps one word per cycle flowing out
+of the merge, also across the ends of runs. The time from the start handshake to ``sort_done_valid`` is the
+sum of the steps below for n ≥ 2 anchors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - step
+     - cycles
+   * - scan
+     - n + 4
+   * - each merge pass
+     - at most n + 16
+
+A random order of 4,096 anchors has about 2,048 runs, so it takes 11 or 12 merge passes and about 53,400
+cycles. The sort has no cancel and always runs to its done handshake.
 
 Ports of the parts
 ^^^^^^^^^^^^^^^^^^
@@ -3559,11 +3662,11 @@ its done handshake with the error flags it has seen.
    * - ``seed_min_*``, ``look_min_ready``
      - in, out
      - the seeder's minimizer stream, taken up to and including its end beat
-   * - ``look_bkt_rdma_req_*``, ``look_bkt_rdma_rsp_ready``, ``rdma_bkt_rsp_*``
-     - out, out, in
+   * - ``look_bkt_rdma_req_*``, ``rdma_bkt_req_ready``, ``look_bkt_rdma_rsp_ready``, ``rdma_bkt_rsp_*``
+     - out, in, out, in
      - bucket reads of its own read client, 8 bytes each, up to 16 in flight
-   * - ``look_pos_rdma_req_*``, ``look_pos_rdma_rsp_ready``, ``rdma_pos_rsp_*``
-     - out, out, in
+   * - ``look_pos_rdma_req_*``, ``rdma_pos_req_ready``, ``look_pos_rdma_rsp_ready``, ``rdma_pos_rsp_*``
+     - out, in, out, in
      - position reads of its own read client, 8c bytes per bucket, in minimizer order
    * - ``look_anc_wr_en``, ``look_anc_wr_addr[11:0]``, ``look_anc_wr_data[63:0]``
      - out
@@ -3670,6 +3773,158 @@ its done handshake with the error flags it has seen.
    * - ``pick_done_valid``, ``map_pick_done_ready``, ``pick_done_chains[2:0]``
      - out, in, out
      - end of selection, after the last chain, with the number kept
+
+Seeder
+^^^^^^
+
+The seeder reads the read in requests of 128 bytes from its address, the last one shorter. A request is
+issued only when the beat buffer of 8 beats has room for all of its beats, counting those of the requests
+in flight, so the response ready stays high and the seeder never holds beats in the read DMA. The decoder
+takes one symbol per cycle from the head beat, whose fields are reordered so that the next symbol is always
+in the low bits, and skips the symbol offset in the first beat.
+
+Each symbol enters a pipeline without stalls: the rolling forward and reverse-complement values, a compare
+and a select stage for the canonical value, one stage per hash step, a window of the last 32 hashes and a
+minimum tree of five stages. The tree picks the smallest hash among the live entries of the window, the older
+entry on equal hashes. An entry is live when it lies within w − 1 positions of the newest and within its
+segment. The last stage sends the minimizer of a full window when its position differs from the one sent
+before, and keeps the minimizer of a window that is still shorter than w until the segment ends or reaches w
+k-mers. The read ends with an N, which closes the last segment, and the end beat.
+
+Minimizers leave through a queue of 32 entries. The decoder issues a symbol only while the pipeline and the
+queue together hold fewer than 32 items, so the queue never overflows. With the minimizer stream ready, a
+read of n symbols sends its end beat n + L + 24 cycles after its start at a read latency of L cycles, for
+latencies of 40 and 250 cycles in both encodings.
+
+A cancel, or a response beat with the error bit, stops the seeder. It issues no further request, drops the
+beats still to come and the symbols in the pipeline, and sends the end beat with the error flag and the
+count of the minimizers it sent. Minimizers already in the queue go out before the end beat. A cancel in
+the cycle of the start handshake stops the read being started. The seeder takes its next start once the
+end beat has been taken.
+
+Lookup
+^^^^^^
+
+The lookup forms the bucket, the key and the query position of a minus-strand hit of each minimizer in the
+cycle it is taken, and loads the bucket request in the next stage. It takes a minimizer only while fewer
+than 16 minimizers are in those stages or have a bucket read in flight. Each bucket read keeps its
+minimizer in a queue of 16 entries until its response. The repeat filter and the low half of the position
+address are computed in the stage after the response, and an entry that passes goes into a queue of 4
+position requests. The bucket response ready is high only while that queue and that stage have room for
+one more entry. Position requests leave in queue order while fewer than 16 are in flight, each with its
+minimizer in a second queue of 16.
+
+A position beat holds four entries. The stage after the beat compares their keys and reference positions,
+and a beat with at least one hit enters a queue of 4 hit groups, from which one anchor per cycle is written
+at the next hit number. The position response ready is high only while fewer than 4 beats are held in these
+stages and the queue. A beat without a hit therefore takes one cycle and a beat with h hits takes h cycles.
+
+The first hit beyond 4,096 sets the truncated flag and stops the lookup, because no later hit can be kept. A
+cancel or a response beat with the error bit stops it too. A stopped lookup issues no further read and no
+further anchor write, drops responses as they arrive and takes the seeder's minimizers up to the end beat.
+The done handshake is offered once the end beat and the last beat of every read have been taken, one cycle
+after the last anchor write. A cancel in the cycle of the start handshake stops the lookup being started.
+
+Chainer
+^^^^^^^
+
+``cln_map_chain`` takes one anchor every four cycles. Anchor i stays in a register for four phases, and the
+64 anchors before it are held in a shift register of 64 entries with a valid bit each, which is cleared at the
+start so that a[j] with j < 0 is never a candidate. In phase p, sixteen instances of ``cln_map_chain_lane``
+take the candidates d = i − j from 16 (3 − p) + 1 to 16 (3 − p) + 16, so the oldest candidates come first.
+A lane computes in six stages everything that does not depend on f(j): the strand test, dr and dq and their
+limits, g and its limit, min(dq, dr, k), the product Wl · g and the product Wg · bitlen(g), beta(g), and the
+cost min(dq, dr, k) − beta(g), 21 bits signed.
+
+The scores sc(j) = f(j) + cost of one phase are formed in the next stage from a history of the last 62
+values of f, and a tree of two stages of four-input maxima picks the best of the sixteen, the lower lane
+winning ties. A running maximum over the four phases keeps a later phase on ties, because it holds the larger
+j. The candidate d = 1 is left out of this tree. Its cost is held until f(i − 1) is known, and the last two
+stages add f(i − 1) and then compare it with the best of d = 2 to 64 and both with k in parallel, so the loop
+from f(i − 1) to f(i) is an add and a compare with a register between them. d = 1 wins a tie. The history
+entry d − 2 holds f(i − d) in phases 1 to 3, and entry d − 3 in phase 0, which is added before f(i − 2) is
+known.
+
+The DP word of anchor i is written one cycle after its f. A DP word without a predecessor holds k in
+[19:0] and zero in [32:20]. The chainer reads anchor i + 1 in the phases of anchor i and never stalls, so
+``chain_done_valid`` rises 4N + 16 cycles after the start handshake of a job of N anchors, and one cycle
+after it for a job without anchors. ``chain_done_valid`` is held until it is taken. The chainer has no
+cancel, so ``cln_map`` waits for its done when the job is stopped.
+
+.. list-table:: ``cln_map_chain_lane``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``
+     - in
+     - clock, the lane holds no control state
+   * - ``chain_anc_r[31:0]``, ``chain_anc_q[15:0]``, ``chain_anc_strand``
+     - in
+     - anchor i
+   * - ``chain_cand_valid``, ``chain_cand_r[31:0]``, ``chain_cand_q[15:0]``, ``chain_cand_strand``
+     - in
+     - candidate a[j], valid when j ≥ 0
+   * - ``chain_k[4:0]``, ``chain_maxdist[15:0]``, ``chain_maxgap[15:0]``, ``chain_wlin[7:0]``,
+       ``chain_wlog[7:0]``
+     - in
+     - chaining parameters of the job
+   * - ``lane_ok_q``, ``lane_cost_q[20:0]``
+     - out
+     - six cycles later, the candidate passed every test, and min(dq, dr, k) − beta(g), signed
+
+Chain picker
+^^^^^^^^^^^^
+
+``cln_map_pick`` first scans the DP words once, from anchor count − 1 down to anchor 0, one word per cycle.
+Each predecessor named in the scan sets a bit in a mark array of 4,096 flops. Because p(i) < i, every anchor
+that could name anchor i has been scanned before i, so i is a chain end when its bit is still clear two
+cycles after its read. The ends enter a list of 16 entries sorted by f, each entry comparing with the new end
+in parallel, and an end takes the place of entries with an equal f, because it has the lower index.
+
+The mark array is then cleared and holds the used marks. The ends are tried in list order. A walk step reads
+the DP word and the anchor word of its anchor, and in the same cycle reads and sets the anchor's mark, and
+the next step reads the predecessor in the cycle after the data, so a walk takes two cycles per anchor. A
+step that finds its anchor already used takes that anchor's f and stops without counting it. The first anchor
+of the walk gives (r1, q1) and the strand, and the last counted one (r0, q0). The score is f(e), or f(e) −
+f(u) after a stop, and the chain is kept when the score, sign-extended from the header's 16 bits, and the
+anchor count reach their minimums. The window of a kept chain is formed by ``cln_map_pick_window`` in six
+stages, and the chain is then offered with every field held until ``map_pick_chain_ready``. The selection ends
+after R kept chains, after 16 tries, or at the end of the list.
+
+A job of N anchors whose walks visit M anchors in T tries takes about N + 2M + 10T cycles when its chains
+are taken at once, such as 4,422 cycles from the start handshake to ``pick_done_valid`` for 4,096 anchors and
+4 chains, and 12,303 cycles for one chain through 4,096 anchors. A job without anchors offers
+``pick_done_valid`` with no chain in the cycle after the start. The picker has no cancel.
+
+.. list-table:: ``cln_map_pick_window``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``pick_win_start``
+     - in
+     - a kept chain, its fields taken in this cycle
+   * - ``pick_win_r0[31:0]``, ``pick_win_q0[15:0]``, ``pick_win_r1[31:0]``, ``pick_win_q1[15:0]``
+     - in
+     - first and last anchor
+   * - ``pick_win_qlen[15:0]``, ``pick_win_margin[15:0]``, ``pick_win_reflen[31:0]``
+     - in
+     - read length n, margin m and reference length Lr
+   * - ``win_valid_q``
+     - out
+     - the window of the chain, six cycles after the start
+   * - ``win_ws_q[31:0]``, ``win_tlen_q[15:0]``, ``win_qoff_q[15:0]``, ``win_clip_start_q``,
+       ``win_clip_end_q``
+     - out
+     - window start, target length, query offset and clips, held until the next start
 
 Ports of the stage
 ^^^^^^^^^^^^^^^^^^

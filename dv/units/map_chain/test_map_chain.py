@@ -3,8 +3,6 @@ import cocotb
 from cln_model import mapping
 from map_chain_bench import Bench, Params, locus_anchors, noise_anchors
 
-MINUS_LIMIT = 1 << 32
-
 
 def random_set(rng, loci, noise, r_max=2_000_000, q_max=3000, step=(8, 40), indel=3):
     anchors = []
@@ -13,6 +11,23 @@ def random_set(rng, loci, noise, r_max=2_000_000, q_max=3000, step=(8, 40), inde
         anchors += locus_anchors(rng, strand, rng.randint(0, r_max), rng.randint(0, q_max // 2),
                                  rng.randint(2, 60), step=step, indel=indel, qlen=q_max)
     return anchors + noise_anchors(rng, noise, r_max, q_max)
+
+
+def tied_anchors(anchors, f, params):
+    """Anchors whose best candidate score above k is reached by more than one candidate."""
+    tied = 0
+    for i, a in enumerate(anchors):
+        scores = []
+        for j in range(max(0, i - 64), i):
+            b = anchors[j]
+            dr, dq = a.r - b.r, a.q - b.q
+            g = abs(dr - dq)
+            if a.strand == b.strand and 0 < dr <= params.max_dist and 0 < dq <= params.max_dist \
+                    and g <= params.max_gap:
+                scores.append(f[j] + min(dq, dr, params.k) - mapping.gap_cost(g, params.wlin, params.wlog))
+        if scores and max(scores) > params.k and scores.count(max(scores)) > 1:
+            tied += 1
+    return tied
 
 
 def stopped(chains, f, anchors):
@@ -33,7 +48,7 @@ async def test_random_sets(dut):
                         max_gap=rng.choice((5, 50, 500)), wlin=rng.randint(0, 255), wlog=rng.randint(0, 255),
                         chains=rng.randint(1, 4), min_score=rng.randint(-50, 200), min_anchors=rng.randint(1, 6),
                         margin=rng.randint(0, 300))
-        f, pred, chains, _, cycles = await bench.check_both(anchors, params, f"case {case}")
+        f, _, chains, _, _ = await bench.check_both(anchors, params, f"case {case}")
         stops += len(stopped(chains, f, mapping.sort_anchors(anchors)))
     dut._log.info(f"{stops} kept chains stopped before a used anchor")
 
@@ -45,19 +60,21 @@ async def test_zero_and_one_anchor(dut):
     await bench.check_both([], Params(qlen=100, ref_len=1000), "no anchor")
     for strand in (0, 1):
         anchor = mapping.Anchor(strand, 500, 40)
-        _, _, chains, windows, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=15, k=15),
-                                                          f"one anchor, strand {strand}")
+        _, _, chains, _, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=15, k=15),
+                                                    f"one anchor, strand {strand}")
         assert len(chains) == 1 and chains[0].score == 15, f"{chains}"
         _, _, chains, _, _ = await bench.check_both([anchor], Params(min_anchors=1, min_score=16, k=15),
                                                     f"one anchor below the minimum, strand {strand}")
         assert not chains
-    # the start ahead of the done of the previous job
+    # a second job without anchors, after jobs with one
     await bench.check_both([], Params(qlen=1, ref_len=1), "no anchor again")
 
 
 @cocotb.test()
 async def test_full_store(dut):
     bench = Bench(dut, 103)
+    # chains taken at once, so the picker's cycles are its own
+    bench.ready_stall = 0.0
     await bench.start()
     rng = bench.rng
     anchors = random_set(rng, 90, 800, r_max=5_000_000, q_max=60000)
@@ -68,7 +85,15 @@ async def test_full_store(dut):
     _, _, chains, _, cycles = await bench.check_both(anchors, params, "4,096 anchors")
     assert len(chains) == 4
     dut._log.info(f"chainer: {cycles} cycles for 4,096 anchors, {cycles / 4096:.3f} cycles per anchor")
+    dut._log.info(f"picker: {bench.pick_cycles[-1][1]} cycles for 4,096 anchors and 4 chains")
     assert cycles <= 4 * 4096 + 40, f"chainer takes {cycles} cycles for 4,096 anchors"
+
+    # one chain through every anchor, the longest walk
+    anchors = [mapping.Anchor(1, 7_000_000 + 16 * i, 5 + 15 * i) for i in range(mapping.ANCHORS_MAX)]
+    params = Params(k=15, max_dist=100, max_gap=10, chains=2, min_score=0, min_anchors=255, margin=0)
+    _, _, chains, windows, _ = await bench.check_both(anchors, params, "one chain of 4,096 anchors")
+    assert [c.anchors for c in chains] == [4096] and windows[0].clip_end, f"{chains} {windows}"
+    dut._log.info(f"picker: {bench.pick_cycles[-1][1]} cycles for one chain of 4,096 anchors")
 
 
 @cocotb.test()
@@ -86,7 +111,7 @@ async def test_distance_and_gap_limits(dut):
     for max_dist in (1, 17, 1000, 65535):
         anchors = []
         for strand in (0, 1):
-            base_r, base_q = 100_000 * (strand + 1), 100
+            base_r, base_q = 100_000 * (strand + 1), 0
             for dr, dq in ((max_dist, max_dist), (max_dist + 1, max_dist), (max_dist, max_dist + 1),
                            (max_dist - 1, max_dist - 1)):
                 if dr < 1 or dq < 1 or base_q + dq > 65535:
@@ -102,6 +127,12 @@ async def test_distance_and_gap_limits(dut):
                mapping.Anchor(1, 0, 30), mapping.Anchor(1, 40, 70), mapping.Anchor(1, (1 << 32) - 2, 90)]
     await bench.check_both(anchors, Params(max_dist=65535, max_gap=65535, wlin=0, wlog=0, min_anchors=1,
                                            ref_len=(1 << 32) - 1), "wide distances")
+    # a score equal to k leaves an anchor without a predecessor, one above k links it
+    anchors = [mapping.Anchor(0, 1000, 100), mapping.Anchor(0, 1010, 105), mapping.Anchor(0, 2000, 300),
+               mapping.Anchor(0, 2009, 305)]
+    f, pred, _, _, _ = await bench.check_both(anchors, Params(k=12, max_dist=100, max_gap=100, wlin=64, wlog=0,
+                                                              min_anchors=1), "scores at k")
+    assert pred == [-1, -1, -1, 2] and f[1] == 12, f"{f} {pred}"
     # equal r or equal q is never a candidate
     anchors = [mapping.Anchor(0, 100, 10), mapping.Anchor(0, 100, 30), mapping.Anchor(0, 120, 30),
                mapping.Anchor(0, 140, 50)]
@@ -128,6 +159,7 @@ async def test_ties(dut):
     anchors = [mapping.Anchor(0, 1000 + 20 * x, 100 + 20 * y) for x in range(6) for y in range(6)]
     params = Params(k=12, max_dist=200, max_gap=200, wlin=0, wlog=0, min_anchors=1, min_score=0)
     f, pred, _, _, _ = await bench.check_both(anchors, params, "grid")
+    assert tied_anchors(mapping.sort_anchors(anchors), f, params) >= 10
     # isolated anchors all end a chain with f = k, so the lowest indices are tried first
     anchors = [mapping.Anchor(i % 2, 10_000 * i, 7 * i) for i in range(40)]
     _, _, chains, _, _ = await bench.check_both(anchors, Params(k=14, max_dist=100, min_anchors=1,
@@ -189,13 +221,19 @@ async def test_minimums(dut):
     sorted_anchors = mapping.sort_anchors(anchors)
     f, _ = mapping.chain_dp(sorted_anchors, 15, 5000, 500, 80, 20)
     scores = sorted(set(f))
+    every = len(mapping.pick_chains(sorted_anchors, f, mapping.chain_dp(sorted_anchors, 15, 5000, 500, 80, 20)[1],
+                                    4, -32768, 1))
+    dropped = {"anchors": 0, "score": 0}
     for min_anchors in (1, 4, 5, 16, 17, 31, 255):
         params = Params(k=15, chains=4, min_score=-32768, min_anchors=min_anchors)
         _, _, chains, _, _ = await bench.check_both(anchors, params, f"minimum anchors {min_anchors}")
         assert all(c.anchors >= min_anchors for c in chains)
+        dropped["anchors"] += len(chains) < every
     for min_score in (scores[-1], scores[-1] + 1, scores[len(scores) // 2], 32767, -32768):
         params = Params(k=15, chains=4, min_score=min_score, min_anchors=1)
-        await bench.check_both(anchors, params, f"minimum score {min_score}")
+        _, _, chains, _, _ = await bench.check_both(anchors, params, f"minimum score {min_score}")
+        dropped["score"] += len(chains) < every
+    assert all(dropped.values()), f"no chain dropped by a minimum: {dropped}"
 
 
 @cocotb.test()

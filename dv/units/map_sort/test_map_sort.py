@@ -8,8 +8,9 @@ WORDS = 4096
 KEY_BITS = 49
 KEY_MASK = (1 << KEY_BITS) - 1
 TAG_LSB = KEY_BITS
-# cycles a pass may take beyond one per anchor
-PASS_OVERHEAD = 24
+# cycles of the scan and at most of each merge pass beyond one per anchor
+SCAN_OVERHEAD = 4
+PASS_OVERHEAD = 16
 
 
 def anchor_word(strand, r, q, tag=0):
@@ -68,7 +69,6 @@ class Bench:
         self.pending = None
         self.count = 0
         self.pass_writes = []
-        self.stats = []
 
     async def start(self):
         dut = self.dut
@@ -159,16 +159,17 @@ class Bench:
             assert addrs == list(range(count)), f"{label}: pass {number + 1} wrote words out of order"
         assert sel == passes % 2, f"{label}: result in bank {sel} after {passes} passes"
 
-        sweeps = passes + 1 if count > 1 else 0
-        if sweeps:
-            per_anchor = cycles / (sweeps * count)
-            overhead = (cycles - sweeps * count) / sweeps
+        if count > 1:
+            per_anchor = cycles / ((passes + 1) * count)
+            overhead = (cycles - (passes + 1) * count - SCAN_OVERHEAD) / passes if passes else 0.0
             dut._log.info(f"{label}: {count} anchors, scan and {passes} passes in {cycles} cycles, "
-                          f"{per_anchor:.3f} cycles per anchor per pass, {overhead:.1f} cycles of overhead per pass")
-            assert cycles <= sweeps * (count + PASS_OVERHEAD), f"{label}: {cycles} cycles"
+                          f"{per_anchor:.3f} cycles per anchor per pass, {overhead:.2f} cycles beyond one per "
+                          f"anchor per merge pass")
+            limit = count + SCAN_OVERHEAD + passes * (count + PASS_OVERHEAD)
+            assert cycles <= limit, f"{label}: {cycles} cycles, limit {limit}"
         else:
             dut._log.info(f"{label}: {count} anchors in {cycles} cycles")
-        self.stats.append((label, count, passes, cycles))
+            assert cycles == 1, f"{label}: {cycles} cycles"
         return cycles
 
 
@@ -201,7 +202,7 @@ async def test_sorted(dut):
     await bench.start()
     words = sorted(random_words(bench.rng, WORDS), key=lambda word: word & KEY_MASK)
     cycles = await bench.sort(tagged(words), label="sorted")
-    assert cycles <= WORDS + PASS_OVERHEAD
+    assert cycles == WORDS + SCAN_OVERHEAD, f"{cycles} cycles"
 
 
 @cocotb.test()
@@ -217,7 +218,7 @@ async def test_equal_keys(dut):
     bench = Bench(dut, 4, 80_000)
     await bench.start()
     rng = bench.rng
-    await bench.sort(tagged([anchor_word(1, 1234, 56)] * 1000), label="all equal")
+    await bench.sort(tagged([anchor_word(1, 1234, 56)] * WORDS), label="all equal")
     # few distinct keys, so that most merges compare equal keys
     await bench.sort(tagged(random_words(rng, 3000, r_range=3, q_range=2)), label="few keys")
 
@@ -239,6 +240,19 @@ async def test_short_runs(dut):
         length = min(rng.choice((1, 1, 2, 3, 4, 8)), WORDS - len(words))
         words += sorted(random_words(rng, length, r_range=1 << 12), key=lambda word: word & KEY_MASK)
     await bench.sort(tagged(words), label="short runs")
+
+
+@cocotb.test()
+async def test_mixed_runs(dut):
+    bench = Bench(dut, 9, 70_000)
+    await bench.start()
+    rng = bench.rng
+    # long runs beside single words, so that one stream of a merge runs far ahead of the other
+    words = []
+    while len(words) < WORDS:
+        length = min(rng.choice((1, 1, 2, 300, 1000)), WORDS - len(words))
+        words += sorted(random_words(rng, length), key=lambda word: word & KEY_MASK)
+    await bench.sort(tagged(words), label="mixed runs")
 
 
 @cocotb.test()
