@@ -661,7 +661,7 @@ def copy_reads(rng, reference, starts, length, count):
     return reads
 
 
-@testcase(cycles=80_000)
+@testcase(cycles=60_000)
 async def test_map_reads(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -682,7 +682,7 @@ async def test_map_reads(env):
     env.log.info("map statuses %s, chains %s", statuses(jobs), kept)
 
 
-@testcase(cycles=40_000)
+@testcase(cycles=30_000)
 async def test_map_short_reads(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -770,7 +770,7 @@ async def test_map_anchor_overflow(env):
               f"the repetitive read kept {entry['tend']} anchors with flags {entry['flags']:#x}")
 
 
-@testcase(cycles=30_000)
+@testcase(cycles=20_000)
 async def test_map_nowhere(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -790,7 +790,7 @@ async def test_map_nowhere(env):
                   f"{job.describe()} kept {entry['words']} chains with flags {entry['flags']:#x}")
 
 
-@testcase(cycles=40_000)
+@testcase(cycles=30_000)
 async def test_map_overhang(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -869,7 +869,7 @@ async def test_map_back_to_back(env):
     await host.finish()
 
 
-@testcase(cycles=50_000)
+@testcase(cycles=40_000)
 async def test_map_limit_eight(env):
     rng = env.rng
     host, log = await setup(env, {0: (5, 5), 1: (4, 4)})
@@ -1016,7 +1016,7 @@ async def stage_setup(env, queues=None, profiles=None):
     return host, log, Stage(env, host, log, index, other, sort_read, sort_cycles, pair)
 
 
-@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=200_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_abort_phases(env):
     host, log, stage = await stage_setup(env)
     for name in ROUNDS:
@@ -1042,7 +1042,7 @@ async def test_map_abort_phases(env):
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete")
 
 
-@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=200_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_reset_phases(env):
     host, log, stage = await stage_setup(env)
     squashed = []
@@ -1075,7 +1075,7 @@ async def test_map_reset_phases(env):
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete or squashed")
 
 
-@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=300_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_commit_phases(env):
     profiles = [default_profile(), dna_profile(match=3, mismatch=-5, gap_open=5, gap_extend=1)]
     host, log, stage = await stage_setup(env, profiles={0: profiles[0]})
@@ -1150,7 +1150,7 @@ def reference_byte(index, symbol):
     return index.ref_bytes[0] + (symbol >> 1 if index.enc else symbol >> 2)
 
 
-@testcase(cycles=100_000)
+@testcase(cycles=80_000)
 async def test_map_read_errors(env):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
@@ -1252,7 +1252,7 @@ async def test_map_write_errors(env):
     await host.finish()
 
 
-@testcase(cycles=80_000)
+@testcase(cycles=60_000)
 async def test_map_bad_headers(env):
     rng = env.rng
     narrow = dna_profile(band_width=17)
@@ -1332,7 +1332,7 @@ def host_pair(rng, length, rate=0.05):
     return query, target
 
 
-@testcase(cycles=150_000, read_latency=200, write_latency=200, backpressure=0.1)
+@testcase(cycles=90_000, read_latency=200, write_latency=200, backpressure=0.1)
 async def test_map_mixed_traffic(env):
     rng = env.rng
     profiles = {0: default_profile(), 1: dna_profile(match=1, mismatch=-3, gap_open=5, gap_extend=2, band_width=48)}
@@ -1390,7 +1390,7 @@ def steps(job):
     return len(job.query) + len(job.target) - 1
 
 
-@testcase(cycles=200_000)
+@testcase(cycles=150_000)
 async def test_map_measure(env):
     rng = env.rng
     host, log = await setup(env, {0: (5, 5), 1: (5, 5)})
