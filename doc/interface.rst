@@ -980,9 +980,13 @@ extension as holding a job.
    * - abort, map job in an extension
      - the extension stops as any job does, and the map job completes with ``ABORTED`` once the extension
        has left its engine. No further extension is issued
+   * - abort, extension issued but not yet bound to an engine (every engine parked, for example)
+     - the extension is dropped without running, and the map job completes with ``ABORTED`` at once. It does
+       not wait for an engine
    * - queue reset, map job in any phase
      - the map job and its extension are squashed without a completion and release the pin, tag and credit
-       once every read and write of the map job has returned
+       once every read and write of the map job has returned. An extension that no engine has taken is
+       dropped, so the reset does not wait for an engine
    * - park of the engine that holds an extension that has not started
      - the extension is handed back and bound again, as any job
    * - commit to the map job's slot
