@@ -8,17 +8,12 @@ from driver import (LOCAL, SEMI, Host, Job, Region, cigar_text, differences, dna
                     mutate, qreg, random_dna)
 from env import BEAT_BYTES, DEFS, DESC_BYTES, overlaps, status_name, testcase, unpack_entry
 
-try:
-    from cln_model import mapping as model_map
-except ImportError:
-    model_map = None
+from cln_model import mapping as model_map
 
 MAP = DEFS.MODE_MAP
 REC = DEFS.MAP_REC_BYTES
 HDR = DEFS.MAP_HDR_BYTES
 ANCHORS = DEFS.MAP_ANCHORS
-MAX_CHAINS = DEFS.MAP_CHAINS
-ALL_ENGINES_MASK = 0xF
 BASE_HEADER = {"k": 15, "w": 10, "bits": 14, "repeat_limit": 64, "max_gap": 64, "max_dist": 400, "wlin": 10,
                "wlog": 1, "min_score": 40, "min_anchors": 3, "chains": 2, "margin": 16}
 DESC_CHECKS = (DEFS.ST_BAD_MODE, DEFS.ST_BAD_LENGTH, DEFS.ST_BAD_PROFILE, DEFS.ST_BAD_BUFFER, DEFS.ST_UNSUPPORTED,
@@ -30,21 +25,8 @@ ENDS_MAP = (DEFS.ST_SEQ_READ_ERR, DEFS.ST_WRITE_ERR, DEFS.ST_UNSUPPORTED, DEFS.S
 LOCUS_SLACK = 64
 
 
-def need_model(env):
-    if model_map is None:
-        env.fail("the read mapping model cln_model.mapping is missing, so no map job can be checked")
-
-
 def span_lines(addr, length):
     return set(range(addr & ~(BEAT_BYTES - 1), addr + length, BEAT_BYTES))
-
-
-def map_fields(completion):
-    fields = dict(completion)
-    for name, alias in (("minimizers", "tstart"), ("anchors", "tend"), ("chains", "words")):
-        if name in fields:
-            fields[alias] = fields.pop(name)
-    return fields
 
 
 def unpack_record(data):
@@ -195,7 +177,6 @@ class MapJob(Job):
         key = (gen, self.index)
         if key not in self.outcomes:
             host = self.host
-            need_model(host.env)
             index = self.genome
             self.outcomes[key] = model_map.expected_map_job(
                 self.model_descriptor(), self.header, np.asarray(self.query, dtype=np.uint8),
@@ -208,7 +189,7 @@ class MapJob(Job):
             return {"cookie": 0, "score": 0, "qstart": 0, "qend": 0, "tstart": 0, "tend": 0, "words": 0,
                     "status": DEFS.ST_DESC_READ_ERR, "flags": 0, "sqidx": self.index, "gen": 0, "slot": 0,
                     "queue": self.queue}
-        completion = map_fields(self.outcome(gen).completion)
+        completion = dict(self.outcome(gen).completion)
         completion.update(cookie=self.cookie, sqidx=self.index & 0xFFFF, queue=self.queue)
         status = self.forced if status is None else status
         if status is not None and completion["gen"]:
@@ -576,7 +557,6 @@ async def settle(env, jobs, what, limit=40_000):
 
 
 async def setup(env, queues=None, profiles=None):
-    need_model(env)
     host = MapHost(env)
     for slot, profile in (profiles or {0: dna_profile()}).items():
         await host.commit(slot, profile)
