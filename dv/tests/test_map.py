@@ -900,8 +900,9 @@ async def calibrate(env, host, log, index, read):
     return sort
 
 
-ROUNDS = ("header", "seeding", "lookup", "sort early", "sort middle", "sort late", "engine wait", "extension",
-          "next extension")
+# the wait for an engine comes last, because a hang there would hide every later round
+ROUNDS = ("header", "seeding", "lookup", "sort early", "sort middle", "sort late", "extension", "next extension",
+          "engine wait")
 SORT_FRACTIONS = {"sort early": 0.15, "sort middle": 0.45, "sort late": 0.75}
 
 
