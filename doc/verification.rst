@@ -123,7 +123,13 @@ seeding or its lookup by holding back the read data of that address range. The s
 leave no trace at the port, so their cycles are first measured on the same read alone, and the abort,
 queue reset and commit tests strike at 15%, 45% and 75% of that span after the lookup's last beat. These
 tests run without backpressure or jitter so that the span repeats. Which of the three parts a strike meets
-cannot be told from the ports.
+cannot be told from the ports. The round that strikes a map job waiting for an engine, with every engine
+parked, comes last in each test, because a hang there would hide the rounds after it.
+
+``test_map_measure`` prints the phases of one 250-symbol read, the map jobs per million cycles of 32 such
+reads, the share of ``ENG_STATUS`` samples in which the engines hold a job, the share of reads whose first
+chain lies at the read's true place, and the host jobs' share of the engine steps beside a queue of map
+jobs. It fails only on a result that differs from the model, because no target is set for these figures.
 
 Formal proofs
 -------------

@@ -546,13 +546,13 @@ async def until(env, condition, what, limit=50_000):
     env.fail(f"{what} not seen within {limit} cycles")
 
 
-async def bounded(env, coroutine, what, limit=40_000):
+async def bounded(env, coroutine, what, limit=20_000):
     task = env.start_task(coroutine)
     await until(env, task.done, what, limit)
     return task.result()
 
 
-async def settle(env, jobs, what, limit=40_000):
+async def settle(env, jobs, what, limit=20_000):
     await until(env, lambda: all(job.done.is_set() for job in jobs), what, limit)
 
 
@@ -945,7 +945,7 @@ class Stage:
             jobs = [self.job()]
             log.held = [self.index.tables[1]]
         elif name == "extension":
-            jobs = [self.job(length=1200)]
+            jobs = [self.job(length=800)]
         elif name == "next extension":
             jobs = [self.job(self.pair)]
         else:
@@ -993,11 +993,11 @@ async def stage_setup(env, queues=None, profiles=None):
     other = Index(host, make_reference(rng, 4000)[0])
     sort_read = copy_reads(rng, reference, starts, 600, 1)[0]
     sort_cycles = await calibrate(env, host, log, index, sort_read)
-    pair = pair_read(env, index, starts, 1000)
+    pair = pair_read(env, index, starts, 700)
     return host, log, Stage(env, host, log, index, other, sort_read, sort_cycles, pair)
 
 
-@testcase(cycles=200_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_abort_phases(env):
     host, log, stage = await stage_setup(env)
     for name in ROUNDS:
@@ -1023,7 +1023,7 @@ async def test_map_abort_phases(env):
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete")
 
 
-@testcase(cycles=200_000, backpressure=0.0, jitter=0, reorder=False)
+@testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_reset_phases(env):
     host, log, stage = await stage_setup(env)
     squashed = []
@@ -1111,7 +1111,7 @@ async def test_map_park_extension(env):
     env.check(again, f"the handed-back extension read nothing after the unpark at cycle {unpark} (park at {park})")
 
     # a running extension finishes on its parked engine and the next one waits for the unpark
-    target = host.map_job(0, index, pair_read(env, index, starts, 1200), isolate=True)
+    target = host.map_job(0, index, pair_read(env, index, starts, 800), isolate=True)
     phases = Phases(env, host, log, target)
     await host.submit(target)
     await phases.wait(phases.extending, "the first extension")
