@@ -948,6 +948,9 @@ A read error in the seeding and one in the lookup can both occur. The status is 
 in the order of the table. An abort is the exception to this order. A map job whose queue is aborted before
 its completion entry is written completes with ``ABORTED``, whatever error it has met, as other jobs do.
 
+The read and the index tables are read only after the header has passed its checks, so a map job that ends
+with a header read error, ``BAD_INDEX`` or ``BAD_BUFFER`` reads nothing more.
+
 Limits and ordering
 ~~~~~~~~~~~~~~~~~~~
 
