@@ -117,6 +117,14 @@ def shuf(lines, count, seed):
 
 
 def suite_for(path):
+    if "cln_map_seed" in path or "cln_map_lookup" in path:
+        return "map_seed", ""
+    if "cln_map_sort" in path:
+        return "map_sort", ""
+    if "cln_map_chain" in path or "cln_map_pick" in path:
+        return "map_chain", ""
+    if "rtl/map/" in path:
+        return "map", ""
     if "cln_rdma" in path:
         return "rdma", ""
     if "cln_pe" in path or "cln_array" in path:
