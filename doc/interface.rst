@@ -77,7 +77,7 @@ write that are accepted in the same cycle are ordered read first. Fields not lis
    * - 0x000
      - ``VERSION``
      - RO
-     - [31:16] major release, [15:0] minor release, 0x00010001 for release 1.1, which adds the two-piece gap model to release 1.0 (0x00010000)
+     - [31:16] major release, [15:0] minor release, 0x00010002 for release 1.2, which adds map jobs to release 1.1 (0x00010001, the two-piece gap model) and release 1.0 (0x00010000)
    * - 0x004
      - ``BUILD``
      - RO

@@ -40,6 +40,7 @@
 #define CLN_VERSION_MINOR(v)   ((v) & 0xFFFFu)
 #define CLN_VERSION_1_0        0x00010000u
 #define CLN_VERSION_1_1        0x00010001u
+#define CLN_VERSION_1_2        0x00010002u
 
 /* build */
 #define CLN_BUILD_TRACEBACK    (1u << 0)

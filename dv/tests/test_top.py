@@ -16,7 +16,7 @@ def build_word(env):
 
 
 # release 1.1, as the register map states
-VERSION = 0x0001_0001
+VERSION = 0x0001_0002
 
 
 def reset_values(env):

@@ -15,8 +15,8 @@ localparam CLN_HAS_ADAPTIVE = 0;
 localparam CLN_HAS_ADAPTIVE = 1;
 `endif
 
-// release 1.1
-localparam CLN_VERSION = 32'h0001_0001;
+// release 1.2
+localparam CLN_VERSION = 32'h0001_0002;
 
 // block sizes
 localparam CLN_NUM_QUEUES = 8;
