@@ -1371,7 +1371,7 @@ def steps(job):
     return len(job.query) + len(job.target) - 1
 
 
-@testcase(cycles=150_000)
+@testcase(cycles=150_000, read_latency=200, write_latency=200)
 async def test_map_measure(env):
     rng = env.rng
     host, log = await setup(env, {0: (5, 5), 1: (5, 5)})

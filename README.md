@@ -5,9 +5,10 @@ evaluate one anti-diagonal of the band per cycle at 480 MHz, a peak of 122.9 bil
 Jobs arrive through eight submission rings in host memory and leave as entries in eight completion rings. The
 block is written in Verilog-2005 with SystemVerilog checkers.
 
-This is release 1.1, which adds the two-piece gap model to release 1.0, and its `VERSION` register reads
-0x00010001. The minimizer chaining stage of the next release is specified and is being built. What is met,
-missed and left is listed under measured results, layout and known issues.
+This is release 1.2 in progress. It adds map jobs, in which a minimizer chaining stage maps a read against an
+index of a reference and runs the extension jobs itself, to release 1.1 (the two-piece gap model) and 1.0.
+Its `VERSION` register reads 0x00010002. What is met, missed and left is listed under measured results,
+layout and known issues.
 
 ```
             s_axil (AXI4-Lite)             m_axi AR/R                 m_axi AW/W/B
@@ -41,6 +42,9 @@ missed and left is listed under measured results, layout and known issues.
   of release 1.0 for single-piece profiles.
 - CIGAR output at any length. Jobs that fit the pointer store are walked while the next job computes, and
   longer jobs run a forward pass with checkpoints and a backward pass that recomputes their tiles.
+- Map jobs (mode 3): a DNA read is reduced to its window minimizers, looked up in a bucket and position
+  index in host memory, sorted, chained over 64 predecessors, and up to four chains are extended by local
+  jobs on the engines, each writing a chain record and its CIGAR share. Two map jobs overlap in the stage.
 - Engine park with hand-back of jobs that have not started.
 - Build options that leave out traceback, the protein alphabet or adaptive banding (`rtl/cln_no_traceback.f`,
   `rtl/cln_no_protein.f`, `rtl/cln_no_adaptive.f`).
@@ -113,7 +117,10 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
-- The minimizer chaining stage (mode 3) is specified but not yet part of the top, so a map job completes with `BAD_MODE`.
+- The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
+- The sort, chainer and picker of the map stage have no cancel, so an aborted map job waits for the part it is in, up to a full sort of 4,096 anchors.
+- The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
+- The map tests reach the sort, chain and selection phases by timing, place index tables at 8-byte aligned addresses only and inject SLVERR only.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
 - Between CIGAR jobs the next job starts 9 cycles after the last step, because the band waits for the walker's end of the store.
 - A semi-global result beyond the kept tile gains nothing from the kept tile and is recomputed from its own tile.
