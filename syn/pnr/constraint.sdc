@@ -28,10 +28,11 @@ set neighbour_latencies {
 # its CTS value and the shortest BC insertion delay of its last routed tree (the unpacker's from global
 # routing), so hold repair buffers the inputs for the tree that routing gives. The whole engine has no
 # routed tree and keeps no guard band. The checkpoint store's full gap of 58 ps needs more hold buffers on its
-# wide data input than the flow's repair may insert (RSZ-0060 at clock tree synthesis, twice), so it gets half.
+# wide data input than the flow's repair may insert (RSZ-0060 at clock tree synthesis, twice), so it gets half, and so does the unpacker, whose
+# full 203 ps hit the same limit.
 set hold_guard_bands {
   cln_engine 0
-  cln_unpack 203
+  cln_unpack 101
   cln_band 19
   cln_array 58
   cln_term 29
