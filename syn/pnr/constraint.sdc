@@ -27,9 +27,9 @@ set neighbour_latencies {
 # earlier than the virtual clock says. Each unit's input minimum delay is therefore lowered by the gap between
 # its CTS value and the shortest BC insertion delay of its last routed tree (the unpacker's from global
 # routing), so hold repair buffers the inputs for the tree that routing gives. The whole engine has no
-# routed tree and keeps no guard band. The checkpoint store's full gap of 58 ps needs more hold buffers on its
-# wide data input than the flow's repair may insert (RSZ-0060 at clock tree synthesis, twice), so it gets half, and so does the unpacker, whose
-# full 203 ps hit the same limit.
+# routed tree and keeps no guard band. The full gap needs more hold buffers on the wide inputs of the checkpoint
+# store (twice) and of the unpacker than the flow's repair may insert (RSZ-0060 at clock tree synthesis), so
+# these two units get half of it.
 set hold_guard_bands {
   cln_engine 0
   cln_unpack 101
