@@ -101,7 +101,10 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | mutant rows (52) | killed, proved or waived (two at most) | 36 killed, 14 proved, 2 waived | `make mutants` |
 | proof and cover tasks | every task passes | 22 of 22 | `make formal` |
 | wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 27 min 40 s, 188.4 min | `make ci` |
-| synthesized full top, worst setup slack at WC before placement, reset release left out | 0 ps or more | +84.1 ps | `make synth` |
+| synthesized full top before the map stage, worst setup slack at WC before placement, reset release left out | 0 ps or more | +84.1 ps | `make synth` |
+| map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 656, 19.2%, 32 of 32 reads | `make test` (`test_map_measure`) |
+| cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,178, 243, 1,156, 212 | `make test` (`test_map_measure`) |
+| host jobs' share of engine steps beside a queue of map jobs | no target | 55.0% | `make test` (`test_map_measure`) |
 
 ## Layout
 
@@ -109,7 +112,16 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 config (`syn/pnr/config.mk`) and one constraint file (`syn/pnr/constraint.sdc`), at 2,080 ps with the WC and
 BC corners. Every figure has a target of 0 ps of slack or more, no router violation and no unrouted net.
 
-LAYOUT_TABLE
+The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this release, except where noted.
+
+| unit (cells per engine) | size | setup WC, BC | hold WC, BC | DRC, unrouted | hold buffers, BC insertion delay |
+| --- | --- | --- | --- | --- | --- |
+| `cln_band` (16) | 9,587 cells, 1,128 µm² | +99.04, +500.23 ps | +19.41, +19.01 ps | 0, 0 | 238, 62.8 to 80.5 ps |
+| `cln_array` (4) | 33,902 cells, 4,101 µm² | +1.44, +708.49 ps | +41.52, +7.99 ps | 0, 0 | 3,651, 104.0 to 144.6 ps |
+| `cln_term` (16) | 15,476 cells, 2,248 µm² | +278.68, +771.41 ps | +38.06, +20.78 ps | 0, 0 | 754, 83.1 to 102.2 ps |
+| `cln_tb` (16) | 25,484 cells, 5,383 µm² | +85.94, +945.43 ps | +74.97, +25.30 ps | 0, 0 | 1,979, 116.0 to 199.9 ps |
+| `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) twice, with a hold margin of 30 and then 15 ps; on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
+| `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band | | | | |
 
 ## Known issues
 
@@ -117,6 +129,10 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
+- `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
+- The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
+- The map stage's bucket and position read clients can together hold all 32 reorder slots, which stalls other reads while a lookup runs.
+- Mutant rows m55, m61 and m62 of the map stage are open: each changes a value that is overwritten before it is read, and no proof of it has been run.
 - The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
 - The sort, chainer and picker of the map stage have no cancel, so an aborted map job waits for the part it is in, up to a full sort of 4,096 anchors.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
