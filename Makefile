@@ -41,7 +41,7 @@ test-reduced: $(addprefix test-,$(REDUCED))
 $(addprefix test-,$(REDUCED)): test-%:
 	$(LOW_PRIORITY) $(PYTHON) dv/run.py tests_$* -j $(JOBS)
 
-FORMAL := cln_engine_ends cln_band_rows cln_disp_tags cln_wr_tags cln_prof_pins cln_fetch_reads cln_ckpt_loads cln_lane_jobs cln_disp_lengths cln_prof_headers cln_disp_slots
+FORMAL := cln_engine_ends cln_band_rows cln_disp_tags cln_wr_tags cln_prof_pins cln_fetch_reads cln_ckpt_loads cln_lane_jobs cln_disp_lengths cln_prof_headers cln_disp_slots cln_disp_maps
 FORMAL_TASKS := $(foreach proof,$(FORMAL),$(proof)_prove $(proof)_cover)
 FORMAL_JOBS ?= 3
 
