@@ -178,7 +178,7 @@ kept in ``build/formal``.
        table, and a first binding also its generation. A job is offered to one engine at a time, only
        while that engine is ready and not parked, and only with a tag that is on no engine. The harness
        sends no descriptor of mode 3 and no extension, and asserts that no tag then carries the map bit,
-       no queue is held and no descriptor is dropped, so the map paths are checked in simulation only.
+       no queue is held and no descriptor is dropped. Map jobs are taken by ``cln_disp_maps``.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``
@@ -252,6 +252,16 @@ kept in ``build/formal``.
        is offered with the slot and copy that the pin lands on, or with the dispatch of a map job, which
        goes to the map stage with them.
      - k-induction (``smtbmc yices``, depth 3), unbounded
+   * - ``cln_disp_maps``
+     - ``cln_disp``
+     - With descriptors of every mode and a free map stage, every pin comes with exactly one first binding
+       or one map dispatch, lands on a tag that holds none, and is released by exactly one unpin, one cycle
+       after the tag's release and with the slot and copy it pinned. The tags that carry the map bit are
+       the tags dispatched to the map stage and not yet released, their count equals the dispatcher's map
+       count and never exceeds 8, and each of them holds its pin. An extension is bound only under such a
+       tag, without a pin, and a map tag is offered to an engine or completed by the dispatcher only as
+       an extension.
+     - bounded (``smtbmc yices``, depth 16)
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
 The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
@@ -266,6 +276,29 @@ of ``cln_prof_pins`` again, and that the width check of a running commit agrees 
 commit has written. It follows the last-beat mark through the row tree, and asserts that the flag and second
 piece of the copy under commit and the gap sums agree with the header registers. The slot harness asserts
 that every job in the dispatcher's job queue names a slot whose generation is not 0. These strengthening assertions are proved together with the properties.
+
+Map jobs in the proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cln_disp_maps`` cuts ``cln_map`` out and drives its side of the dispatcher from the harness. The map
+stage always has room (``map_ready`` is tied high, as the limit of eight map jobs guarantees). It offers an
+extension only for a tag that it holds, that has no extension open and whose map job has not completed,
+with the slot and copy the tag pinned and free other fields. An offer may be withdrawn in any cycle, which
+includes the withdrawal after an abort or a queue reset. An extension ends, through the engine's result and
+the writer's ``wr_ext_done``, only while an engine or the writer holds it, and the map job completes only
+with no extension open. The writer releases a map tag only after that completion, and a host tag only while
+it holds it, as in ``cln_disp_tags``. Engines follow the engine contract below.
+
+The proof is bounded because the map paths would need the induction strengthening of ``cln_disp_tags``
+extended to the map table and the held queues. It covers every trace of 16 steps from reset (steps 0 to 15). Its cover task
+shows a map dispatch in step 8, an extension bound to an engine in step 9 and the release of a map tag
+whose extension has run, with its unpin, in step 13. The bound therefore holds one full life of a map job
+with one extension, and not the limit of eight map jobs, a drop or a held queue. Those, the map table of
+``cln_map`` itself, the writer's map completion entry and the record writes are checked in simulation by
+``map_tags_counted``, ``drop_only_held`` and ``ext_under_map_tag`` in ``cln_disp_checker``, ``map_count_kept``
+and ``pin_recorded`` in ``cln_tag_checker``, and ``ext_under_map``, ``cpl_after_extensions``,
+``map_cpl_once`` and ``map_release_after_cpl`` in ``cln_map_host_checker``. ``cln_wr_tags`` still sets no
+map bit, and ``cln_prof_pins`` needs no change, because it takes pins from any source.
 
 Engine contract
 ~~~~~~~~~~~~~~~

@@ -225,8 +225,9 @@ module cln_disp_maps_formal (
   always_ff @(posedge clk) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // descriptor reads, two beats each, answered in order and only while ready
@@ -353,14 +354,14 @@ module cln_disp_maps_formal (
   end
 
   // pins, one per tag that holds one
-  logic [     TAGS-1:0] pin_q;
-  logic [   3*TAGS-1:0] pin_slot_q;
-  logic [     TAGS-1:0] pin_copy_q;
-  logic [          4:0] pin_tag;
-  logic                 release_pinned_q;
-  logic                 release_unpinned_q;
-  logic                 release_any_q;
-  logic [          3:0] release_copy_q;
+  logic [  TAGS-1:0] pin_q;
+  logic [3*TAGS-1:0] pin_slot_q;
+  logic [  TAGS-1:0] pin_copy_q;
+  logic [       4:0] pin_tag;
+  logic              release_pinned_q;
+  logic              release_unpinned_q;
+  logic              release_any_q;
+  logic [       3:0] release_copy_q;
 
   assign pin_tag = disp_map_valid ? disp_map_tag : disp_job_tag;
 
@@ -376,9 +377,9 @@ module cln_disp_maps_formal (
     end else begin
       for (int tag = 0; tag < TAGS; tag++) begin
         if (disp_pin_valid && pin_tag == tag) begin
-          pin_q[tag]          <= 1'b1;
+          pin_q[tag]           <= 1'b1;
           pin_slot_q[3*tag+:3] <= disp_pin_slot;
-          pin_copy_q[tag]     <= prof_slot_copy[disp_pin_slot];
+          pin_copy_q[tag]      <= prof_slot_copy[disp_pin_slot];
         end else if (wr_release_valid && wr_release_tag == tag) begin
           pin_q[tag] <= 1'b0;
         end

@@ -29,6 +29,7 @@ bind cln_disp cln_disp_checker #(
     .disp_drop             (disp_drop),
     .disp_tag_map_q        (disp_tag_map_q),
     .disp_map_count_q      (disp_map_count_q),
+    .disp_tag_pinned_q     (u_alloc.disp_tag_pinned_q),
     .disp_q_held           (disp_q_held)
 );
 
@@ -126,5 +127,7 @@ bind cln_top cln_map_host_checker u_map_host_checker (
     .wr_ext_done_tag  (wr_ext_done_tag),
     .map_cpl_valid    (map_cpl_valid),
     .wr_map_cpl_ready (wr_map_cpl_ready),
-    .map_cpl_tag      (map_cpl_tag)
+    .map_cpl_tag      (map_cpl_tag),
+    .wr_release_valid (wr_release_valid),
+    .wr_release_tag   (wr_release_tag)
 );

@@ -62,6 +62,7 @@ module cln_disp_checker #(
     input logic                     disp_drop,
     input logic [             31:0] disp_tag_map_q,
     input logic [              3:0] disp_map_count_q,
+    input logic [             31:0] disp_tag_pinned_q,
     input logic [              7:0] disp_q_held
 );
 
@@ -196,7 +197,8 @@ module cln_disp_checker #(
 
   ext_under_map_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      map_ext_valid && disp_ext_ready |-> disp_tag_map_q[map_ext_tag] && disp_tag_busy_q[map_ext_tag]);
+      map_ext_valid && disp_ext_ready |->
+      disp_tag_map_q[map_ext_tag] && disp_tag_busy_q[map_ext_tag] && disp_tag_pinned_q[map_ext_tag]);
 
   ext_behind_return :
   assert property (@(posedge clk) disable iff (!rst_n) disp_ext_bind |-> !disp_ret_valid_q && !disp_new_bind);

@@ -21,7 +21,9 @@ module cln_map_host_checker (
     input logic [ 4:0] wr_ext_done_tag,
     input logic        map_cpl_valid,
     input logic        wr_map_cpl_ready,
-    input logic [ 4:0] map_cpl_tag
+    input logic [ 4:0] map_cpl_tag,
+    input logic        wr_release_valid,
+    input logic [ 4:0] wr_release_tag
 );
 
   localparam int TAGS = 32;
@@ -35,6 +37,7 @@ module cln_map_host_checker (
   logic [64:0] share_lo_q [TAGS];
   logic [64:0] share_hi_q [TAGS];
   logic [TAGS-1:0] ext_open_q;
+  logic [TAGS-1:0] cpl_seen_q;
 
   logic map_go;
   logic ext_bind;
@@ -47,9 +50,12 @@ module cln_map_host_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext_open_q <= '0;
+      cpl_seen_q <= '0;
     end else begin
       if (ext_bind) ext_open_q[map_ext_tag] <= 1'b1;
       if (wr_ext_done_valid) ext_open_q[wr_ext_done_tag] <= 1'b0;
+      if (cpl_take) cpl_seen_q[map_cpl_tag] <= 1'b1;
+      if (wr_release_valid) cpl_seen_q[wr_release_tag] <= 1'b0;
     end
   end
 
@@ -101,6 +107,14 @@ module cln_map_host_checker (
   cpl_after_extensions :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_take |-> disp_tag_map[map_cpl_tag] && !ext_open_q[map_cpl_tag]);
+
+  // one map completion per map job, taken before its tag is released
+  map_cpl_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_take |-> !cpl_seen_q[map_cpl_tag]);
+
+  map_release_after_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_release_valid && disp_tag_map[wr_release_tag] |-> cpl_seen_q[wr_release_tag]);
 
   // no write of a map job leaves its buffer, and no CIGAR word leaves the chain's share
   record_in_buffer :
