@@ -1036,7 +1036,9 @@ dispatcher length tasks were run alone at a load average of 3 to 5, and their ea
 figures of the band rows proof before it took the job fields and the store's answers at its ports. The
 added tasks take 85 s of processor time together. The profile header and dispatcher slot tasks, and the lane
 tasks after the change of their header rule, were run two at a time at a load average of 3 to 4, and the
-header and slot tasks take 13 s of processor time together. In the last CI run, with all 22 tasks, three
+header and slot tasks take 13 s of processor time together. The map tasks were run two at a time at a load average of about 3
+and take 71 s of processor time together. The bound of the map proof is set by its run time, because
+step 16 alone takes about 80 s. In the last CI run, with all 22 tasks, three
 at a time, beside the other stages of ``make ci`` and a layout run at a load average of about 30, ``make
 formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and the band rows proof 79 s
 (51 s of processor time).
@@ -1150,6 +1152,20 @@ formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and 
      - new
      - 3
      - 3
+   * - ``cln_disp_maps_prove``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 56
+     - 58
+   * - ``cln_disp_maps_cover``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 12
+     - 13
    * - ``cln_disp_tags_prove``
      - ``smtbmc yices``
      - 300
