@@ -147,7 +147,8 @@ answered by the staging register after a write and one answered in the last cycl
 each lane context taken by the band, a header row read after a hand-back, a first binding and the binding of a
 handed-back job offered to an engine, a pin of either copy of a slot, a commit refused for its band width,
 a header read of a pinned copy answered while its slot commits again, a commit whose second gap piece sets
-the gap term and a header row that carries a second piece), which shows that the assumptions leave
+the gap term, a header row that carries a second piece, and a map dispatch, an extension bound to an engine
+and a map tag released with its unpin), which shows that the assumptions leave
 the properties something to check. ``make formal`` runs the proof and the cover task of every harness, three
 tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays
 undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are
