@@ -147,7 +147,8 @@ answered by the staging register after a write and one answered in the last cycl
 each lane context taken by the band, a header row read after a hand-back, a first binding and the binding of a
 handed-back job offered to an engine, a pin of either copy of a slot, a commit refused for its band width,
 a header read of a pinned copy answered while its slot commits again, a commit whose second gap piece sets
-the gap term and a header row that carries a second piece), which shows that the assumptions leave
+the gap term, a header row that carries a second piece, and a map dispatch, an extension bound to an engine
+and a map tag released with its unpin), which shows that the assumptions leave
 the properties something to check. ``make formal`` runs the proof and the cover task of every harness, three
 tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays
 undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are
@@ -178,7 +179,7 @@ kept in ``build/formal``.
        table, and a first binding also its generation. A job is offered to one engine at a time, only
        while that engine is ready and not parked, and only with a tag that is on no engine. The harness
        sends no descriptor of mode 3 and no extension, and asserts that no tag then carries the map bit,
-       no queue is held and no descriptor is dropped, so the map paths are checked in simulation only.
+       no queue is held and no descriptor is dropped. Map jobs are taken by ``cln_disp_maps``.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``
@@ -252,6 +253,16 @@ kept in ``build/formal``.
        is offered with the slot and copy that the pin lands on, or with the dispatch of a map job, which
        goes to the map stage with them.
      - k-induction (``smtbmc yices``, depth 3), unbounded
+   * - ``cln_disp_maps``
+     - ``cln_disp``
+     - With descriptors of every mode and a free map stage, every pin comes with exactly one first binding
+       or one map dispatch, lands on a tag that holds none, and is released by exactly one unpin, one cycle
+       after the tag's release and with the slot and copy it pinned. The tags that carry the map bit are
+       the tags dispatched to the map stage and not yet released, their count equals the dispatcher's map
+       count and never exceeds 8, and each of them holds its pin. An extension is bound only under such a
+       tag, without a pin, and a map tag is offered to an engine or completed by the dispatcher only as
+       an extension.
+     - bounded (``smtbmc yices``, depth 16)
 
 The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
 The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
@@ -266,6 +277,29 @@ of ``cln_prof_pins`` again, and that the width check of a running commit agrees 
 commit has written. It follows the last-beat mark through the row tree, and asserts that the flag and second
 piece of the copy under commit and the gap sums agree with the header registers. The slot harness asserts
 that every job in the dispatcher's job queue names a slot whose generation is not 0. These strengthening assertions are proved together with the properties.
+
+Map jobs in the proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cln_disp_maps`` cuts ``cln_map`` out and drives its side of the dispatcher from the harness. The map
+stage always has room (``map_ready`` is tied high, as the limit of eight map jobs guarantees). It offers an
+extension only for a tag that it holds, that has no extension open and whose map job has not completed,
+with the slot and copy the tag pinned and free other fields. An offer may be withdrawn in any cycle, which
+includes the withdrawal after an abort or a queue reset. An extension ends, through the engine's result and
+the writer's ``wr_ext_done``, only while an engine or the writer holds it, and the map job completes only
+with no extension open. The writer releases a map tag only after that completion, and a host tag only while
+it holds it, as in ``cln_disp_tags``. Engines follow the engine contract below.
+
+The proof is bounded because the map paths would need the induction strengthening of ``cln_disp_tags``
+extended to the map table and the held queues. It covers every trace of 16 steps from reset (steps 0 to 15). Its cover task
+shows a map dispatch in step 8, an extension bound to an engine in step 9 and the release of a map tag
+whose extension has run, with its unpin, in step 13. The bound therefore holds one full life of a map job
+with one extension, and not the limit of eight map jobs, a drop or a held queue. Those, the map table of
+``cln_map`` itself, the writer's map completion entry and the record writes are checked in simulation by
+``map_tags_counted``, ``drop_only_held`` and ``ext_under_map_tag`` in ``cln_disp_checker``, ``map_count_kept``
+and ``pin_recorded`` in ``cln_tag_checker``, and ``ext_under_map``, ``cpl_after_extensions``,
+``map_cpl_once`` and ``map_release_after_cpl`` in ``cln_map_host_checker``. ``cln_wr_tags`` still sets no
+map bit, and ``cln_prof_pins`` needs no change, because it takes pins from any source.
 
 Engine contract
 ~~~~~~~~~~~~~~~
@@ -1003,7 +1037,9 @@ dispatcher length tasks were run alone at a load average of 3 to 5, and their ea
 figures of the band rows proof before it took the job fields and the store's answers at its ports. The
 added tasks take 85 s of processor time together. The profile header and dispatcher slot tasks, and the lane
 tasks after the change of their header rule, were run two at a time at a load average of 3 to 4, and the
-header and slot tasks take 13 s of processor time together. In the last CI run, with all 22 tasks, three
+header and slot tasks take 13 s of processor time together. The map tasks were run two at a time at a load average of about 3
+and take 71 s of processor time together. The bound of the map proof is set by its run time, because
+step 16 alone takes about 80 s. In the last CI run, with all 22 tasks, three
 at a time, beside the other stages of ``make ci`` and a layout run at a load average of about 30, ``make
 formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and the band rows proof 79 s
 (51 s of processor time).
@@ -1117,6 +1153,20 @@ formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and 
      - new
      - 3
      - 3
+   * - ``cln_disp_maps_prove``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 56
+     - 58
+   * - ``cln_disp_maps_cover``
+     - ``smtbmc yices``
+     - 300
+     - new
+     - new
+     - 12
+     - 13
    * - ``cln_disp_tags_prove``
      - ``smtbmc yices``
      - 300
