@@ -1438,8 +1438,15 @@ from a fixed list of operators, half of them in control logic. The first 30 rows
 m31 and m32 were drawn one at a time later, and m33 to m42 were drawn over the traceback unit, the checkpoint
 store, the band, the array and the start band fill, which were written after the first draw
 (``draw.py --files``). m43 to m52 were drawn over the lines of the two-piece gap model (see `Two-piece
-rows`_). The table holds 52 rows. A row whose line has moved, also into another module, follows
-it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
+rows`_). m53 to m62 were drawn over the lines that the map stage adds or changes
+(``draw.py --count 10 --since c9467ac --except be7519f 926e3c6 b78a4ce``, which leaves out the lane's size
+cuts) and were committed before any of them ran. All ten fall in ``rtl/map``, and each runs on the
+testbench of its part (``map_seed``, ``map_sort``, ``map_chain``) or of the stage (``map``). m53, m54, m57,
+m58 and m60 are killed, m56 and m59 are proved equivalent by step proofs, and m55, m61 and m62 are open
+(``dv/mutants/open.tsv``), because each changes a value that is overwritten before it is read and no proof
+of it has been run. m35 left the table, because the lane's size cuts removed its line
+(``rd_addr_q`` of ``cln_unpack_start``). The table holds 61 rows. A row whose line has moved, also into
+another module, follows it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
 when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A
 row whose line was rewritten carries the same fault on the line that now does that line's job, and no row
 leaves the table.
@@ -1521,7 +1528,7 @@ Each row runs on the top or testbench that its suite names.
    * - ``lane``
      - the lane testbench, for m07 because its build is small and ``test_read_order`` already runs there
        unchanged for m32
-     - m07, m32 and m35
+     - m07 and m32
    * - ``array``
      - the array testbench
      - m18, m38, m49, m50 and m52
