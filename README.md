@@ -120,7 +120,7 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 | `cln_array` (4) | 33,902 cells, 4,101 µm² | +1.44, +708.49 ps | +41.52, +7.99 ps | 0, 0 | 3,651, 104.0 to 144.6 ps |
 | `cln_term` (16) | 15,476 cells, 2,248 µm² | +278.68, +771.41 ps | +38.06, +20.78 ps | 0, 0 | 754, 83.1 to 102.2 ps |
 | `cln_tb` (16) | 25,484 cells, 5,383 µm² | +85.94, +945.43 ps | +74.97, +25.30 ps | 0, 0 | 1,979, 116.0 to 199.9 ps |
-| `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) twice, with a hold margin of 30 and then 15 ps; on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
+| `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) in three runs (hold margin 30 ps with an early latency, 15 ps with guard bands of 58 and 29 ps); on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
 | `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band | | | | |
 
 ## Known issues
@@ -129,7 +129,7 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
-- `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
+- `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, one of `cln_unpack`; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The map stage's bucket and position read clients can together hold all 32 reorder slots, which stalls other reads while a lookup runs.
 - Mutant rows m55, m61 and m62 of the map stage are open: each changes a value that is overwritten before it is read, and no proof of it has been run.
