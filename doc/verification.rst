@@ -1864,16 +1864,18 @@ virtual environment in ``build/venv`` from ``dv/requirements.txt`` and calls ``m
 compiler cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor
 time (user and system) must stay below 200 minutes.
 
-The last full run of ``.ci/run`` started from a clean clone of the main line, with an empty home directory,
-on a machine of 8 cores with no other run. It passed in 27 minutes 40 seconds of wall-clock time and used
-188.4 minutes of processor time (10,802 s user and 503 s system, from ``/usr/bin/time -v bash .ci/run``).
-The model's self-tests passed, the 22 tasks of ``make formal`` passed, the three reduced builds passed, and
-``make coverage`` passed with 100 top-level tests (99 passing and ``test_job_switch_after_stop`` failing as
-listed) and 59 unit tests in 26.9 minutes. ``make lint`` and ``make elab`` passed. ``make mutants`` passed with every row of
-the table (52 rows: 36 killed, 14 proved equivalent, 2 waived, 0 open, 0 failed, 16 of 16 proofs proved),
-with m39 on the default top (651 s, ended by its cycle watchdog) as its longest simulated row and the proof
-of m18 (1,062 s) as its longest proof. A machine of 2 cores needs at least 94 minutes for the same
-processor time, which was not run.
+The last full run of ``.ci/run`` started from a clean clone of the main line at 2e7db73, with an empty home
+directory, on a machine of 8 cores on which two layout runs went on at the same time. It passed in 23
+minutes 23 seconds of wall-clock time and used 151.0 minutes of processor time (8,541 s user and 518 s
+system, from ``/usr/bin/time -v bash .ci/run``). The model's self-tests passed (87), the 22 tasks of ``make
+formal`` passed, the three reduced builds passed, and ``make coverage`` passed with 117 top-level tests (116
+passing and ``test_job_switch_after_stop`` failing as listed) and 110 unit tests in 22.8 minutes, at 99.6%
+of lines and 99.6% of branches with 16 of 16 cover points hit. ``make lint`` and ``make elab`` passed.
+``make mutants`` passed with every row of the table (61 rows: 40 killed, 16 proved equivalent, 2 waived, 3
+open, 0 failed, 18 of 18 proofs proved). The proof ``cln_disp_maps`` and the checker assertions of map
+completions were merged after that run. Their two tasks, ``make lint``, ``make elab`` and the 17 map tests
+of the top-level suite were run again on the main line after the merge, and the rest of ``.ci/run`` was
+not.
 
 Synthesis and layout
 --------------------

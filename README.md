@@ -97,10 +97,10 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | 200 profile commits and 50 park cycles under full traffic | no job lost, duplicated or misscored, park within bound | met, 1,543 jobs, longest park 1,851 of 2,420 cycles | `make test` (`test_reconfiguration`) |
 | queue abort of a running job, request to its result | 64 cycles | 10 to 14 cycles | `make test` (`test_abort_running`) |
 | traceback walker rate | close to 2 moves per cycle | 1.94 to 1.97 | `make test` (`tb.test_walker_rate`) |
-| RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.4%, 12 of 12 | `make coverage` |
-| mutant rows (52) | killed, proved or waived (two at most) | 36 killed, 14 proved, 2 waived | `make mutants` |
-| proof and cover tasks | every task passes | 22 of 22 | `make formal` |
-| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 27 min 40 s, 188.4 min | `make ci` |
+| RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.6%, 16 of 16 | `make coverage` |
+| mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 16 proved, 2 waived, 3 open (known issue) | `make mutants` |
+| proof and cover tasks | every task passes | 24 of 24 | `make formal` |
+| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 23 min 23 s, 151.0 min | `make ci` |
 | synthesized full top before the map stage, worst setup slack at WC before placement, reset release left out | 0 ps or more | +84.1 ps | `make synth` |
 | map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 656, 19.2%, 32 of 32 reads | `make test` (`test_map_measure`) |
 | cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,178, 243, 1,156, 212 | `make test` (`test_map_measure`) |
@@ -121,7 +121,7 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 | `cln_term` (16) | 15,476 cells, 2,248 µm² | +278.68, +771.41 ps | +38.06, +20.78 ps | 0, 0 | 754, 83.1 to 102.2 ps |
 | `cln_tb` (16) | 25,484 cells, 5,383 µm² | +85.94, +945.43 ps | +74.97, +25.30 ps | 0, 0 | 1,979, 116.0 to 199.9 ps |
 | `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) in three runs (hold margin 30 ps with an early latency, 15 ps with guard bands of 58 and 29 ps); on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
-| `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band | | | | |
+| `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band of 203 ps, and with half of it detailed placement failed after 4,632 hold buffers (DPL-0036) | | | | |
 
 ## Known issues
 
@@ -129,7 +129,7 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
-- `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, one of `cln_unpack`; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
+- `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, two of `cln_unpack` on this RTL; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The map stage's bucket and position read clients can together hold all 32 reorder slots, which stalls other reads while a lookup runs.
 - Mutant rows m55, m61 and m62 of the map stage are open: each changes a value that is overwritten before it is read, and no proof of it has been run.
@@ -149,9 +149,9 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The proofs of m17 and m18 rest on guarded equivalence with undefined bits set to 0, and m18's takes up to 1,504 s of its 1,800 s limit.
 - On the one-engine top of 16 cells (`tests_small`), where 19 mutant rows run, only six tests reach the engine, because it refuses band 64.
 - The generation wrap is tested only in the manual suite `tests_one_engine`, and a stalled table row request is not seen at the top's ports.
+- The proof of map jobs (`cln_disp_maps`) covers the dispatcher only and is bounded at 16 steps, and the writer's one completion per map job is checked in simulation only.
 - `make gls` covers the reset and one test, without checkers or delays.
 - The engine proof is bounded at 22 steps on one engine of four cells, and no proof states that every job ends.
 - Proofs and the model's `test_speed` have wall-clock limits that a heavily loaded machine can miss.
 - Nine simulation twins of proof properties have not been seen to fail on a planted fault.
 - The full top is timed only before placement, where its reset release is one unbuffered net of about 12,800 loads.
-- `.ci/run` used 188.4 of its 200 minutes of processor time in its last measured run.
