@@ -90,7 +90,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle latency | 500 cycles or fewer | 420 cycles | `make test` (`test_latency`) |
+| doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle latency | 500 cycles or fewer | 417 cycles | `make test` (`test_latency`) |
 | throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure | 80% of peak | 87.8% | `make test` (`test_throughput`) |
 | the same workload with a two-piece profile | reported beside the target | 83.3% | `make test` (`test_throughput_two_piece`) |
 | job switch, score-only and CIGAR jobs | a few cycles | 1 and 9 cycles | `make test` (`test_job_switch`, `test_throughput`) |
