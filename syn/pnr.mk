@@ -3,15 +3,19 @@ PNR_DIR := $(CURDIR)/build/pnr
 PNR_CORES ?= 4
 # the units that make up the engine, each laid out as the design's top at the size set in syn/pnr/config.mk
 PNR_UNITS := cln_unpack cln_band cln_array cln_term cln_ckpt cln_tb
+# the parts of the map stage, each laid out as the design's top (make pnr-map)
+PNR_MAP_UNITS := cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort \
+  cln_map_chain cln_map_pick
 UNIT ?= cln_engine
 # the flow for one unit: $(call PNR_FLOW,unit) target
 PNR_FLOW = mkdir -p $(PNR_DIR) && cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) CLN_UNIT=$(1)
 # the run folder of a unit, as config.mk names it
-pnr_variant = $(1)_$(or $(CELLS),$(shell sed -n 's/^PNR_CELLS_$(1) ?= *//p' syn/pnr/config.mk))
+pnr_variant = $(1)$(addprefix _,$(or $(CELLS),$(shell sed -n 's/^PNR_CELLS_$(1) ?= *//p' syn/pnr/config.mk)))
 pnr_report_log = $(PNR_DIR)/logs/asap7/cln_engine/$(call pnr_variant,$(1))/pnr_report.log
 
-.PHONY: synth-engine pnr pnr-unit pnr-report pnr-report-unit $(addprefix pnr-flow-,$(PNR_UNITS) cln_engine)
+.PHONY: synth-engine pnr pnr-map pnr-unit pnr-report pnr-report-unit \
+	$(addprefix pnr-flow-,$(PNR_UNITS) $(PNR_MAP_UNITS) cln_engine)
 
 synth-engine:
 	$(call PNR_FLOW,cln_engine) synth
@@ -24,6 +28,12 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
 
+pnr-map:
+	status=0; \
+	$(MAKE) --no-print-directory --keep-going $(addprefix pnr-flow-,$(PNR_MAP_UNITS)) || status=1; \
+	$(MAKE) --no-print-directory pnr-report PNR_UNITS="$(PNR_MAP_UNITS)" || status=1; \
+	exit $$status
+
 # one unit, e.g. make pnr-unit UNIT=cln_tb (CELLS=8 lays it out at another size)
 pnr-unit:
 	status=0; \
@@ -31,7 +41,7 @@ pnr-unit:
 	$(MAKE) --no-print-directory pnr-report-unit UNIT=$(UNIT) || status=1; \
 	exit $$status
 
-$(addprefix pnr-flow-,$(PNR_UNITS) cln_engine): pnr-flow-%:
+$(addprefix pnr-flow-,$(PNR_UNITS) $(PNR_MAP_UNITS) cln_engine): pnr-flow-%:
 	$(call PNR_FLOW,$*) $(if $(CELLS),CLN_CELLS=$(CELLS)) finish
 
 pnr-report:

@@ -9,6 +9,9 @@ CLN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 # is laid out at by default (see PNR_CELLS_<unit>).
 CLN_UNIT ?= cln_engine
 CLN_UNITS := cln_unpack cln_band cln_array cln_term cln_ckpt cln_tb
+# the map stage is laid out part by part, each part as the design's top (it has no size parameter)
+CLN_MAP_UNITS := cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort \
+  cln_map_chain cln_map_pick
 
 # the size each unit is laid out at by default: 16 cells, except where a unit at 16 cells does not fit about two
 # hours of flow or the memory left to a layout run (see the README's layout results)
@@ -19,13 +22,16 @@ PNR_CELLS_cln_array ?= 4
 PNR_CELLS_cln_term ?= 16
 PNR_CELLS_cln_ckpt ?= 16
 PNR_CELLS_cln_tb ?= 16
-$(if $(filter $(CLN_UNIT),cln_engine $(CLN_UNITS)),,$(error CLN_UNIT=$(CLN_UNIT) is not cln_engine or one of $(CLN_UNITS)))
+$(if $(filter $(CLN_UNIT),cln_engine $(CLN_UNITS) $(CLN_MAP_UNITS)),,\
+  $(error CLN_UNIT=$(CLN_UNIT) is not cln_engine or one of $(CLN_UNITS) $(CLN_MAP_UNITS)))
 CLN_CELLS ?= $(PNR_CELLS_$(CLN_UNIT))
 
 export DESIGN_NAME = $(CLN_UNIT)
 export DESIGN_NICKNAME = cln_engine
 # one run folder per unit and size, so units and sizes run side by side without sharing results or logs
-export FLOW_VARIANT = $(CLN_UNIT)_$(CLN_CELLS)
+export FLOW_VARIANT = $(CLN_UNIT)$(if $(CLN_CELLS),_$(CLN_CELLS))
+
+ifeq ($(filter $(CLN_UNIT),$(CLN_MAP_UNITS)),)
 
 # unit parameters, as cln_engine sets them at CLN_CELLS
 # They are read from the sources, so that they follow the shared definitions and the engine: each value is
@@ -62,9 +68,11 @@ CLN_PARAMS_cln_term = NUM_CELLS $(CLN_CELLS) RES_DEPTH $(CLN_RES_DEPTH)
 CLN_PARAMS_cln_ckpt = DATA_W $(CLN_CKPT_W) LATE_W $(CLN_LATE_W)
 CLN_PARAMS_cln_tb = NUM_CELLS $(CLN_CELLS)
 
+endif
+
 # sources
 export VERILOG_FILES = $(sort $(wildcard $(CLN_ROOT)/rtl/common/*.v)) \
-                       $(sort $(wildcard $(CLN_ROOT)/rtl/engine/*.v))
+                       $(sort $(wildcard $(CLN_ROOT)/rtl/$(if $(filter $(CLN_UNIT),$(CLN_MAP_UNITS)),map,engine)/*.v))
 export VERILOG_INCLUDE_DIRS = $(CLN_ROOT)/rtl/include
 export VERILOG_TOP_PARAMS = $(CLN_PARAMS_$(CLN_UNIT))
 export VERILOG_DEFINES = -D CLN_ASAP7_MACROS

@@ -21,6 +21,12 @@ set neighbour_latencies {
   cln_ckpt 167
   cln_tb 160
 }
+# The parts of the map stage have not been measured yet. They take a common first value, the middle of the
+# engine units' values, and a hold guard band of 0.
+foreach unit {cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort cln_map_chain
+    cln_map_pick} {
+  dict set neighbour_latencies $unit 150
+}
 
 # hold guard band
 # Routing makes a unit's tree shorter than the CTS estimate above, so a neighbour on the routed tree can launch
@@ -38,6 +44,11 @@ set hold_guard_bands {
   cln_term 29
   cln_ckpt 29
   cln_tb 35
+}
+foreach unit [dict keys $neighbour_latencies] {
+  if {![dict exists $hold_guard_bands $unit]} {
+    dict set hold_guard_bands $unit 0
+  }
 }
 set neighbour_name clk_neighbour
 set neighbour_latency [dict get $neighbour_latencies $::env(DESIGN_NAME)]
