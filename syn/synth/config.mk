@@ -11,6 +11,7 @@ export VERILOG_FILES = $(sort $(wildcard $(CLN_ROOT)/rtl/common/*.v)) \
                        $(sort $(wildcard $(CLN_ROOT)/rtl/host/*.v)) \
                        $(sort $(wildcard $(CLN_ROOT)/rtl/prof/*.v)) \
                        $(sort $(wildcard $(CLN_ROOT)/rtl/engine/*.v)) \
+                       $(sort $(wildcard $(CLN_ROOT)/rtl/map/*.v)) \
                        $(CLN_ROOT)/rtl/cln_top.v
 export VERILOG_INCLUDE_DIRS = $(CLN_ROOT)/rtl/include
 export VERILOG_TOP_PARAMS = NUM_ENGINES $(CLN_ENGINES) NUM_CELLS $(CLN_CELLS)
