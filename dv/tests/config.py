@@ -7,7 +7,8 @@ PARAMETERS = {"NUM_ENGINES": 4, "NUM_CELLS": 64}
 DEFINES = {}
 TEST_MODULE = ("test_top,test_features,test_early_stop,test_band_scores,test_profile_commit,test_local_width,"
                "test_switch,test_stress,test_directed,test_park_tiles,test_backpressure,test_read_errors,"
-               "test_handback,test_fill_edges,test_window_chunks,test_write_lines,test_two_piece,test_map")
+               "test_handback,test_fill_edges,test_window_chunks,test_write_lines,test_two_piece,test_map,"
+               "test_map_phases")
 TIMEOUT_S = 5400
 # the top tests run in this many simulator processes side by side
 SHARDS = 8

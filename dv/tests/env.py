@@ -140,7 +140,15 @@ class Memory:
 
 
 def overlaps(ranges, lo, hi):
-    return any(start < hi and lo < end for start, end in ranges)
+    return any(start < hi and lo < end for start, end, *_ in ranges)
+
+
+def error_resp(ranges, lo, hi):
+    # a range of (start, end) answers SLVERR, and (start, end, resp) answers resp
+    for bounds in ranges:
+        if bounds[0] < hi and lo < bounds[1]:
+            return bounds[2] if len(bounds) > 2 else DEFS.RESP_SLVERR
+    return 0
 
 
 class ReadBurst:
@@ -328,9 +336,8 @@ class MemoryPort:
             return
         addr = burst.first + BEAT_BYTES * burst.sent
         data = self.memory.read(addr, BEAT_BYTES)
-        resp = 0
-        if overlaps(self.read_errors, addr, addr + BEAT_BYTES):
-            resp = DEFS.RESP_SLVERR
+        resp = error_resp(self.read_errors, addr, addr + BEAT_BYTES)
+        if resp:
             self.read_error_hits += 1
         self.r_beat = burst
         self.read_current = burst
@@ -421,8 +428,7 @@ class MemoryPort:
                 self.env.fail(f"write strobes below the burst address {burst.addr:#x}")
             if not self.memory.contains(lo, hi - lo):
                 self.env.fail(f"write outside host memory at {lo:#x}")
-            if overlaps(self.write_errors, lo, hi):
-                burst.resp = DEFS.RESP_SLVERR
+            burst.resp = burst.resp or error_resp(self.write_errors, lo, hi)
         if self.write_hook:
             self.write_hook(burst)
         if not burst.resp:

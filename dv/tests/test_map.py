@@ -88,7 +88,7 @@ def make_reference(rng, length, copies=()):
 
 
 class Index:
-    def __init__(self, host, reference, enc=None, **fields):
+    def __init__(self, host, reference, enc=None, skews=None, **fields):
         rng = host.rng
         memory = host.memory
         self.host = host
@@ -104,23 +104,31 @@ class Index:
         self.buckets, self.positions = model_map.build_index(array, values["k"], values["w"], values["bits"])
         self.buckets = bytes(self.buckets)
         self.positions = bytes(self.positions)
-        bucket_addr = memory.alloc(len(self.buckets), align=8 * rng.choice((1, 4, 16)))
+        if skews is None:
+            bucket_addr = memory.alloc(len(self.buckets), align=8 * rng.choice((1, 4, 16)))
+        else:
+            bucket_addr = memory.alloc(len(self.buckets), align=128, skew=skews[0])
         memory.write(bucket_addr, self.buckets)
-        pos_addr = memory.alloc(max(len(self.positions), 8), align=8 * rng.choice((1, 4, 16)))
+        if skews is None:
+            pos_addr = memory.alloc(max(len(self.positions), 8), align=8 * rng.choice((1, 4, 16)))
+        else:
+            pos_addr = memory.alloc(max(len(self.positions), 8), align=128, skew=skews[1])
         memory.write(pos_addr, self.positions)
         self.tables = ((bucket_addr, bucket_addr + len(self.buckets)),
                        (pos_addr, pos_addr + max(len(self.positions), 8)))
         self.header = model_map.IndexHeader(ref_addr=ref_addr, ref_len=len(self.reference), ref_enc=self.enc,
                                             bucket_addr=bucket_addr, pos_addr=pos_addr, **values)
-        self.header_addr = self.place_header()
+        self.header_addr = self.place_header(skew=None if skews is None else skews[2])
 
-    def place_header(self, header=None, isolate=False):
+    def place_header(self, header=None, isolate=False, skew=None):
         memory = self.host.memory
         rng = self.host.rng
         data = bytearray(model_map.pack_header(self.header if header is None else header))
         # the reserved bytes are ignored
         data[46:HDR] = rng.randbytes(HDR - 46)
-        if isolate:
+        if skew is not None:
+            addr = memory.alloc(HDR, align=128, skew=skew)
+        elif isolate:
             block = memory.alloc(3 * HDR, align=128)
             addr = block + rng.choice((0, 8, 32, 40, 64))
             self.last_block = (block, block + 3 * HDR)
@@ -887,35 +895,120 @@ async def test_map_limit_eight(env):
     env.check(again >= 1, "the dropped map descriptor was never read again")
 
 
-async def calibrate(env, host, log, index, read):
-    # cycles from the lookup's last beat to the first extension read, for this read alone
-    job = host.map_job(0, index, read, isolate=True)
-    phases = Phases(env, host, log, job)
-    await host.submit(job)
-    await phases.wait(phases.extending, "the first extension")
-    sort = min(extension_reads(log, job, phases.lookup_end + 1)) - phases.lookup_end
-    await host.wait_jobs([job])
-    env.log.info("sort, chaining and selection of a %d-symbol read take %d cycles", len(read.symbols), sort)
-    env.check(sort > 40, f"sort, chaining and selection took {sort} cycles, too few to strike inside")
-    return sort
+def merge_passes(anchors):
+    # passes of the natural merge sort under Anchor sort, run on the anchors' keys
+    keys = [anchor.strand << 48 | anchor.r << 16 | anchor.q for anchor in anchors]
+    passes = 0
+    while True:
+        runs = []
+        for key in keys:
+            if runs and key >= runs[-1][-1]:
+                runs[-1].append(key)
+            else:
+                runs.append([key])
+        if len(runs) < 2:
+            return passes
+        keys = []
+        for pair in range(0, len(runs), 2):
+            keys += sorted(runs[pair] + (runs[pair + 1] if pair + 1 < len(runs) else []))
+        passes += 1
+
+
+class Back:
+    # the back context of job a, bounded at the port by the header reads of the jobs b and c behind it
+    def __init__(self, env, log, jobs):
+        self.env = env
+        self.log = log
+        self.jobs = jobs
+        self.start = env.cycle
+        self.b_lines = jobs[1].genome.lookup_lines(jobs[1].query, jobs[1].header)
+
+    def header(self, job):
+        requests = self.log.requests(job.taddr, job.taddr + HDR, self.start)
+        return min(requests) if requests else None
+
+    def entered(self):
+        return self.header(self.jobs[1])
+
+    def left(self):
+        return self.header(self.jobs[2])
+
+    def b_looked_up(self):
+        entered = self.entered()
+        return entered is not None and self.log.delivered(self.b_lines, entered)
+
+    def b_lookup_end(self):
+        return self.log.last_beat(self.b_lines, self.entered())
+
+
+# cycles after the last lookup beat of job b before its lookup counts as done
+LOOKUP_DONE = 32
+
+
+class Timing:
+    # cycles from job b's header request, which follows job a's handoff to the back context
+    def __init__(self, anchors, passes, span):
+        scan = anchors + 4
+        sort_least = scan + passes * anchors
+        sort_most = scan + passes * (anchors + 16)
+        chain = 4 * anchors + 16
+        self.span = span
+        self.windows = {"sort": (scan if passes else 0, sort_least), "chaining": (sort_most, sort_least + chain),
+                        "selection": (sort_most + chain, span)}
+
+    def strike(self, name):
+        lo, hi = self.windows[name]
+        return (lo + hi) // 2
+
+    def text(self):
+        return ", ".join(f"{name} {lo}..{hi}" for name, (lo, hi) in self.windows.items())
+
+
+def back_jobs(stage):
+    index = stage.index
+    jobs = [stage.job(stage.sort_read)]
+    for read in (stage.b_read, stage.c_read):
+        addr = index.place_header(isolate=True)
+        jobs.append(stage.host.map_job(stage.queue, index, read, header_addr=addr, isolate=True))
+    return jobs
+
+
+async def calibrate(env, host, log, stage):
+    # job a's back context alone, from b's header request to c's
+    jobs = back_jobs(stage)
+    back = Back(env, log, jobs)
+    await host.run(jobs, batch=len(jobs))
+    await until(env, lambda: back.left() is not None, "the header read of the third map job")
+    entered, left = back.entered(), back.left()
+    env.check(entered is not None and back.b_looked_up() and back.b_lookup_end() + LOOKUP_DONE < left,
+              f"the second map job's lookup had not ended when the third job's header was read at cycle {left}, so "
+              "that read does not mark the end of the first job's back context")
+    await host.wait_jobs(jobs)
+    mapping = jobs[0].predicted().mapping
+    anchors = len(mapping.anchors_arrival)
+    timing = Timing(anchors, merge_passes(mapping.anchors_arrival), left - entered)
+    env.log.info("back context of %d anchors: %d cycles, strike windows %s", anchors, left - entered, timing.text())
+    for name, (lo, hi) in timing.windows.items():
+        env.check(hi - lo >= 16, f"the {name} window {lo}..{hi} is too short to strike inside")
+    return timing
 
 
 # the wait for an engine comes last, because a hang there would hide every later round
-ROUNDS = ("header", "seeding", "lookup", "sort early", "sort middle", "sort late", "extension", "next extension",
+ROUNDS = ("header", "seeding", "lookup", "sort", "chaining", "selection", "extension", "next extension",
           "engine wait")
-SORT_FRACTIONS = {"sort early": 0.15, "sort middle": 0.45, "sort late": 0.75}
+BACK_ROUNDS = ("sort", "chaining", "selection")
 
 
 class Stage:
     # map jobs brought to one phase, with what holds them there
-    def __init__(self, env, host, log, index, other, sort_read, sort_cycles, pair, queue=0):
+    def __init__(self, env, host, log, index, other, reads, pair, queue=0):
         self.env = env
         self.host = host
         self.log = log
         self.index = index
         self.other = other
-        self.sort_read = sort_read
-        self.sort_cycles = sort_cycles
+        self.sort_read, self.b_read, self.c_read = reads
+        self.timing = None
         self.pair = pair
         self.queue = queue
         self.parked = False
@@ -949,11 +1042,12 @@ class Stage:
         elif name == "next extension":
             jobs = [self.job(self.pair)]
         else:
-            jobs = [self.job(self.sort_read)]
+            jobs = back_jobs(self)
         if name == "engine wait":
             await host.park((1 << env.num_engines) - 1)
             self.parked = True
         phases = Phases(env, host, log, jobs[0])
+        back = Back(env, log, jobs)
         await host.run(jobs, batch=len(jobs))
 
         if name == "header":
@@ -969,12 +1063,19 @@ class Stage:
             pos_lo, pos_hi = self.index.tables[1]
             await phases.wait(lambda: log.requests(pos_lo, pos_hi, phases.start), "the position reads")
             await env.cycles(60)
-        elif name in SORT_FRACTIONS or name == "engine wait":
-            await phases.wait(phases.looked_up, "the lookup")
-            delay = SORT_FRACTIONS.get(name, 1.0) * self.sort_cycles + (300 if name == "engine wait" else 0)
-            await until(env, lambda: env.cycle >= phases.lookup_end + delay, "the strike cycle")
-            env.check(not phases.extending(), f"the {name} strike at {env.cycle - phases.lookup_end} cycles after "
-                      f"the lookup came after the first extension read")
+        elif name in BACK_ROUNDS:
+            await until(env, lambda: back.entered() is not None, "the second map job's header read")
+            strike = back.entered() + self.timing.strike(name)
+            await until(env, lambda: env.cycle >= strike, f"the {name} strike cycle")
+            # past the sort's least span only the third header read shows that the job is still there
+            held = env.cycle - back.entered() < self.timing.windows["sort"][1] or (
+                back.b_looked_up() and back.b_lookup_end() + LOOKUP_DONE <= env.cycle)
+            env.check(back.left() is None and held, f"the {name} strike at {env.cycle - back.entered()} cycles after "
+                      "the second job's header read is not inside the first job's back context")
+        elif name == "engine wait":
+            await until(env, lambda: back.left() is not None, "the end of the back context")
+            await env.cycles(300)
+            env.check(not extension_reads(log, jobs[0], back.entered()), "an extension ran with every engine parked")
         elif name == "extension":
             await phases.wait(phases.extending, "the first extension")
             await env.cycles(200)
@@ -985,16 +1086,39 @@ class Stage:
         return jobs
 
 
+def check_no_late_reads(env, log, jobs):
+    # a map job reads its read only before its completion entry
+    for job in jobs:
+        if job.entry_cycle is None:
+            continue
+        late = log.requests(job.qaddr, job.qaddr + job.qbytes, job.entry_cycle + 1)
+        env.check(not late, f"the read of {job.describe()} was requested at cycle {late[:1]}, after its completion "
+                  f"entry at cycle {job.entry_cycle}")
+
+
+def anchored_read(env, index, length):
+    # a read of unique sequence whose lookup finds anchors
+    for _ in range(20):
+        read = sample_read(env.rng, index.reference, length, 0.0)
+        mapping = model_map.map_read(np.asarray(read.symbols, dtype=np.uint8), index.header, index.buckets,
+                                     index.positions)
+        if mapping.anchors_arrival:
+            return read
+    env.fail(f"no {length}-symbol read finds an anchor")
+
+
 async def stage_setup(env, queues=None, profiles=None):
     rng = env.rng
     host, log = await setup(env, queues or {0: (4, 4)}, profiles)
     reference, starts = make_reference(rng, 16_000, copies=((1400, 2),))
     index = Index(host, reference)
     other = Index(host, make_reference(rng, 4000)[0])
-    sort_read = copy_reads(rng, reference, starts, 600, 1)[0]
-    sort_cycles = await calibrate(env, host, log, index, sort_read)
+    reads = (copy_reads(rng, reference, starts, 600, 1)[0], anchored_read(env, index, 80),
+             anchored_read(env, index, 80))
     pair = pair_read(env, index, starts, 700)
-    return host, log, Stage(env, host, log, index, other, sort_read, sort_cycles, pair)
+    stage = Stage(env, host, log, index, other, reads, pair)
+    stage.timing = await calibrate(env, host, log, stage)
+    return host, log, stage
 
 
 @testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
@@ -1019,6 +1143,7 @@ async def test_map_abort_phases(env):
     after = [stage.job(), stage.job(stage.pair)]
     await run_all(host, after, batch=2)
     await host.finish()
+    check_no_late_reads(env, log, host.map_jobs)
     pins = await host.read(DEFS.REG_PROF_PINS)
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete")
 
@@ -1048,6 +1173,7 @@ async def test_map_reset_phases(env):
     after = [stage.job(), stage.job(stage.pair)]
     await run_all(host, after, batch=2)
     await host.finish()
+    check_no_late_reads(env, log, host.map_jobs)
     for job, ack in squashed:
         late = log.requests(job.qaddr, job.qaddr + job.qbytes, ack + 1)
         env.check(not late, f"the read of a squashed {job.describe()} was requested at cycle {late[:1]}, after the "
@@ -1075,6 +1201,7 @@ async def test_map_commit_phases(env):
         env.log.info("%s: %s under generation %d", name, statuses(jobs), jobs[0].pin_gen)
     env.check(refused >= len(ROUNDS) - 1, f"only {refused} second commits met a map job still pinning the shadow")
     await host.finish()
+    check_no_late_reads(env, log, host.map_jobs)
 
 
 @testcase(cycles=120_000)
@@ -1133,6 +1260,10 @@ def reference_byte(index, symbol):
 
 @testcase(cycles=80_000)
 async def test_map_read_errors(env):
+    await read_error_rounds(env, DEFS.RESP_SLVERR)
+
+
+async def read_error_rounds(env, resp):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
     reference, starts = make_reference(rng, 12_000, copies=((900, 2),))
@@ -1147,7 +1278,7 @@ async def test_map_read_errors(env):
     async def run(job, ranges, status, chain=None):
         job.forced = status
         job.failed_chain = chain
-        port.read_errors[:] = ranges
+        port.read_errors[:] = [(lo, hi, resp) for lo, hi in ranges]
         hits = port.read_error_hits
         await host.submit(job)
         await host.wait_jobs([job])
@@ -1205,6 +1336,10 @@ async def test_map_read_errors(env):
 
 @testcase(cycles=100_000)
 async def test_map_write_errors(env):
+    await write_error_rounds(env, DEFS.RESP_SLVERR)
+
+
+async def write_error_rounds(env, resp):
     rng = env.rng
     host, _ = await setup(env, {0: (4, 4)})
     reference, starts = make_reference(rng, 12_000, copies=((900, 2),))
@@ -1219,7 +1354,7 @@ async def test_map_write_errors(env):
             hi = lo + REC
         job.forced = DEFS.ST_WRITE_ERR
         job.failed_chain = chain
-        port.write_errors[:] = [(lo, hi)]
+        port.write_errors[:] = [(lo, hi, resp)]
         await host.submit(job)
         await host.wait_jobs([job])
         port.write_errors.clear()
