@@ -720,7 +720,8 @@ that copy, so a commit to the slot affects only later jobs.
 Index
 ~~~~~
 
-The index is built by host software. Its header is read once per map job.
+The index is built by host software. Its header is read once per map job. The header, the bucket table
+and the position table may each start at any byte address, so an entry may span two beats or two bursts.
 
 .. list-table:: Index header, 64 bytes
    :header-rows: 1

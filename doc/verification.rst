@@ -63,7 +63,7 @@ writes the memory region above. Its settings are arguments of ``testcase``.
    * - ``read_errors``, ``write_errors``
      - none
      - Address ranges whose read beats answer ``SLVERR``, and whose write bursts answer ``SLVERR`` and
-       are not stored.
+       are not stored. A range given with a third element answers that response instead (``DECERR``).
 
 Up to 32 reads are accepted in flight, one per ARID. The front end fails the test when a burst has other
 attributes than 32-byte beats, INCR, normal access, cache 3 and protection 0, when a write ID is not 0, when
@@ -117,14 +117,127 @@ derives the completion's score, chain count and flags from the records. The writ
 outside the map job's buffer, and the buffer check fails a write inside it that is neither a kept chain's
 record nor its CIGAR words, and a record issued before its CIGAR words were answered.
 
-The phases of a map job are seen only at the memory port: the header read, the read fetch, the bucket and
-position reads, and the extension's reads of the reference window. A job is held in its header read, its
-seeding or its lookup by holding back the read data of that address range. The sort, chaining and selection
-leave no trace at the port, so their cycles are first measured on the same read alone, and the abort,
-queue reset and commit tests strike at 15%, 45% and 75% of that span after the lookup's last beat. These
-tests run without backpressure or jitter so that the span repeats. Which of the three parts a strike meets
-cannot be told from the ports. The round that strikes a map job waiting for an engine, with every engine
+The phases of a map job are seen at the memory port. A job is held in its header read, its seeding or its
+lookup by holding back the read data of that address range. The sort, chaining and selection make no
+memory access, so the back context is bounded by the jobs behind it. The front context takes the next
+waiting job, and requests its header, only once its own job has been handed to the back context, and it
+hands a job over only when the back context is idle. With a job a of 600 symbols, a short read b that finds
+anchors and a job c behind them, b's header request therefore marks the start of a's sort, and c's header
+request, once b's lookup has ended, marks the end of a's selection. The abort, queue reset and commit tests
+strike at a cycle counted from b's header request, and check in that cycle that c's header has not been
+requested. In the sort round, which comes before b's lookup can end, the strike instead lies within the
+least span that Anchor sort in :doc:`design` gives for a's anchors.
+
+Which of the three parts a strike meets cannot be seen at the ports, so each strike is placed in the middle
+of a window computed from the cycle counts of the design: a scan of n + 4 cycles, merge passes of n to
+n + 16 cycles each and 4n + 16 cycles of chaining for n anchors. The testbench counts the merge passes with
+its own natural merge sort of the model's anchors, and the selection window ends at c's header request as
+measured on the same three jobs before the rounds. These tests run without backpressure or jitter so that
+the measured span repeats. The round that strikes a map job waiting for an engine, with every engine
 parked, comes last in each test, because a hang there would hide the rounds after it.
+
+.. list-table:: Rounds of the abort, queue reset and commit tests
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - round
+     - how the map jobs are brought there
+     - what shows the phase at the strike
+   * - header
+     - three jobs, the header reads of two held
+     - a header read requested, ``SQ_HEAD`` past every job, no read fetch
+   * - seeding
+     - the read's data held
+     - the read fetch requested, 60 cycles later
+   * - lookup
+     - the position table's data held
+     - a position read requested, 60 cycles later
+   * - sort, chaining, selection
+     - jobs a, b and c, the strike at the middle of the part's window after b's header request
+     - c's header not requested, with b's lookup ended 32 cycles before or the strike inside the sort's
+       least span
+   * - extension
+     - an 800-symbol read
+     - the first extension read (the reference window or the read after the lookup), 200 cycles later, no
+       record written
+   * - next extension
+     - a read that keeps two chains
+     - chain 0's record written
+   * - engine wait
+     - jobs a, b and c with every engine parked
+     - c's header requested, 300 cycles later, no extension read of a
+
+The map tests cover the cases below. ``test_map_phases.py`` holds the tests added for DECERR, unaligned
+tables, the read's second fetch and the limit of eight beside the throughput workload.
+
+.. list-table:: Map cases and their tests
+   :header-rows: 1
+   :widths: 30 28 42
+
+   * - case
+     - test
+     - what the test checks beyond the model's results
+   * - reads from a generated reference with substitutions and indels on both strands
+     - ``test_map_reads``
+     - two chains kept by some read, chains on both strands
+   * - reads of 1 symbol and shorter than k, reads with runs of N
+     - ``test_map_short_reads``
+     - a read without a valid k-mer completes ``OK`` with no minimizer and no chain
+   * - minimizers past the repeat limit
+     - ``test_map_repeat_limit``
+     - buckets of exactly the limit and above it, counted from the tables
+   * - a read that overflows the anchor store
+     - ``test_map_anchor_overflow``
+     - more than 4,096 hits counted from the tables, 4,096 anchors kept and the truncated flag
+   * - reads that map nowhere
+     - ``test_map_nowhere``
+     - no chain, flag [4] and score 0
+   * - reads over the reference's start and end on both strands
+     - ``test_map_overhang``
+     - clips at both ends on both strands
+   * - back-to-back map jobs
+     - ``test_map_back_to_back``
+     - a lookup read of the second job between the first job's last lookup beat and its first extension
+       read
+   * - a map descriptor fetched past the limit of eight beside host jobs on another queue
+     - ``test_map_limit_eight``, ``test_map_limit_throughput``
+     - with every header read held, the ninth descriptor's beats arrive, ``SQ_HEAD`` stays at it, the host
+       jobs complete, and the descriptor is read again after the release. The second test runs the
+       semi-global 250 x 400 CIGAR jobs of ``test_throughput`` at a latency of 200 cycles and 10%
+       backpressure
+   * - commits to the map job's slot in each phase
+     - ``test_map_commit_phases``
+     - the rounds above, the generation pinned at submission, a second commit refused with ``BUSY``
+   * - index and read errors in each phase
+     - ``test_map_read_errors`` (``SLVERR``), ``test_map_read_decerr`` (``DECERR``),
+       ``test_map_extension_read_errors`` (both)
+     - an error on the header, a bucket entry, a position entry, the read, the read beside a bucket entry,
+       the first extension's reference window, or the read's second fetch placed after the lookup's last
+       beat, each hit at least once, and a later map job completing ``OK``
+   * - an extension's write error
+     - ``test_map_write_errors`` (``SLVERR``), ``test_map_write_decerr`` (``DECERR``)
+     - an error on the CIGAR share or record of chain 0 or 1, no write for a later chain
+   * - abort and queue reset in every phase and during an extension
+     - ``test_map_abort_phases``, ``test_map_reset_phases``
+     - the rounds above, ``ABORTED`` or a squash, no read after the completion or the reset, no pin left
+   * - park during an extension
+     - ``test_map_park_extension``
+     - an extension bound behind four long host jobs is handed back and read again after the unpark, and a
+       running extension ends while the next waits for the unpark
+   * - map and host jobs on every queue, 200-cycle latency, 10% backpressure
+     - ``test_map_mixed_traffic``
+     - every completion against the model
+   * - index tables and header away from 8-byte alignment
+     - ``test_map_table_alignment``
+     - tables and header at 1 to 126 bytes past a 128-byte boundary, a header across that boundary, a
+       chain kept by every read
+
+Three rules are checked on every chain's extension in every map test. An extension runs only under a live
+map tag with that tag's pin (``ext_under_map_tag``, ``pin_recorded`` and ``ext_under_map`` in the bound
+checkers, and at the port no read of a map job's read after its completion entry or its squash). No write
+lands outside the map job's buffer or outside a chain's record and share (the write monitor and the buffer
+check above). Each map descriptor gets exactly one completion (a second entry matches no outstanding
+descriptor, and ``Host.finish`` fails on a job without one, besides ``map_cpl_once``).
 
 ``test_map_measure`` prints the phases of one 250-symbol read, the map jobs per million cycles of 32 such
 reads, the share of ``ENG_STATUS`` samples in which the engines hold a job, the share of reads whose first
@@ -2339,6 +2452,11 @@ The README lists each known issue in one line. The longer account of each follow
 Each line is a target that is missed, a test that fails, a check that is not met or a weakness that is
 known. None of them corrupts data or hangs the block, as far as the tests and proofs listed here show.
 
+- The abort, queue reset and commit tests of map jobs see at the ports only that a job is in the back
+  context, between the header requests of the two jobs behind it. Whether a strike meets the sort, the
+  chaining or the selection follows from the cycle counts that :doc:`design` gives for the sort and the
+  chainer and from the span measured before the rounds, so a change of those counts can move a strike into
+  a neighbouring part without failing the test.
 - The units that the two-piece gap model and the kept tile change (cell, array, band, termination,
   checkpoint store and traceback unit) have not been laid out with them, so their routed figures are those
   of the release RTL. Only the unpacker's second run is on the two-piece RTL. A second run of the flow on

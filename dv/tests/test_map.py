@@ -230,6 +230,12 @@ class MapHost(Host):
         self.cells_known = False
         self.bursts = []
         self.map_jobs = []
+        self.log = None
+
+    async def finish(self):
+        await super().finish()
+        if self.log is not None:
+            check_no_late_reads(self.env, self.log, self.map_jobs)
 
     def on_write(self, burst):
         self.bursts.append(burst)
@@ -570,7 +576,8 @@ async def setup(env, queues=None, profiles=None):
         await host.commit(slot, profile)
     for index, (sq_log2, cq_log2) in (queues or {0: (4, 4)}).items():
         await host.setup_queue(index, sq_log2=sq_log2, cq_log2=cq_log2)
-    return host, PortLog(env)
+    host.log = PortLog(env)
+    return host, host.log
 
 
 def extension_reads(log, job, since):
@@ -1047,7 +1054,7 @@ class Stage:
             await host.park((1 << env.num_engines) - 1)
             self.parked = True
         phases = Phases(env, host, log, jobs[0])
-        back = Back(env, log, jobs)
+        back = Back(env, log, jobs) if name in BACK_ROUNDS + ("engine wait",) else None
         await host.run(jobs, batch=len(jobs))
 
         if name == "header":
@@ -1143,7 +1150,6 @@ async def test_map_abort_phases(env):
     after = [stage.job(), stage.job(stage.pair)]
     await run_all(host, after, batch=2)
     await host.finish()
-    check_no_late_reads(env, log, host.map_jobs)
     pins = await host.read(DEFS.REG_PROF_PINS)
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete")
 
@@ -1173,7 +1179,6 @@ async def test_map_reset_phases(env):
     after = [stage.job(), stage.job(stage.pair)]
     await run_all(host, after, batch=2)
     await host.finish()
-    check_no_late_reads(env, log, host.map_jobs)
     for job, ack in squashed:
         late = log.requests(job.qaddr, job.qaddr + job.qbytes, ack + 1)
         env.check(not late, f"the read of a squashed {job.describe()} was requested at cycle {late[:1]}, after the "
@@ -1201,7 +1206,6 @@ async def test_map_commit_phases(env):
         env.log.info("%s: %s under generation %d", name, statuses(jobs), jobs[0].pin_gen)
     env.check(refused >= len(ROUNDS) - 1, f"only {refused} second commits met a map job still pinning the shadow")
     await host.finish()
-    check_no_late_reads(env, log, host.map_jobs)
 
 
 @testcase(cycles=120_000)

@@ -136,7 +136,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
 - The sort, chainer and picker of the map stage have no cancel, so an aborted map job waits for the part it is in, up to a full sort of 4,096 anchors.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
-- The map tests reach the sort, chain and selection phases by timing, place index tables at 8-byte aligned addresses only and inject SLVERR only.
+- The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
 - Between CIGAR jobs the next job starts 9 cycles after the last step, because the band waits for the walker's end of the store.
 - A semi-global result beyond the kept tile gains nothing from the kept tile and is recomputed from its own tile.
