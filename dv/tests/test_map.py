@@ -959,7 +959,6 @@ class Timing:
         sort_least = scan + passes * anchors
         sort_most = scan + passes * (anchors + 16)
         chain = 4 * anchors + 16
-        self.span = span
         self.windows = {"sort": (scan if passes else 0, sort_least), "chaining": (sort_most, sort_least + chain),
                         "selection": (sort_most + chain, span)}
 
@@ -1136,6 +1135,9 @@ async def test_map_abort_phases(env):
         for job in jobs:
             job.accept = (DEFS.ST_ABORTED,)
         await host.set_ctrl(0, enable=True, abort=True)
+        if name == "engine wait":
+            # an extension that no engine has taken is dropped, so the engines stay parked until the completions
+            await settle(env, jobs, "the completions of map jobs aborted while every engine is parked")
         await env.cycles(100)
         await stage.release()
         await settle(env, jobs, f"the completions of map jobs aborted in their {name} phase")
@@ -1165,9 +1167,13 @@ async def test_map_reset_phases(env):
             await env.cycles(100)
             await stage.release()
 
-        env.start_task(release())
+        # the reset of a map job whose extension no engine has taken finishes with every engine parked
+        if name != "engine wait":
+            env.start_task(release())
         gone = await bounded(env, host.reset_queue(0), f"the end of the queue reset in the {name} phase")
         ack = env.cycle
+        if name == "engine wait":
+            await stage.release()
         await host.set_ctrl(0, enable=True)
         done = [job for job in jobs if job.entry is not None]
         env.check(all(job in gone for job in jobs if job.entry is None),
