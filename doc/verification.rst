@@ -164,7 +164,8 @@ parked, comes last in each test, because a hang there would hide the rounds afte
      - a read that keeps two chains
      - chain 0's record written
    * - engine wait
-     - jobs a, b and c with every engine parked
+     - jobs a, b and c with every engine parked, which stay parked until the jobs have completed or the
+       reset has ended
      - c's header requested, 300 cycles later, no extension read of a
 
 The map tests cover the cases below. ``test_map_phases.py`` holds the tests added for DECERR, unaligned
@@ -202,7 +203,7 @@ tables, the read's second fetch and the limit of eight beside the throughput wor
    * - a map descriptor fetched past the limit of eight beside host jobs on another queue
      - ``test_map_limit_eight``, ``test_map_limit_throughput``
      - with every header read held, the ninth descriptor's beats arrive, ``SQ_HEAD`` stays at it, the host
-       jobs complete, and the descriptor is read again after the release. The second test runs the
+       jobs complete, and the descriptor is read again after the release. The second test runs 18 of the
        semi-global 250 x 400 CIGAR jobs of ``test_throughput`` at a latency of 200 cycles and 10%
        backpressure
    * - commits to the map job's slot in each phase
@@ -219,7 +220,7 @@ tables, the read's second fetch and the limit of eight beside the throughput wor
      - an error on the CIGAR share or record of chain 0 or 1, no write for a later chain
    * - abort and queue reset in every phase and during an extension
      - ``test_map_abort_phases``, ``test_map_reset_phases``
-     - the rounds above, ``ABORTED`` or a squash, no read after the completion or the reset, no pin left
+     - the rounds above, ``ABORTED`` or a squash without waiting for a parked engine, no pin left
    * - park during an extension
      - ``test_map_park_extension``
      - an extension bound behind four long host jobs is handed back and read again after the unpark, and a
@@ -234,7 +235,8 @@ tables, the read's second fetch and the limit of eight beside the throughput wor
 
 Three rules are checked on every chain's extension in every map test. An extension runs only under a live
 map tag with that tag's pin (``ext_under_map_tag``, ``pin_recorded`` and ``ext_under_map`` in the bound
-checkers, and at the port no read of a map job's read after its completion entry or its squash). No write
+checkers, and at the port no read of a map job's read after its completion entry or after the end of the
+reset that squashed it, checked in ``MapHost.finish``). No write
 lands outside the map job's buffer or outside a chain's record and share (the write monitor and the buffer
 check above). Each map descriptor gets exactly one completion (a second entry matches no outstanding
 descriptor, and ``Host.finish`` fails on a job without one, besides ``map_cpl_once``).

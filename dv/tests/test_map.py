@@ -180,6 +180,7 @@ class MapJob(Job):
         self.forced = None
         self.pin_gen = None
         self.failed_chain = None
+        self.squash_cycle = None
 
     def outcome(self, gen):
         key = (gen, self.index)
@@ -236,6 +237,12 @@ class MapHost(Host):
         await super().finish()
         if self.log is not None:
             check_no_late_reads(self.env, self.log, self.map_jobs)
+
+    async def reset_queue(self, index, weight=1):
+        squashed = await super().reset_queue(index, weight)
+        for job in squashed:
+            job.squash_cycle = self.env.cycle
+        return squashed
 
     def on_write(self, burst):
         self.bursts.append(burst)
@@ -1093,13 +1100,14 @@ class Stage:
 
 
 def check_no_late_reads(env, log, jobs):
-    # a map job reads its read only before its completion entry
+    # a map job reads its read only before its completion entry, or before the end of the reset that squashed it
     for job in jobs:
-        if job.entry_cycle is None:
+        end = job.squash_cycle if job.entry_cycle is None else job.entry_cycle
+        if end is None:
             continue
-        late = log.requests(job.qaddr, job.qaddr + job.qbytes, job.entry_cycle + 1)
+        late = log.requests(job.qaddr, job.qaddr + job.qbytes, end + 1)
         env.check(not late, f"the read of {job.describe()} was requested at cycle {late[:1]}, after its completion "
-                  f"entry at cycle {job.entry_cycle}")
+                  f"or squash at cycle {end}")
 
 
 def anchored_read(env, index, length):
@@ -1158,8 +1166,7 @@ async def test_map_abort_phases(env):
 
 @testcase(cycles=150_000, backpressure=0.0, jitter=0, reorder=False)
 async def test_map_reset_phases(env):
-    host, log, stage = await stage_setup(env)
-    squashed = []
+    host, _, stage = await stage_setup(env)
     for name in ROUNDS:
         jobs = await stage.bring(name)
 
@@ -1171,7 +1178,6 @@ async def test_map_reset_phases(env):
         if name != "engine wait":
             env.start_task(release())
         gone = await bounded(env, host.reset_queue(0), f"the end of the queue reset in the {name} phase")
-        ack = env.cycle
         if name == "engine wait":
             await stage.release()
         await host.set_ctrl(0, enable=True)
@@ -1179,16 +1185,11 @@ async def test_map_reset_phases(env):
         env.check(all(job in gone for job in jobs if job.entry is None),
                   f"a map job reset in its {name} phase was neither squashed nor completed")
         env.check(not done, f"a map job completed after the reset in its {name} phase")
-        squashed += [(job, ack) for job in jobs if job in gone]
         env.log.info("%s: %d map jobs squashed", name, len(gone))
 
     after = [stage.job(), stage.job(stage.pair)]
     await run_all(host, after, batch=2)
     await host.finish()
-    for job, ack in squashed:
-        late = log.requests(job.qaddr, job.qaddr + job.qbytes, ack + 1)
-        env.check(not late, f"the read of a squashed {job.describe()} was requested at cycle {late[:1]}, after the "
-                  f"reset finished at cycle {ack}")
     pins = await host.read(DEFS.REG_PROF_PINS)
     env.check(pins == 0, f"PROF_PINS[0] reads {pins:#x} with every job complete or squashed")
 
