@@ -125,8 +125,8 @@ hands a job over only when the back context is idle. With a job a of 600 symbols
 anchors and a job c behind them, b's header request therefore marks the start of a's sort, and c's header
 request, once b's lookup has ended, marks the end of a's selection. The abort, queue reset and commit tests
 strike at a cycle counted from b's header request, and check in that cycle that c's header has not been
-requested. In the sort round, which comes before b's lookup can end, the strike instead lies within the
-least span that Anchor sort in :doc:`design` gives for a's anchors.
+requested. A sort strike can come before b's lookup has ended, and then it lies within the least span
+that Anchor sort in :doc:`design` gives for a's anchors instead.
 
 Which of the three parts a strike meets cannot be seen at the ports, so each strike is placed in the middle
 of a window computed from the cycle counts of the design: a scan of n + 4 cycles, merge passes of n to
