@@ -12,6 +12,7 @@ module cln_map_pick (
     input  wire [15:0] map_pick_qlen,
     input  wire [15:0] map_pick_margin,
     input  wire [31:0] map_pick_reflen,
+    input  wire        map_pick_cancel,
 
     // sorted anchors, bits [63:49] are zero
     output wire        pick_anc_rd_en,
@@ -55,12 +56,22 @@ module cln_map_pick (
 
   localparam IDX_W = CLN_MAP_ANC_IDX_W;
   localparam CNT_W = CLN_MAP_ANC_CNT_W;
-  localparam ANCHORS = CLN_MAP_ANCHORS;
   localparam F_W = CLN_MAP_F_W;
   localparam SC_W = CLN_MAP_CHAIN_SCORE_W;
   localparam ENDS = CLN_MAP_ENDS;
   localparam TRY_W = 5;
   localparam CHAIN_W = CLN_MAP_CHAIN_W;
+  localparam PREDS = CLN_MAP_PREDS;
+  localparam GAP_W = 6;
+
+  // used marks, one bit per anchor in words of 64
+  localparam MARK_W = 64;
+  localparam BIT_W = 6;
+  localparam MARK_ADDR_W = IDX_W - BIT_W;
+  localparam MARK_WORDS = CLN_MAP_ANCHORS / MARK_W;
+  // the mark bank is declared at twice its words, because the wrapper keeps 4,096 bits or fewer in flops
+  localparam MARK_DEPTH = 2 * MARK_WORDS;
+  localparam MARK_RAM_ADDR_W = MARK_ADDR_W + 1;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_SCAN = 4'd1;
@@ -87,6 +98,7 @@ module cln_map_pick (
   reg  [CHAIN_W-1:0] pick_kept_q;
 
   wire               pick_start = map_pick_start_valid && pick_state_q == ST_IDLE;
+  wire               pick_busy = pick_state_q != ST_IDLE && pick_state_q != ST_DONE;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,14 +135,16 @@ module cln_map_pick (
   reg [IDX_W-1:0] scan_s3_index_q;
   reg [F_W-1:0] scan_s3_f_q;
 
-  // marks of named predecessors during the scan, then of used anchors, cleared at each start
-  reg [ANCHORS-1:0] pick_mark_q;
+  // named marks of anchors x down to x - 63 while anchor x is in s2. Only the 64 anchors after an
+  // anchor can name it, because every predecessor lies within 64 anchors, so the marks slide with the scan
+  reg [PREDS-1:0] scan_mark_q;
 
   wire scan_read = pick_state_q == ST_SCAN;
   wire walk_read = pick_state_q == ST_ISSUE;
   wire scan_busy = scan_s1_valid_q || scan_s2_valid_q || scan_s3_valid_q;
-  wire scan_end = !pick_mark_q[scan_s2_index_q];
-  wire mark_clear = pick_start || pick_state_q == ST_SCAN_END && !scan_busy;
+  wire scan_end = !scan_mark_q[0];
+  wire [IDX_W-1:0] scan_s2_gap = scan_s2_index_q - scan_s2_pred_q - 1'b1;
+  wire scan_s2_named = scan_s2_pred_valid_q && scan_s2_gap < PREDS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,9 +152,9 @@ module cln_map_pick (
       scan_s2_valid_q <= 1'b0;
       scan_s3_valid_q <= 1'b0;
     end else begin
-      scan_s1_valid_q <= scan_read;
-      scan_s2_valid_q <= scan_s1_valid_q;
-      scan_s3_valid_q <= scan_s2_valid_q && scan_end;
+      scan_s1_valid_q <= scan_read && !map_pick_cancel;
+      scan_s2_valid_q <= scan_s1_valid_q && !map_pick_cancel;
+      scan_s3_valid_q <= scan_s2_valid_q && scan_end && !map_pick_cancel;
     end
   end
 
@@ -154,18 +168,15 @@ module cln_map_pick (
     scan_s3_f_q <= scan_s2_f_q;
   end
 
+  wire [PREDS-1:0] scan_named_bit = {{(PREDS - 1) {1'b0}}, scan_s2_named} << scan_s2_gap[GAP_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_mark_q <= {ANCHORS{1'b0}};
-    end else if (mark_clear) begin
-      pick_mark_q <= {ANCHORS{1'b0}};
-    end else begin
-      if (scan_s2_valid_q && scan_s2_pred_valid_q) begin
-        pick_mark_q[scan_s2_pred_q] <= 1'b1;
-      end
-      if (walk_read) begin
-        pick_mark_q[pick_addr_q] <= 1'b1;
-      end
+      scan_mark_q <= {PREDS{1'b0}};
+    end else if (pick_start) begin
+      scan_mark_q <= {PREDS{1'b0}};
+    end else if (scan_s2_valid_q) begin
+      scan_mark_q <= {1'b0, scan_mark_q[PREDS-1:1]} | scan_named_bit;
     end
   end
 
@@ -220,7 +231,6 @@ module cln_map_pick (
 
   reg [F_W-1:0] walk_end_f_q;
   reg walk_first_q;
-  reg walk_used_q;
   reg walk_stop_used_q;
   reg [F_W-1:0] walk_stop_f_q;
   reg [CNT_W-1:0] walk_count_q;
@@ -234,6 +244,42 @@ module cln_map_pick (
   wire [31:0] anc_r = map_pick_anc_rd_data[CLN_MAP_ANC_R_LSB+:32];
   wire [15:0] anc_q = map_pick_anc_rd_data[CLN_MAP_ANC_Q_LSB+:16];
   wire anc_strand = map_pick_anc_rd_data[CLN_MAP_ANC_STRAND];
+
+  // used marks, read with the step's dp word and written back with its own bit in the data cycle. A word
+  // counts as clear until its first write of the job, so the bank needs no clearing pass
+  reg [MARK_WORDS-1:0] used_live_q;
+  wire [MARK_W-1:0] used_rd_data;
+
+  wire [MARK_ADDR_W-1:0] used_word = pick_addr_q[IDX_W-1:BIT_W];
+  wire [BIT_W-1:0] used_bit = pick_addr_q[BIT_W-1:0];
+  wire [MARK_W-1:0] used_old = used_live_q[used_word] ? used_rd_data : {MARK_W{1'b0}};
+  wire walk_used = used_old[used_bit];
+  wire used_write = pick_state_q == ST_DATA;
+  wire [MARK_W-1:0] used_new = used_old | {{(MARK_W - 1) {1'b0}}, 1'b1} << used_bit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_live_q <= {MARK_WORDS{1'b0}};
+    end else if (pick_start) begin
+      used_live_q <= {MARK_WORDS{1'b0}};
+    end else if (used_write) begin
+      used_live_q[used_word] <= 1'b1;
+    end
+  end
+
+  cln_ram_1r1w #(
+      .DATA_W(MARK_W),
+      .DEPTH (MARK_DEPTH),
+      .ADDR_W(MARK_RAM_ADDR_W)
+  ) u_used (
+      .clk    (clk),
+      .wr_en  (used_write),
+      .wr_addr({1'b0, used_word}),
+      .wr_data(used_new),
+      .rd_en  (walk_read),
+      .rd_addr({1'b0, used_word}),
+      .rd_data(used_rd_data)
+  );
 
   wire walk_keep = walk_score_q >= $signed(
       {{(SC_W - 16) {pick_min_score_q[15]}}, pick_min_score_q}
@@ -260,7 +306,7 @@ module cln_map_pick (
             pick_addr_q  <= map_pick_count[IDX_W-1:0] - 1'b1;
             pick_try_q   <= {TRY_W{1'b0}};
             pick_kept_q  <= {CHAIN_W{1'b0}};
-            pick_state_q <= map_pick_count == {CNT_W{1'b0}} ? ST_DONE : ST_SCAN;
+            pick_state_q <= map_pick_count == {CNT_W{1'b0}} || map_pick_cancel ? ST_DONE : ST_SCAN;
           end
         end
         ST_SCAN: begin
@@ -286,7 +332,7 @@ module cln_map_pick (
         ST_ISSUE: pick_state_q <= ST_DATA;
         ST_DATA: begin
           walk_first_q <= 1'b0;
-          if (walk_used_q || !dp_pred_valid) begin
+          if (walk_used || !dp_pred_valid) begin
             pick_state_q <= ST_SCORE;
           end else begin
             pick_addr_q  <= dp_pred;
@@ -320,24 +366,27 @@ module cln_map_pick (
           end
         end
       endcase
+
+      // a cancel overrides the step, and a chain taken in its cycle still counts
+      if (pick_busy && map_pick_cancel) begin
+        pick_state_q <= ST_DONE;
+      end
     end
   end
 
   // one step of a walk, the anchor read beside the dp word gives the chain's ends
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_used_q      <= 1'b0;
       walk_stop_used_q <= 1'b0;
       walk_count_q     <= {CNT_W{1'b0}};
       walk_score_q     <= {SC_W{1'b0}};
     end else begin
-      walk_used_q <= pick_mark_q[pick_addr_q];
       if (pick_state_q == ST_TRY) begin
         walk_count_q <= {CNT_W{1'b0}};
       end
       if (pick_state_q == ST_DATA) begin
-        walk_stop_used_q <= walk_used_q;
-        if (!walk_used_q) begin
+        walk_stop_used_q <= walk_used;
+        if (!walk_used) begin
           walk_count_q <= walk_count_q + 1'b1;
         end
       end
@@ -354,7 +403,7 @@ module cln_map_pick (
     end
     if (pick_state_q == ST_DATA) begin
       walk_stop_f_q <= dp_f;
-      if (!walk_used_q) begin
+      if (!walk_used) begin
         walk_r0_q <= anc_r;
         walk_q0_q <= anc_q;
         if (walk_first_q) begin
@@ -376,6 +425,7 @@ module cln_map_pick (
       .clk             (clk),
       .rst_n           (rst_n),
       .pick_win_start  (pick_state_q == ST_KEEP && walk_keep),
+      .pick_win_cancel (map_pick_cancel),
       .pick_win_r0     (walk_r0_q),
       .pick_win_q0     (walk_q0_q),
       .pick_win_r1     (walk_r1_q),

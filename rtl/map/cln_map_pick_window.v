@@ -4,6 +4,7 @@ module cln_map_pick_window (
 
     // a kept chain
     input wire        pick_win_start,
+    input wire        pick_win_cancel,
     input wire [31:0] pick_win_r0,
     input wire [15:0] pick_win_q0,
     input wire [31:0] pick_win_r1,
@@ -34,8 +35,8 @@ module cln_map_pick_window (
       win_stage_q <= 5'd0;
       win_valid_q <= 1'b0;
     end else begin
-      win_stage_q <= {win_stage_q[3:0], pick_win_start};
-      win_valid_q <= win_stage_q[4];
+      win_stage_q <= pick_win_cancel ? 5'd0 : {win_stage_q[3:0], pick_win_start};
+      win_valid_q <= win_stage_q[4] && !pick_win_cancel;
     end
   end
 

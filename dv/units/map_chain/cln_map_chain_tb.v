@@ -126,6 +126,7 @@ module cln_map_chain_tb (
       .map_pick_qlen        (map_pick_qlen),
       .map_pick_margin      (map_pick_margin),
       .map_pick_reflen      (map_pick_reflen),
+      .map_pick_cancel      (1'b0),
       .pick_anc_rd_en       (pick_anc_rd_en),
       .pick_anc_rd_addr     (pick_anc_rd_addr),
       .map_pick_anc_rd_data (anc_rd_data),
