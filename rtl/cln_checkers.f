@@ -41,4 +41,5 @@ rtl/checkers/cln_bind_unpack.sv
 rtl/checkers/cln_bind_map_seed.sv
 rtl/checkers/cln_bind_map_sort.sv
 rtl/checkers/cln_bind_map_chain.sv
+rtl/checkers/cln_bind_map_pick.sv
 rtl/checkers/cln_bind_map.sv

@@ -9,10 +9,12 @@ module cln_map_pick_checker (
     input logic [ 7:0] map_pick_min_anchors,
     input logic [15:0] map_pick_qlen,
     input logic [31:0] map_pick_reflen,
+    input logic        map_pick_cancel,
     input logic        pick_anc_rd_en,
     input logic [11:0] pick_anc_rd_addr,
     input logic        pick_dp_rd_en,
     input logic [11:0] pick_dp_rd_addr,
+    input logic [63:0] map_pick_dp_rd_data,
     input logic        pick_chain_valid,
     input logic        map_pick_chain_ready,
     input logic        pick_chain_strand,
@@ -29,7 +31,8 @@ module cln_map_pick_checker (
     input logic        pick_chain_clip_end,
     input logic        pick_done_valid,
     input logic        map_pick_done_ready,
-    input logic [ 2:0] pick_done_chains
+    input logic [ 2:0] pick_done_chains,
+    input logic        used_write
 );
 
   // job and its chains, as seen at the ports
@@ -41,10 +44,14 @@ module cln_map_pick_checker (
   logic [15:0] qlen_q;
   logic [31:0] reflen_q;
   logic [ 2:0] kept_q;
+  logic        stopped_q;
+  logic        dp_read_q;
+  logic [11:0] dp_read_addr_q;
 
   wire         start = map_pick_start_valid && pick_start_ready;
   wire         done = pick_done_valid && map_pick_done_ready;
   wire         taken = pick_chain_valid && map_pick_chain_ready;
+  wire         cancel = map_pick_cancel && (busy_q || start) && !done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,6 +63,7 @@ module cln_map_pick_checker (
       qlen_q        <= '0;
       reflen_q      <= '0;
       kept_q        <= '0;
+      stopped_q     <= 1'b0;
     end else begin
       if (start) begin
         busy_q        <= 1'b1;
@@ -70,6 +78,8 @@ module cln_map_pick_checker (
         if (done) busy_q <= 1'b0;
         if (taken) kept_q <= kept_q + 1'b1;
       end
+      if (cancel) stopped_q <= 1'b1;
+      else if (start || done) stopped_q <= 1'b0;
     end
   end
 
@@ -94,7 +104,7 @@ module cln_map_pick_checker (
   // handshakes
   chain_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_chain_valid && !map_pick_chain_ready |=> pick_chain_valid && $stable(
+      pick_chain_valid && !map_pick_chain_ready && !map_pick_cancel |=> pick_chain_valid && $stable(
       chain_fields
   ));
 
@@ -107,6 +117,34 @@ module cln_map_pick_checker (
   chain_or_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pick_chain_valid || pick_done_valid) |-> busy_q && !(pick_chain_valid && pick_done_valid));
+
+  // cancel only within a job, then nothing but the done handshake, in the next cycle
+  cancel_within_job :
+  assert property (@(posedge clk) disable iff (!rst_n) map_pick_cancel |-> (busy_q || start) && !done);
+
+  quiet_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stopped_q |-> !pick_chain_valid && !pick_anc_rd_en && !pick_dp_rd_en && !used_write);
+
+  done_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |=> pick_done_valid);
+
+  // every predecessor lies within the 64 anchors before its anchor, which the end scan relies on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_read_q <= 1'b0;
+      dp_read_addr_q <= '0;
+    end else begin
+      dp_read_q <= pick_dp_rd_en;
+      if (pick_dp_rd_en) dp_read_addr_q <= pick_dp_rd_addr;
+    end
+  end
+
+  wire [11:0] dp_read_gap = dp_read_addr_q - map_pick_dp_rd_data[31:20] - 12'd1;
+
+  pred_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_read_q && map_pick_dp_rd_data[32] |-> dp_read_gap < 12'd64);
 
   // anchor indices below the count
   reads_below_count :

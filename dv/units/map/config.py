@@ -11,6 +11,7 @@ SOURCES = [
     "rtl/checkers/cln_map_chain_checker.sv",
     "rtl/checkers/cln_map_pick_checker.sv",
     "rtl/checkers/cln_bind_map_chain.sv",
+    "rtl/checkers/cln_bind_map_pick.sv",
     "rtl/checkers/cln_map_checker.sv",
     "rtl/checkers/cln_bind_map.sv",
 ]

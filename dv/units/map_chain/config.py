@@ -9,6 +9,7 @@ SOURCES = [
     "rtl/checkers/cln_map_chain_checker.sv",
     "rtl/checkers/cln_map_pick_checker.sv",
     "rtl/checkers/cln_bind_map_chain.sv",
+    "rtl/checkers/cln_bind_map_pick.sv",
     "dv/units/map_chain/cln_map_chain_tb.v",
 ]
 PARAMETERS = {}

@@ -1,0 +1,13 @@
+TOPLEVEL = "cln_map_pick"
+FILELISTS = []
+SOURCES = [
+    "rtl/common/cln_ram_1r1w.v",
+    "rtl/map/cln_map_pick_window.v",
+    "rtl/map/cln_map_pick.v",
+    "rtl/checkers/cln_map_pick_checker.sv",
+    "rtl/checkers/cln_bind_map_pick.sv",
+]
+PARAMETERS = {}
+DEFINES = {}
+BUILD_ARGS = ["-Irtl/include"]
+TEST_MODULE = "test_map_pick"
