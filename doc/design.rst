@@ -3386,7 +3386,7 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - chaining DP over 64 predecessors, scores and predecessors into a third bank
    * - ``cln_map_pick``
      - ``rtl/map/cln_map_pick.v``, ``rtl/map/cln_map_pick_window.v``
-     - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips
+     - chain ends, the 16 best ends, backtrack with used marks, chain selection, windows and clips, cancel
 
 Shared widths, codes and field offsets of the stage are localparams of ``rtl/include/cln_defs.vh`` with the
 prefix ``CLN_MAP_``. Every anchor bank (``cln_map_bank``) holds 4,096 words of 64 bits in 32 ``cln_ram_1r1w``
@@ -3849,6 +3849,9 @@ its done handshake with the error flags it has seen.
    * - ``map_pick_qlen[15:0]``, ``map_pick_margin[15:0]``, ``map_pick_reflen[31:0]``
      - in
      - read length, margin and reference length for the windows
+   * - ``map_pick_cancel``
+     - in
+     - stop the current job
    * - ``pick_anc_rd_en``, ``pick_anc_rd_addr[11:0]``, ``map_pick_anc_rd_data[63:0]``
      - out, out, in
      - anchor reads, data one cycle after the enable
@@ -3978,25 +3981,48 @@ Chain picker
 ^^^^^^^^^^^^
 
 ``cln_map_pick`` first scans the DP words once, from anchor count − 1 down to anchor 0, one word per cycle.
-Each predecessor named in the scan sets a bit in a mark array of 4,096 flops. Because p(i) < i, every anchor
-that could name anchor i has been scanned before i, so i is a chain end when its bit is still clear two
-cycles after its read. The ends enter a list of 16 entries sorted by f, each entry comparing with the new end
-in parallel, and an end takes the place of entries with an equal f, because it has the lower index.
+Because every predecessor lies within the 64 anchors before its anchor, anchor i can be named only by
+anchors i + 1 to i + 64, and all of them are scanned before i. The scan therefore keeps the named marks of
+64 anchors in a shift register, which moves by one anchor with every DP word and sets the bit of the word's
+predecessor, and anchor i is a chain end when its bit is still clear two cycles after its read. A DP word
+that named a predecessor further back would leave that predecessor counted as an end. The chainer never
+writes one, and the picker's checker asserts it on every DP word read. The ends enter a list of 16 entries
+sorted by f, each entry comparing with the new end in parallel, and an end takes the place of entries with
+an equal f, because it has the lower index.
 
-The mark array is then cleared and holds the used marks. The ends are tried in list order. A walk step reads
-the DP word and the anchor word of its anchor, and in the same cycle reads and sets the anchor's mark, and
-the next step reads the predecessor in the cycle after the data, so a walk takes two cycles per anchor. A
-step that finds its anchor already used takes that anchor's f and stops without counting it. The first anchor
-of the walk gives (r1, q1) and the strand, and the last counted one (r0, q0). The score is f(e), or f(e) −
-f(u) after a stop, and the chain is kept when the score, sign-extended from the header's 16 bits, and the
-anchor count reach their minimums. The window of a kept chain is formed by ``cln_map_pick_window`` in six
-stages, and the chain is then offered with every field held until ``map_pick_chain_ready``. The selection ends
-after R kept chains, after 16 tries, or at the end of the list.
+The used marks are kept one bit per anchor in words 0 to 63 of a ``cln_ram_1r1w`` of 128 words of 64 bits,
+which the wrapper places as a register file macro. A register of one bit per word records which words were
+written in the current job, and a word not yet written is read as clear, so the bank is never cleared. The
+ends are tried in list order. A walk step reads the DP word, the anchor word and the mark word of its anchor
+in one cycle. In the data cycle it tests the anchor's bit and writes the word back with the bit set, and the
+next step reads the predecessor in the cycle after, so a walk takes two cycles per anchor and every read
+sees the write of the step before. A step that finds its anchor already used takes that anchor's f and
+stops without counting it. The first anchor of the walk gives (r1, q1) and the strand, and the last counted
+one (r0, q0). The score is f(e), or f(e) − f(u) after a stop, and the chain is kept when the score,
+sign-extended from the header's 16 bits, and the anchor count reach their minimums. The window of a kept
+chain is formed by ``cln_map_pick_window`` in six stages, and the chain is then offered with every field
+held until ``map_pick_chain_ready``. The selection ends after R kept chains, after 16 tries, or at the end
+of the list.
 
 A job of N anchors whose walks visit M anchors in T tries takes about N + 2M + 10T cycles when its chains
 are taken at once, such as 4,422 cycles from the start handshake to ``pick_done_valid`` for 4,096 anchors and
 4 chains, and 12,303 cycles for one chain through 4,096 anchors. A job without anchors offers
-``pick_done_valid`` with no chain in the cycle after the start. The picker has no cancel.
+``pick_done_valid`` with no chain in the cycle after the start.
+
+A cancel pulse on ``map_pick_cancel`` ends the job at the next clock edge from any of its states.
+``pick_done_valid`` is high in the cycle after the cancel, and from that cycle the picker makes no bank read
+and no mark write, drops the DP words and windows in its pipelines and no longer offers a chain. A chain
+whose handshake completes in the cycle of the cancel is counted in ``pick_done_chains``, and a chain that is
+offered and not taken in that cycle is withdrawn. A cancel in the cycle of the start handshake ends the job
+being started before its first read, with no chain, and a cancel while ``pick_done_valid`` waits for its
+ready changes nothing. The cancel is given only during a job or in the cycle of its start handshake, and
+never in the cycle in which the done handshake is taken.
+
+Synthesized on its own with ``yosys -p "read_slang --top cln_map_pick -D CLN_ASAP7_MACROS -f
+rtl/cln_common.f -f rtl/cln_map.f; synth -flatten -top cln_map_pick; stat"``, with a black box module for
+the register file macro, the picker counts 7,904 generic cells beside its macro, of which
+``cln_map_pick_window`` takes 2,281. Of the 1,817 flops, 781 are in the window's stages and 528 in the list
+of ends. The ASAP7 flow gives about 1.5 times the generic count, so the picker is laid out as one unit.
 
 .. list-table:: ``cln_map_pick_window``
    :header-rows: 1
@@ -4011,6 +4037,9 @@ are taken at once, such as 4,422 cycles from the start handshake to ``pick_done_
    * - ``pick_win_start``
      - in
      - a kept chain, its fields taken in this cycle
+   * - ``pick_win_cancel``
+     - in
+     - drop the chains in the stages
    * - ``pick_win_r0[31:0]``, ``pick_win_q0[15:0]``, ``pick_win_r1[31:0]``, ``pick_win_q1[15:0]``
      - in
      - first and last anchor
