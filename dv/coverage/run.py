@@ -13,7 +13,7 @@ HERE = ROOT / "dv/coverage"
 WORK = ROOT / "build/cov"
 # the top-level suite and the unit testbenches run side by side, each stream one suite after another; the
 # traceback testbench follows the array testbench, whose cells it shares through the compiler cache
-STREAMS = [["tests"], ["array", "tb"], ["lane", "rdma", "wr"], ["map", "map_seed", "map_sort", "map_chain"]]
+STREAMS = [["tests"], ["array", "tb"], ["lane", "rdma", "wr"], ["map", "map_seed", "map_sort", "map_chain", "map_pick"]]
 SUITES = [suite for stream in STREAMS for suite in stream]
 SUMMARY = ("PASS", "FAIL", "XFAIL", "XPASS", "ERROR", "known issues")
 EXCLUSIONS = HERE / "exclusions.tsv"

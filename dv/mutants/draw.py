@@ -121,8 +121,10 @@ def suite_for(path):
         return "map_seed", ""
     if "cln_map_sort" in path:
         return "map_sort", ""
-    if "cln_map_chain" in path or "cln_map_pick" in path:
+    if "cln_map_chain" in path:
         return "map_chain", ""
+    if "cln_map_pick" in path:
+        return "map_pick", ""
     if "rtl/map/" in path:
         return "map", ""
     if "cln_rdma" in path:
