@@ -161,6 +161,12 @@ async def test_cancel(dut):
             assert not seen and bench.reads == reads, f"{len(seen)} chains, {bench.reads - reads} reads"
         await bench.check(job, f"after a cancel at {cancel_at}", ready=always)
 
+    # every cycle of the last walks, windows and offers
+    for cancel_at in range(cycles - 48, cycles):
+        _, _, done = await bench.check(job, f"cancel at {cancel_at}", cancel_at=cancel_at, ready=always)
+        assert done == cancel_at + 1, f"cancel at {cancel_at}: done at {done}"
+    await bench.check(job, "after the cancels of the last cycles", ready=always)
+
     # at an offer that was held back, withdrawn without ready and counted with it
     for index in range(4):
         for take in (False, True):
