@@ -4022,7 +4022,9 @@ Synthesized on its own with ``yosys -p "read_slang --top cln_map_pick -D CLN_ASA
 rtl/cln_common.f -f rtl/cln_map.f; synth -flatten -top cln_map_pick; stat"``, with a black box module for
 the register file macro, the picker counts 7,904 generic cells beside its macro, of which
 ``cln_map_pick_window`` takes 2,281. Of the 1,817 flops, 781 are in the window's stages and 528 in the list
-of ends. The ASAP7 flow gives about 1.5 times the generic count, so the picker is laid out as one unit.
+of ends. The synthesis step of the ASAP7 flow (``make pnr-unit UNIT=cln_map_pick`` stopped after
+synthesis) gives 9,724 cells and the macro, and its netlist, timed at WC before placement with 30% of the
+period on every port, meets 2.08 ns with 1,047 ps of slack. The picker is therefore laid out as one unit.
 
 .. list-table:: ``cln_map_pick_window``
    :header-rows: 1
