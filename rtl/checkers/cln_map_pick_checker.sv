@@ -79,7 +79,7 @@ module cln_map_pick_checker (
         if (taken) kept_q <= kept_q + 1'b1;
       end
       if (cancel) stopped_q <= 1'b1;
-      else if (start || done) stopped_q <= 1'b0;
+      else if (start) stopped_q <= 1'b0;
     end
   end
 
