@@ -339,13 +339,23 @@ def flops_named(flops, name):
     return [flop for flop in flops if bases[flop] == name or bases[flop].endswith("." + name)]
 
 
-def guard_terms(guard, flops, side):
-    # each term names one or more flops by their last name, and every one of them must equal a value or a flop
+def entry_width(text):
+    # NAME/WIDTH reads the flop as entries of WIDTH bits, entry 0 in the lowest bits
+    name, _, width = text.partition("/")
+    if not width:
+        return name, 0
+    return (name, int(width)) if width.isdigit() and int(width) > 0 else (name, None)
+
+
+def guard_terms(guard, flops, widths, side, entry=None):
+    # each term names one or more flops by their last name, and every one of them must equal a value or a flop.
+    # A term NAME/WIDTH=VALUE compares the given entry of a single flop
     terms = []
     for term in guard.split(","):
-        name, _, value = term.partition("=")
+        target, _, value = term.partition("=")
+        name, width = entry_width(target)
         matched = flops_named(flops, name)
-        if not matched or not value:
+        if not matched or not value or width is None:
             return None
         if value.isdigit():
             other = value
@@ -353,31 +363,101 @@ def guard_terms(guard, flops, side):
             other = escaped(side + flops_named(flops, value)[0])
         else:
             return None
-        terms += [f"({escaped(side + flop)} == {other})" for flop in matched]
+        if width:
+            if entry is None or len(matched) != 1 or (entry + 1) * width > widths[matched[0]]:
+                return None
+            terms.append(f"({escaped(side + matched[0])}[{(entry + 1) * width - 1}:{entry * width}] == {other})")
+        else:
+            terms += [f"({escaped(side + flop)} == {other})" for flop in matched]
     return " && ".join(terms)
 
 
 def same_bits(first, second):
     # one compare of two concatenations, because a long chain of terms overflows the Verilog frontend
-    return f"{{{', '.join(escaped(name) for name in first)}}} == {{{', '.join(escaped(name) for name in second)}}}"
+    return f"{{{', '.join(first)}}} == {{{', '.join(second)}}}"
 
 
-def unread_wrapper(ports, register, guard):
-    # the register keeps its own state on each side, and may differ only while the guard holds on the shared state
+def unread_groups(register, flops, widths):
+    # the registers that may differ, each as its flops, and the bit range of every entry
+    groups = []
+    for item in register.split(","):
+        name, width = entry_width(item)
+        matched = flops_named(flops, name)
+        if not matched or width is None:
+            return None
+        if width:
+            if len(matched) != 1 or widths[matched[0]] % width:
+                return None
+            groups.append((matched[0], width, widths[matched[0]] // width))
+        else:
+            groups += [(flop, widths[flop], 1) for flop in matched]
+    entries = {count for _, _, count in groups if count > 1}
+    if len(entries) > 1 or (entries and any(count == 1 for _, _, count in groups)):
+        return None
+    return groups, (entries.pop() if entries else 1)
+
+
+def expression(text, flops, inputs, side):
+    # names in the expression are flops by their last name, or with side state: also input ports; sized
+    # literals and bit selects stay as written
+    unknown = []
+
+    def replace(match):
+        word = match.group(0)
+        if side == "state:" and word in inputs:
+            return escaped(word)
+        found = flops_named(flops, word)
+        if len(found) == 1:
+            return escaped(side + found[0])
+        unknown.append(word)
+        return word
+
+    result = re.sub(r"(?<!['\w.$\\])[A-Za-z_][\w.$]*", replace, text)
+    return (None, unknown) if unknown else (result, [])
+
+
+def unread_wrapper(ports, register, guard, invariant=None, assumption=None):
+    # the registers keep their own state on each side, and may differ only while the guard holds on the shared
+    # state, for each entry on its own when the registers are read as entries
     flops = [name[len("state:"):] for name, kind, _ in ports if name.startswith("state:")]
-    split = flops_named(flops, register)
-    now = guard_terms(guard, flops, "state:")
-    after = guard_terms(guard, flops, "gold.next:")
-    if not split or now is None or ("rst_n", "input", 1) not in ports:
-        return None
-    if any(flops_named(split, term.partition("=")[0]) for term in guard.split(",")):
-        return None
-    inputs = [(name, width) for name, kind, width in ports if kind == "input"]
-    inputs += [("gate.state:" + flop, width) for name, kind, width in ports for flop in split
-               if name == "state:" + flop]
+    widths = {name[len("state:"):]: width for name, kind, width in ports if name.startswith("state:")}
+    found = unread_groups(register, flops, widths)
+    if found is None or ("rst_n", "input", 1) not in ports:
+        return None, "no rst_n input, or no flop matches a register of " + register
+    groups, entries = found
+    split = sorted({flop for flop, _, _ in groups})
+    named = [entry_width(term.partition("=")[0])[0] for term in guard.split(",")]
+    named += [term.partition("=")[2] for term in guard.split(",")]
+    if any(flops_named(split, name) for name in named):
+        return None, "the guard names a register that may differ"
+    inputs = {name for name, kind, _ in ports if kind == "input" and not name.startswith("state:")}
+    conditions = {}
+    for key, text, side in (("invariant", invariant, "state:"), ("invariant_after", invariant, "gold.next:"),
+                            ("assumption", assumption, "state:")):
+        if text is None:
+            continue
+        result, unknown = expression(text, flops, inputs if key == "assumption" else set(), side)
+        if result is None:
+            return None, f"the {key.split('_')[0]} names {' '.join(unknown)}, which is no single flop or input"
+        if any(flops_named(split, word) for word in re.findall(r"[A-Za-z_][\w.$]*", text)):
+            return None, f"the {key.split('_')[0]} names a register that may differ"
+        conditions[key] = result
+
+    def entry_bits(prefix, entry):
+        bits = []
+        for flop, width, count in groups:
+            if count == 1:
+                bits.append(escaped(prefix + flop))
+            else:
+                bits.append(f"{escaped(prefix + flop)}[{(entry + 1) * width - 1}:{entry * width}]")
+        return bits
+
+    ports_in = [(name, width) for name, kind, width in ports if kind == "input"]
+    ports_in += [("gate.state:" + flop, width) for name, kind, width in ports for flop in split
+                 if name == "state:" + flop]
     outputs = [(name, width) for name, kind, width in ports if kind == "output"]
     lines = ["module wrapper ("]
-    lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in inputs))
+    lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in ports_in))
     lines.append(");")
     for side in ("gold", "gate"):
         lines += [f"  wire [{width - 1}:0] {escaped(side + '.' + name)};" for name, width in outputs]
@@ -393,21 +473,43 @@ def unread_wrapper(ports, register, guard):
             connected.append(f"      .{escaped(name)}({signal})")
         lines.append(f"  {side} u_{side} (\n" + ",\n".join(connected) + "\n  );")
     kept = [name for name, _ in outputs if name[len("next:"):] not in split]
-    same_now = same_bits(["state:" + flop for flop in split], ["gate.state:" + flop for flop in split])
-    same_after = same_bits(["gold.next:" + flop for flop in split], ["gate.next:" + flop for flop in split])
-    same_kept = same_bits(["gold." + name for name in kept], ["gate." + name for name in kept])
+    same_kept = same_bits([escaped("gold." + name) for name in kept], [escaped("gate." + name) for name in kept])
     lines.append("  always @* begin")
     # a cycle in reset starts from any state, so power-up values are covered too
-    lines.append(f"    assume (!{escaped('rst_n')} || ({same_now}) || ({now}));")
+    for entry in range(entries):
+        index = entry if entries > 1 else None
+        now = guard_terms(guard, flops, widths, "state:", index)
+        after = guard_terms(guard, flops, widths, "gold.next:", index)
+        if now is None or after is None:
+            return None, f"no flop matches a term of {guard}, or a term reads entries that no register has"
+        same_now = same_bits(entry_bits("state:", entry), entry_bits("gate.state:", entry))
+        same_after = same_bits(entry_bits("gold.next:", entry), entry_bits("gate.next:", entry))
+        lines.append(f"    assume (!{escaped('rst_n')} || ({same_now}) || ({now}));")
+        lines.append(f"    assert (({same_after}) || ({after}));")
+    # the invariant holds before the step and after it, so it holds in every cycle after reset
+    if invariant is not None:
+        lines.append(f"    assume (!{escaped('rst_n')} || ({conditions['invariant']}));")
+        lines.append(f"    assert ({conditions['invariant_after']});")
+    if assumption is not None:
+        lines.append(f"    assume (!{escaped('rst_n')} || ({conditions['assumption']}));")
     lines.append(f"    assert ({same_kept});")
-    lines.append(f"    assert (({same_after}) || ({after}));")
     lines.append("  end")
     lines.append("endmodule")
-    return "\n".join(lines) + "\n"
+    return "\n".join(lines) + "\n", None
 
 
-def prove_step_unread(row, folder, module, register, guard, overrides, cuts=(), solver="yices"):
-    # the shared state must hold the register equal or the guard, and one step must keep it so
+def unread_outcome(cuts, register, guard, invariant=None, assumption=None):
+    text = f"{step_outcome(cuts)}, except {register} while {guard}"
+    if invariant is not None:
+        text += f", keeping {invariant}"
+    if assumption is not None:
+        text += f", assuming {assumption}"
+    return text
+
+
+def prove_step_unread(row, folder, module, register, guard, overrides, cuts=(), solver="yices", invariant=None,
+                      assumption=None):
+    # the shared state must hold the registers equal or the guard, and one step must keep it so
     cut_ram_sides(row, folder, module, overrides, cuts)
     for side in ("gold", "gate"):
         # undefined bits become 0 on both sides, or the solver would choose them for each side on its own
@@ -419,9 +521,9 @@ def prove_step_unread(row, folder, module, register, guard, overrides, cuts=(), 
     ports = module_ports(folder / "gold_flops.il", "gold")
     if sorted(ports) != sorted(module_ports(folder / "gate_flops.il", "gate")):
         return "not proved, the two sides have different flops or ports"
-    text = unread_wrapper(ports, register, guard)
+    text, problem = unread_wrapper(ports, register, guard, invariant, assumption)
     if text is None:
-        return f"not proved, no rst_n input, or no flop matches {register} or a term of {guard}"
+        return f"not proved, {problem}"
     (folder / "wrapper.sv").write_text(text)
     yosys(folder, "wrapper.log", f"read_rtlil {folder / 'gold_flops.il'}; read_rtlil {folder / 'gate_flops.il'}; "
           "select -assert-none t:$*dff* t:$ff t:$*latch* t:$mem* c:* t:$* %d; "
@@ -432,7 +534,7 @@ def prove_step_unread(row, folder, module, register, guard, overrides, cuts=(), 
     (folder / "smtbmc.log").write_text(result.stdout + result.stderr)
     if result.returncode != 0:
         return "not proved"
-    return f"{step_outcome(cuts)}, except {register} while {guard}"
+    return unread_outcome(cuts, register, guard, invariant, assumption)
 
 
 def slang_errors(folder, config):
@@ -478,7 +580,7 @@ def check_elaboration(row, message):
 
 
 def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "="), ram_ports=False,
-          assumption=None, step=False, top=None, cuts=(), solver="yices"):
+          assumption=None, step=False, top=None, cuts=(), solver="yices", invariant=None):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / Path(row["file"]).parent).mkdir(parents=True)
@@ -495,7 +597,8 @@ def prove(row, after_reset=None, parameters=(), induction=None, unread=(None, "=
     if induction is not None and ram_ports:
         return prove_induction_ram_ports(row, folder, module, unread[0], unread[1], induction, overrides)
     if step and unread[0]:
-        return prove_step_unread(row, folder, top or module, unread[0], unread[1], overrides, cuts, solver)
+        return prove_step_unread(row, folder, top or module, unread[0], unread[1], overrides, cuts, solver,
+                                 invariant, assumption)
     if step:
         return prove_step(row, folder, top or module, overrides, cuts, solver)
     if induction is not None:
@@ -529,12 +632,21 @@ def main():
                         "every cycle after reset")
     parser.add_argument("--unread", nargs=2, default=(None, "="), metavar=("REGISTER", "FLOP=VALUE"),
                         help="with --induction, let the register differ while the flop holds the value, as a reset "
-                        "value that is never read does")
+                        "value that is never read does. With --step, REGISTER may list several registers separated "
+                        "by commas, which may differ while every comma-separated term FLOP=VALUE or FLOP=FLOP of "
+                        "the guard holds. NAME/WIDTH reads a register or a guard flop as entries of WIDTH bits, "
+                        "entry 0 in the lowest bits, and then each entry of the registers may differ while the "
+                        "guard holds on the same entry of every such flop")
     parser.add_argument("--ram-ports", action="store_true",
                         help="with --induction, cut out the RAM wrappers and compare their inputs on both sides")
     parser.add_argument("--assume", metavar="EXPRESSION",
                         help="with --induction, compare the two modules only while this Verilog expression over "
-                        "gold_FLOP and in_INPUT names holds, an assertion of another proof")
+                        "gold_FLOP and in_INPUT names holds, an assertion of another proof. With --step and "
+                        "--unread, hold this Verilog expression over flops (by their last name) and input ports in "
+                        "the step, a rule of the design around the module that a checker or proof asserts")
+    parser.add_argument("--invariant", metavar="EXPRESSION",
+                        help="with --step and --unread, hold this Verilog expression over flops (by their last name) "
+                        "before the step and prove it after the step and after reset, so it holds in every cycle")
     parser.add_argument("--step", action="store_true",
                         help="instead prove that from the same state and inputs the two modules reach the same next "
                         "state and outputs, with the RAM wrappers cut out and their read data shared")
@@ -552,6 +664,10 @@ def main():
     args = parser.parse_args()
     if (args.cut or args.solver != "yices") and not args.step:
         parser.error("--cut and --solver need --step")
+    if args.step and (args.invariant or args.assume) and not args.unread[0]:
+        parser.error("--invariant and --assume with --step need --unread")
+    if args.invariant and not args.step:
+        parser.error("--invariant needs --step")
     rows = {row["id"]: row for row in load_rows(TABLE)}
     unknown = [name for name in args.ids if name not in rows]
     if unknown:
@@ -561,7 +677,8 @@ def main():
         outcomes = {name: check_elaboration(rows[name], args.elaborate) for name in args.ids}
     else:
         outcomes = {name: prove(rows[name], args.after_reset, args.parameter, args.induction, args.unread,
-                                args.ram_ports, args.assume, args.step, args.top, args.cut, args.solver)
+                                args.ram_ports, args.assume, args.step, args.top, args.cut, args.solver,
+                                args.invariant)
                     for name in args.ids}
     for name, outcome in outcomes.items():
         print(f"{name}\t{rows[name]['file']}\t{outcome}")

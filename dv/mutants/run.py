@@ -187,6 +187,7 @@ def proof_options(arguments):
     parser.add_argument("--unread", nargs=2, default=(None, "="))
     parser.add_argument("--ram-ports", action="store_true")
     parser.add_argument("--assume")
+    parser.add_argument("--invariant")
     parser.add_argument("--step", action="store_true")
     parser.add_argument("--top")
     parser.add_argument("--elaborate")
@@ -215,7 +216,9 @@ def proved_outcome(options):
         return f"equal with RAM ports compared, except {register} while {guard}, by {depth}-induction"
     step = "next state and outputs equal" + (f" with {' '.join(options.cut)} cut out" if options.cut else "")
     if options.step and register:
-        return f"{step}, except {register} while {guard}"
+        return (f"{step}, except {register} while {guard}" +
+                (f", keeping {options.invariant}" if options.invariant is not None else "") +
+                (f", assuming {options.assume}" if options.assume is not None else ""))
     if options.step:
         return step
     if depth is not None:
