@@ -67,7 +67,11 @@ module cln_map_checker (
     input logic [ 1:0] map_back_bank1_q,
     input logic [ 2:0] map_back_state_q,
     input logic [23:0] map_state_q,
-    input logic [39:0] map_tag_q
+    input logic [39:0] map_tag_q,
+    input logic [ 3:0] rdma_rsp_valid,
+    input logic        rdma_rsp_last,
+    input logic        map_hdr_rsp_pend_q,
+    input logic        map_hdr_beat_q
 );
 
   localparam int TAGS = 32;
@@ -188,6 +192,11 @@ module cln_map_checker (
       map_hdr_rdma_req_valid && $stable(
       map_hdr_rdma_req_addr
   ));
+
+  // the header read of 64 bytes returns two beats, so the first is never the last
+  header_beat_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rdma_rsp_valid[0] |-> map_hdr_rsp_pend_q &&
+      (map_hdr_beat_q || !rdma_rsp_last));
 
   row_read_held :
   assert property (@(posedge clk) disable iff (!rst_n) map_tbl_req_valid && !prof_map_tbl_req_ready |=>
