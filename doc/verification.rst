@@ -1442,9 +1442,8 @@ rows`_). m53 to m62 were drawn over the lines that the map stage adds or changes
 (``draw.py --count 10 --since c9467ac --except be7519f 926e3c6 b78a4ce``, which leaves out the lane's size
 cuts) and were committed before any of them ran. All ten fall in ``rtl/map``, and each runs on the
 testbench of its part (``map_seed``, ``map_sort``, ``map_chain``) or of the stage (``map``). m53, m54, m57,
-m58 and m60 are killed, m56 and m59 are proved equivalent by step proofs, and m55, m61 and m62 are open
-(``dv/mutants/open.tsv``), because each changes a value that is overwritten before it is read and no proof
-of it has been run. m35 left the table, because the lane's size cuts removed its line
+m58 and m60 are killed, and m55, m56, m59, m61 and m62 are proved equivalent by step proofs (see
+`Map rows`_). m35 left the table, because the lane's size cuts removed its line
 (``rd_addr_q`` of ``cln_unpack_start``). The table holds 61 rows. A row whose line has moved, also into
 another module, follows it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
 when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A
@@ -1602,8 +1601,9 @@ Proof modes
      - ``equal while E, by D-induction``
    * - ``--step``
      - ``next state and outputs equal``, or with ``--unread R G``
-       ``next state and outputs equal, except R while G``. With ``--cut M`` the words ``with M cut out``
-       follow ``equal``.
+       ``next state and outputs equal, except R while G``, followed by ``, keeping I`` with
+       ``--invariant I`` and then by ``, assuming A`` with ``--assume A``. With ``--cut M`` the words
+       ``with M cut out`` follow ``equal``.
    * - ``--elaborate M``
      - ``does not elaborate, M``
 
@@ -1613,7 +1613,21 @@ yosys-smtbmc then shows that from the same state and inputs the two modules reac
 outputs. Reset values are part of the next state, so the modules behave the same in every cycle after
 reset. With ``--unread REGISTER GUARD`` the register keeps its own state on each side and may differ only
 while every term of the guard holds, and one step must keep it so. Undefined bits are set to 0 on both
-sides in this guarded mode. ``--top`` runs the check on a module that holds the changed one, as m18 does on
+sides in this guarded mode.
+
+In this mode ``REGISTER`` may list several registers separated by commas, which may then differ only while
+the guard holds. A register given as ``NAME/WIDTH`` is read as entries of ``WIDTH`` bits, entry 0 in the
+lowest bits, and a guard term ``NAME/WIDTH=VALUE`` compares the same entry of its flop, so each entry of
+the registers may differ only while the guard holds for that entry. Every register read as entries must
+have the same number of entries, and such terms need such registers. ``--invariant EXPRESSION`` is a
+Verilog expression over flops of the shared state. It is assumed before the step and must hold for the next
+state, also after a cycle in reset, so it holds in every cycle after reset. It rules out states that the
+design never reaches but in which the guard alone would let a difference be read. ``--assume EXPRESSION``
+is a Verilog expression over flops and input ports that is assumed in the step outside reset and is not
+proved. It stands for a rule of the design around the module, which a checker or another proof must
+assert. These expressions name a flop by its last name or a longer tail of its hierarchical name. A name
+that matches no single flop or input, or a register that may differ, stops the proof with ``not proved``,
+as does either option without ``--unread``. ``--top`` runs the check on a module that holds the changed one, as m18 does on
 ``cln_engine``. The step mode reports m02, m03, m12 and m30 not proved, all rows that tests kill.
 
 ``--cut MODULE`` cuts out every instance of one more module besides the RAM wrappers, so its inputs are
@@ -1837,6 +1851,84 @@ by ``dv/mutants/run.py -j 2 m49 m50``, with a compiler cache that was empty at t
 33 s (m49) and 29 s (m50) of wall-clock time for their own build and test. The whole call, with the unchanged
 array build and its test, took 471 s of processor time (446 s user and 25 s system, from ``/usr/bin/time -v``)
 and 4 minutes 33 seconds of wall-clock time.
+
+Map rows
+~~~~~~~~
+
+m55, m61 and m62 change values that the map stage overwrites before it reads them, so no test at its ports
+can tell them from the original. Each is proved equivalent by a guarded step proof, whose arguments and
+reason stand in ``dv/mutants/equivalent.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 36
+
+   * - row
+     - line
+     - change
+     - proof
+   * - m55
+     - ``cln_map_ctx.v:531``
+     - the fields of the second header beat load on any header beat and in every cycle after the first
+       beat of a read
+     - on ``cln_map``, the nine fields differ while a header read is pending after its first beat, with an
+       invariant and the header read rule
+   * - m61
+     - ``cln_map_table.v:347``
+     - ``map_best_q`` resets to all ones
+     - on ``cln_map_table``, the best score of each entry differs while the best flag of that entry is 0
+   * - m62
+     - ``cln_map_ctx.v:371``
+     - ``map_front_anchors_q`` resets to all ones
+     - on ``cln_map``, the anchor count differs while the front context is idle
+
+m62 needs only a guard on one register, but the table must stay in the proof. ``map_info_anchors`` carries
+the count to the table in every cycle, and the table takes it only with ``map_info_valid``. With the table
+cut out its inputs are compared, and the proof reports not proved.
+
+m61 has a guard per entry (``--unread map_best_q/32 map_has_best_q/1=0``). The best score of an entry is
+read only while its best flag is set, and the flag is set only together with a write of the score. The same
+proof with a flag of 1 in the guard reports not proved.
+
+m55 lets the nine fields of the second header beat (repeat limit, maximum gap and distance, the two chain
+weights, minimum score and anchors, chain count and margin) differ while the header read is pending after
+its first beat (``map_hdr_rsp_pend_q`` and ``map_hdr_beat_q`` set). Its invariant has five terms. A pending
+header read is in the read state, the share divide runs and a lookup start waits only in the run state, a
+waiting or running lookup belongs to a live lookup of the run state, and the lookup offers its done only
+while busy. The proof also assumes that a header beat arrives only while the header read is pending and
+that the first beat is not the last. This rule follows from the read DMA's interface, which answers only a
+request it has taken and returns a request of 64 bytes as two beats of 32 bytes, the second marked last.
+``header_beat_pending`` of ``cln_map_checker`` asserts it in every simulation of the map stage, but no proof
+covers it. The proof reports not proved without the rule, with its first half only, and without any one of
+the five terms of the invariant. With one more assertion, that no step out of a state with differing fields
+takes a header beat, it reports that assertion failed, so the assumptions leave such steps possible.
+
+The proofs took the processor and wall-clock time below, measured with ``/usr/bin/time`` around each
+``equiv.py`` call.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - row
+     - processor time (s)
+     - wall-clock time (s)
+   * - m55
+     - 9.1
+     - 11.7
+   * - m61
+     - 4.2
+     - 5.4
+   * - m62
+     - 5.8
+     - 7.9
+
+``dv/mutants/run.py m55 m61 m62 -j 2`` reported the three rows proved equivalent in 13.9 s of wall-clock
+time and 19.4 s of processor time. With ``header_beat_pending`` in place the map testbench passed its 11
+tests (``dv/run.py map -j 2``), the default top passed ``test_map_reads``, ``test_map_short_reads``,
+``test_map_read_errors``, ``test_map_back_to_back``, ``test_map_abort_phases``, ``test_map_reset_phases``,
+``test_map_bad_headers`` and ``test_map_mixed_traffic``, and the checker's assertion, inverted on a copy of
+the RTL, failed ``test_header_checks`` of the map testbench at the first header beat.
 
 Regression runs
 ---------------
@@ -2422,6 +2514,11 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   same start value on both sides. The proof of m17 on ``cln_top`` cuts the four engines out and relies on each
   of them giving the same outputs from the same state and inputs, and its guarded form sets undefined bits
   to 0 on both sides, as m18's does.
+- m55 is proved equivalent under the rule that a header beat reaches the map stage only while its header read
+  is pending and that the first beat of that read is not its last. The read DMA's interface gives the rule,
+  and ``header_beat_pending`` of ``cln_map_checker`` asserts it in simulation only. The proofs of m55 and m62
+  on ``cln_map`` cut out the seeder, sort, chainer and selection and rely on each of them giving the same
+  outputs from the same state and inputs.
 - The top of one engine of 16 cells (``tests_small``), on which 19 mutant rows run, refuses the profiles of
   band 64 that most tests commit, so only ``test_random_global``, ``test_chunked_sequences`` and the four tests
   of ``test_write_lines.py`` reach the engine there, and of these only ``test_cigar_lines`` and

@@ -98,7 +98,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | queue abort of a running job, request to its result | 64 cycles | 10 to 14 cycles | `make test` (`test_abort_running`) |
 | traceback walker rate | close to 2 moves per cycle | 1.94 to 1.97 | `make test` (`tb.test_walker_rate`) |
 | RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.6%, 16 of 16 | `make coverage` |
-| mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 16 proved, 2 waived, 3 open (known issue) | `make mutants` |
+| mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 19 proved, 2 waived (m55, m61 and m62 proved by `dv/mutants/run.py m55 m61 m62`, the other rows in the last full run) | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
 | wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 23 min 23 s, 151.0 min | `make ci` |
 | synthesized full top before the map stage, worst setup slack at WC before placement, reset release left out | 0 ps or more | +84.1 ps | `make synth` |
@@ -132,7 +132,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, two of `cln_unpack` on this RTL; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The map stage's bucket and position read clients can together hold all 32 reorder slots, which stalls other reads while a lookup runs.
-- Mutant rows m55, m61 and m62 of the map stage are open: each changes a value that is overwritten before it is read, and no proof of it has been run.
+- Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
 - The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
 - The sort, chainer and picker of the map stage have no cancel, so an aborted map job waits for the part it is in, up to a full sort of 4,096 anchors.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
