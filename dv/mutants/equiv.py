@@ -631,12 +631,12 @@ def main():
                         help="instead prove by k-induction that every port and flop of the two modules matches in "
                         "every cycle after reset")
     parser.add_argument("--unread", nargs=2, default=(None, "="), metavar=("REGISTER", "FLOP=VALUE"),
-                        help="with --induction or --step, let the register differ while the flop holds the value, as a "
-                        "reset value that is never read does. With --step, REGISTER may list several registers separated "
-                        "by commas, which may differ while every comma-separated term FLOP=VALUE or FLOP=FLOP of "
-                        "the guard holds. NAME/WIDTH reads a register or a guard flop as entries of WIDTH bits, "
-                        "entry 0 in the lowest bits, and then each entry of the registers may differ while the "
-                        "guard holds on the same entry of every such flop")
+                        help="with --induction or --step, let the register differ while the flop holds the value, "
+                        "as a reset value that is never read does. With --step, REGISTER may list several registers "
+                        "separated by commas, which may differ while every comma-separated term FLOP=VALUE or "
+                        "FLOP=FLOP of the guard holds. NAME/WIDTH reads a register or a guard flop as entries of "
+                        "WIDTH bits, entry 0 in the lowest bits, and then each entry of the registers may differ "
+                        "while the guard holds on the same entry of every such flop")
     parser.add_argument("--ram-ports", action="store_true",
                         help="with --induction, cut out the RAM wrappers and compare their inputs on both sides")
     parser.add_argument("--assume", metavar="EXPRESSION",
