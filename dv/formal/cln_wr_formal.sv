@@ -499,6 +499,19 @@ module cln_wr_formal (
   assign in_s3 = u_wr.wr_valid_s3 && u_wr.wr_tag_s3 == watch_q;
   assign in_release = u_wr.wr_release_valid_q && u_wr.wr_release_tag_q == watch_q;
 
+  // dispatcher completions of the watched tag waiting for the intake
+  logic [2:0] in_cpl;
+
+  always_comb begin
+    in_cpl = '0;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (2'(entry) < u_wr.u_cpl_fifo.count &&
+          u_wr.u_cpl_fifo.fifo_array[1'(u_wr.u_cpl_fifo.fifo_rd_ptr + 1'(entry))][4:0] == watch_q) begin
+        in_cpl += 3'd1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       assert (held_q == (life_q != TAG_OUT));
@@ -517,18 +530,23 @@ module cln_wr_formal (
       assert (u_wr.u_b_fifo.count <= 6'd32);
       assert (u_wr.u_b_fifo.count == 6'(5'(u_wr.u_b_fifo.fifo_wr_ptr - u_wr.u_b_fifo.fifo_rd_ptr)) ||
               (u_wr.u_b_fifo.count == 6'd32 && u_wr.u_b_fifo.fifo_wr_ptr == u_wr.u_b_fifo.fifo_rd_ptr));
+      assert (u_wr.u_cpl_fifo.count <= 2'd2);
+      assert (u_wr.u_cpl_fifo.count == 2'(1'(u_wr.u_cpl_fifo.fifo_wr_ptr - u_wr.u_cpl_fifo.fifo_rd_ptr)) ||
+              (u_wr.u_cpl_fifo.count == 2'd2 && u_wr.u_cpl_fifo.fifo_wr_ptr == u_wr.u_cpl_fifo.fifo_rd_ptr));
       assert (pend_watch == b_payload_hits);
       assert (u_wr.wr_pend_q[watch_q] == (pend_watch != 6'd0));
       assert ((own_q & (own_q - 1'b1)) == '0);
       if (held_q) assert (own_q == '0);
       if (own_q == '0 || own_q[ENGINES]) assert (pend_watch == 6'd0);
       if (first_seen_q || result_seen_q) assert (own_q != '0 && !own_q[ENGINES]);
-      if (life_q == TAG_OUT) assert (!in_s1 && !in_s2 && !in_s3 && b_hits == 6'd0 && !in_release);
+      if (life_q == TAG_OUT) begin
+        assert (!in_s1 && !in_s2 && !in_s3 && in_cpl == 3'd0 && b_hits == 6'd0 && !in_release);
+      end
       if (life_q == TAG_TAKEN) begin
-        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && b_hits == 6'd0 && !in_release);
+        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) + in_cpl == 3'd1 && b_hits == 6'd0 && !in_release);
       end
       if (life_q == TAG_ENDED) begin
-        assert (!in_s1 && !in_s2 && !in_s3 && 6'(in_release) + b_hits == 6'd1);
+        assert (!in_s1 && !in_s2 && !in_s3 && in_cpl == 3'd0 && 6'(in_release) + b_hits == 6'd1);
       end
     end
   end

@@ -14,6 +14,8 @@ module cln_wr_checker #(
     input logic [       32*NUM_ENGINES-1:0] eng_cig_word,
     input logic                             disp_cpl_valid,
     input logic                             wr_cpl_ready,
+    input logic                             wr_cpl_valid,
+    input logic                             wr_cpl_pop,
     input logic                             map_cpl_valid,
     input logic                             wr_map_cpl_ready,
     input logic [                      4:0] map_cpl_tag,
@@ -116,8 +118,8 @@ module cln_wr_checker #(
   // result intake
   take_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {wr_cpl_ready, wr_res_ready}
-  ) && (wr_res_ready & ~eng_res_valid) == 0 && (wr_cpl_ready -> disp_cpl_valid));
+      {wr_cpl_pop, wr_res_ready}
+  ) && (wr_res_ready & ~eng_res_valid) == 0 && (wr_cpl_pop -> wr_cpl_valid));
 
   tag_read_aged :
   assert property (@(posedge clk) disable iff (!rst_n) wr_move_s1 |-> wr_valid_s1 && wr_aged_s1);

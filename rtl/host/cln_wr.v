@@ -117,6 +117,9 @@ module cln_wr #(
   localparam B_W = 2 + CLN_QUEUE_W + TAG_W;
   localparam EXT_DEPTH = CLN_MAP_JOBS;
   localparam EXT_W = 8 + 32;
+  localparam CPL_DEPTH = 2;
+  localparam CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam CPL_W = 8 + TAG_W;
   localparam [31:0] SOURCE_COUNT = NUM_SOURCES;
   localparam [SOURCE_W-1:0] SOURCE_LAST = SOURCE_COUNT[SOURCE_W-1:0] - 1'b1;
   localparam [31:0] INTAKE_COUNT = NUM_INTAKES;
@@ -253,6 +256,48 @@ module cln_wr #(
     end
   end
 
+  // dispatcher completions wait in a queue of their own, so wr_cpl_ready comes from its count alone and
+  // the dispatcher's next decision never waits for the intake arbiter. The abort mark and error bit are
+  // sampled as a completion enters, in the cycle the dispatcher sees it taken.
+  reg wr_cpl_open_q;
+  wire wr_cpl_in_ready;
+  wire wr_cpl_valid;
+  wire wr_cpl_pop;
+  wire [CPL_W-1:0] wr_cpl_out;
+  wire [7:0] wr_cpl_status = disp_tag_abort[disp_cpl_tag] ? CLN_ST_ABORTED :
+      wr_err_q[disp_cpl_tag] ? CLN_ST_WRITE_ERR : disp_cpl_status;
+
+  // fifo occupancy used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CPL_COUNT_W-1:0] wr_cpl_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the queue opens in the first cycle after reset, to keep wr_cpl_ready low in reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_cpl_open_q <= 1'b0;
+    end else begin
+      wr_cpl_open_q <= 1'b1;
+    end
+  end
+
+  assign wr_cpl_ready = wr_cpl_open_q && wr_cpl_in_ready;
+
+  cln_fifo #(
+      .DATA_W(CPL_W),
+      .DEPTH (CPL_DEPTH)
+  ) u_cpl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (disp_cpl_valid && wr_cpl_open_q),
+      .in_ready (wr_cpl_in_ready),
+      .in_data  ({wr_cpl_status, disp_cpl_tag}),
+      .out_valid(wr_cpl_valid),
+      .out_ready(wr_cpl_pop),
+      .out_data (wr_cpl_out),
+      .count    (wr_cpl_count)
+  );
+
   // result intake
   reg [INTAKE_W-1:0] wr_arb_ptr_q;
   reg wr_valid_s1;
@@ -273,9 +318,7 @@ module cln_wr #(
   reg [31:0] wr_take_words;
   wire wr_move_s1;
 
-  wire [NUM_INTAKES-1:0] wr_requests = {
-    map_cpl_valid, disp_cpl_valid, eng_res_valid & wr_res_clear
-  };
+  wire [NUM_INTAKES-1:0] wr_requests = {map_cpl_valid, wr_cpl_valid, eng_res_valid & wr_res_clear};
   wire wr_take = !wr_valid_s1 && |wr_requests;
   wire [INTAKE_W-1:0] wr_grant = next_intake(wr_requests, wr_arb_ptr_q);
   wire wr_take_cpl = wr_grant == INTAKE_CPL;
@@ -283,7 +326,7 @@ module cln_wr #(
   wire wr_take_result = !wr_take_cpl && !wr_take_map;
 
   assign wr_res_ready = wr_take && wr_take_result ? ENGINE_ONE << wr_grant : {NUM_ENGINES{1'b0}};
-  assign wr_cpl_ready = wr_take && wr_take_cpl;
+  assign wr_cpl_pop = wr_take && wr_take_cpl;
   assign wr_map_cpl_ready = wr_take && wr_take_map;
 
   integer engine;
@@ -296,8 +339,8 @@ module cln_wr #(
       wr_take_spans = {3'd0, map_cpl_anchors, map_cpl_minimizers, 32'd0};
       wr_take_words = {29'd0, map_cpl_chains};
     end else begin
-      wr_take_tag = disp_cpl_tag;
-      wr_take_status = disp_cpl_status;
+      wr_take_tag = wr_cpl_out[0+:TAG_W];
+      wr_take_status = wr_cpl_out[TAG_W+:8];
       wr_take_flags = 8'd0;
       wr_take_score = 32'd0;
       wr_take_spans = 64'd0;
@@ -321,8 +364,8 @@ module cln_wr #(
   end
 
   // the abort mark is sampled once, as the result reaches the writer
-  wire wr_take_abort = disp_tag_abort[wr_take_tag];
-  wire wr_take_error = wr_err_q[wr_take_tag];
+  wire wr_take_abort = !wr_take_cpl && disp_tag_abort[wr_take_tag];
+  wire wr_take_error = !wr_take_cpl && wr_err_q[wr_take_tag];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
