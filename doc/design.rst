@@ -781,7 +781,8 @@ reads the dispatcher's tag table. Directions in this table are at the writer.
      - the job, its first word, and the word as written to memory
    * - ``disp_cpl_valid``, ``wr_cpl_ready``
      - in, out
-     - completion without an engine (descriptor check or descriptor read error)
+     - completion without an engine (descriptor check or descriptor read error). ``wr_cpl_ready`` comes
+       from the writer's registers alone and is low in reset
    * - ``disp_cpl_tag[4:0]``, ``disp_cpl_status[7:0]``
      - in
      - its tag and status
@@ -3088,8 +3089,8 @@ and releases job tags.
    * - module
      - contents
    * - ``cln_wr``
-     - result intake, tag table reads, status replacement, entry allocation, write issue, response queue,
-       payload counts and error bits per tag, ring state, releases
+     - completion queue, result intake, tag table reads, status replacement, entry allocation, write issue,
+       response queue, payload counts and error bits per tag, ring state, releases
    * - ``cln_wr_lane``
      - one per engine: word intake, buffer setup, beat assembly
 
@@ -3196,6 +3197,12 @@ presented when the tag table port is free.
      - out
      - tag, 32-byte aligned address, data and byte strobes of the beat
 
+Completions of the dispatcher wait in a queue of two entries ahead of the intake. ``wr_cpl_ready`` is high
+while the queue has room, from the first cycle after reset, and does not depend on ``disp_cpl_valid`` or on
+the other sources of the intake. This keeps the dispatcher's decisions after a completion, and the pins they
+take, off the path through the intake arbiter. The head of the queue takes the dispatcher's place in the
+intake's round robin, so a completion reaches stage 1 no earlier than the cycle after it is taken.
+
 The tag table has one read port. A lane lookup takes it ahead of stage 1, which reads again in the next free
 
 cycle. A lane looks up once per job, so stage 1 is delayed by a few cycles at most.
@@ -3234,10 +3241,12 @@ its error bit set are discarded instead of issued, and the lane drops that tag's
      - the engine's
      - as the engine reported them
 
-The error bit of a tag is cleared when the tag is released. A squashed result is released from stage 2
-without a write. Because the intake has already waited for the job's payload responses, the dispatcher never
-sees the release, and with it the end of a queue reset, while a payload write of that job is in flight. An
-entry that was issued before its tag was squashed releases the tag on its own response, as before.
+The abort mark and error bit of a dispatcher completion are those of the cycle in which ``wr_cpl_ready`` takes
+it, and its status is replaced as it enters the queue. The error bit of a tag is cleared when the tag is
+released. A squashed result is released from stage 2 without a write. Because the intake has already waited
+for the job's payload responses, the dispatcher never sees the release, and with it the end of a queue reset,
+while a payload write of that job is in flight. An entry that was issued before its tag was squashed releases
+the tag on its own response, as before.
 
 Common blocks
 -------------
