@@ -1409,6 +1409,9 @@ the target checks is ``dv/coverage/cover_points.tsv``.
    * - ``two_engines_write``
      - ``cln_wr_checker``
      - Two engines hand CIGAR words to the writer in the same cycle.
+   * - ``completion_queue_full``
+     - ``cln_wr_checker``
+     - A dispatcher completion waits because the writer's queue of dispatcher completions is full.
    * - ``local_zero_score``
      - ``cln_term_checker``
      - A local job completes with status ``OK`` and score 0.

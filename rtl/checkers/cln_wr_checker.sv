@@ -247,4 +247,7 @@ module cln_wr_checker #(
   two_engines_write :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(eng_cig_valid & wr_cig_ready) > 1);
 
+  completion_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) disp_cpl_valid && !wr_cpl_ready && wr_cpl_valid);
+
 endmodule
