@@ -258,7 +258,7 @@ module cln_wr #(
 
   // dispatcher completions wait in a queue of their own, so wr_cpl_ready comes from its count alone and
   // the dispatcher's next decision never waits for the intake arbiter. The abort mark and error bit are
-  // sampled as a completion enters, in the cycle the dispatcher sees it taken.
+  // sampled as a completion enters, in the cycle the dispatcher sees it taken
   reg wr_cpl_open_q;
   wire wr_cpl_in_ready;
   wire wr_cpl_valid;
