@@ -20,12 +20,11 @@ set neighbour_latencies {
   cln_term 115
   cln_ckpt 167
   cln_tb 160
-}
-# The parts of the map stage have not been measured yet. They take a common first value, the middle of the
-# engine units' values, and a hold guard band of 0.
-foreach unit {cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort cln_map_chain
-    cln_map_pick} {
-  dict set neighbour_latencies $unit 150
+  cln_map_table 107
+  cln_map_ctx 59
+  cln_map_lookup 75
+  cln_map_sort 67
+  cln_map_pick 79
 }
 
 # hold guard band
@@ -35,7 +34,9 @@ foreach unit {cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_looku
 # routing), so hold repair buffers the inputs for the tree that routing gives. The whole engine has no
 # routed tree and keeps no guard band. The full gap needs more hold buffers on the wide inputs of the checkpoint
 # store (twice) and of the unpacker than the flow's repair may insert (RSZ-0060 at clock tree synthesis), so
-# these two units get half of it.
+# these two units get half of it. On the parts of the map stage routing made the tree longer than at clock
+# tree synthesis (sort and lookup by 14 and 26 ps), which delays their own capture against the neighbours, so
+# each part takes 30 ps.
 set hold_guard_bands {
   cln_engine 0
   cln_unpack 101
@@ -44,11 +45,11 @@ set hold_guard_bands {
   cln_term 29
   cln_ckpt 29
   cln_tb 35
-}
-foreach unit [dict keys $neighbour_latencies] {
-  if {![dict exists $hold_guard_bands $unit]} {
-    dict set hold_guard_bands $unit 0
-  }
+  cln_map_table 30
+  cln_map_ctx 30
+  cln_map_lookup 30
+  cln_map_sort 30
+  cln_map_pick 30
 }
 set neighbour_name clk_neighbour
 set neighbour_latency [dict get $neighbour_latencies $::env(DESIGN_NAME)]
