@@ -1,4 +1,7 @@
 +incdir+rtl/include
+rtl/map/cln_map_seed_fetch.v
+rtl/map/cln_map_seed_hash.v
+rtl/map/cln_map_seed_window.v
 rtl/map/cln_map_seed.v
 rtl/map/cln_map_lookup.v
 rtl/map/cln_map_sort.v

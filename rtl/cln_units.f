@@ -33,6 +33,9 @@ rtl/engine/cln_tb_store.v
 rtl/engine/cln_tb_walk.v
 rtl/engine/cln_tb.v
 rtl/engine/cln_engine.v
+rtl/map/cln_map_seed_fetch.v
+rtl/map/cln_map_seed_hash.v
+rtl/map/cln_map_seed_window.v
 rtl/map/cln_map_seed.v
 rtl/map/cln_map_lookup.v
 rtl/map/cln_map_sort.v

@@ -1,6 +1,9 @@
 TOPLEVEL = "cln_map_seed_bench"
 FILELISTS = ["rtl/cln_common.f"]
 SOURCES = [
+    "rtl/map/cln_map_seed_fetch.v",
+    "rtl/map/cln_map_seed_hash.v",
+    "rtl/map/cln_map_seed_window.v",
     "rtl/map/cln_map_seed.v",
     "rtl/map/cln_map_lookup.v",
     "dv/units/map_seed/cln_map_seed_bench.v",
