@@ -85,6 +85,19 @@ module cln_map_seed_window (
     end
   endgenerate
 
+  // hash order of neighbouring entries
+  // Only the newest two entries are compared. The result moves along with the entries, so the first tree
+  // level needs no comparator of its own.
+  wire           win_newer_less = win_hash_q[0] < win_hash_q[1];
+  reg  [WIN-1:2] win_less_q;
+  wire [WIN-1:1] win_less = {win_less_q, win_newer_less};
+
+  always @(posedge clk) begin
+    if (hash_valid) begin
+      win_less_q <= {win_less_q[WIN-2:2], win_newer_less};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_ctl_q <= {CTL_W{1'b0}};
@@ -110,14 +123,19 @@ module cln_map_seed_window (
     for (entry = 1; entry < WIN; entry = entry + 1) begin : g_node
       wire [NODE_W-1:0] left;
       wire [NODE_W-1:0] right;
-      wire              right_less = right[NODE_W-1:IDX_W+1] < left[NODE_W-1:IDX_W+1];
+      wire              right_less;
 
       if (entry >= WIN / 2) begin : g_low
-        assign left  = tree_leaf[2*entry-WIN];
+        localparam OLDER = 2 * WIN - 1 - 2 * entry;
+
+        assign left = tree_leaf[2*entry-WIN];
         assign right = tree_leaf[2*entry+1-WIN];
+        assign right_less = win_dead[OLDER-1] ? win_dead[OLDER] && win_less[OLDER] :
+            win_dead[OLDER] || win_less[OLDER];
       end else begin : g_high
-        assign left  = tree_node_q[2*entry];
+        assign left = tree_node_q[2*entry];
         assign right = tree_node_q[2*entry+1];
+        assign right_less = right[NODE_W-1:IDX_W+1] < left[NODE_W-1:IDX_W+1];
       end
 
       always @(posedge clk) begin
