@@ -177,28 +177,15 @@ module cln_map_seed_fetch (
       .count    (beat_count)
   );
 
-  // symbol decode, fields reordered so that the next one is always in the low bits
-  reg  [          255:0] dec_fields_q;
-  reg  [FIELD_CNT_W-1:0] dec_have_q;
-  reg  [      POS_W-1:0] dec_left_q;
-  reg  [      POS_W-1:0] dec_next_q;
-  reg                    dec_first_q;
-  reg  [      OCC_W-1:0] out_held_q;
+  // symbol decode, one field of the head beat per cycle
+  reg [255:0] dec_beat_q;
+  reg [6:0] dec_index_q;
+  reg [FIELD_CNT_W-1:0] dec_have_q;
+  reg [POS_W-1:0] dec_left_q;
+  reg [POS_W-1:0] dec_next_q;
+  reg dec_first_q;
+  reg [OCC_W-1:0] out_held_q;
 
-  wire [          255:0] beat_pairs;
-  wire [          255:0] beat_nibbles;
-
-  genvar byte_index;
-  generate
-    for (byte_index = 0; byte_index < 32; byte_index = byte_index + 1) begin : g_byte
-      wire [7:0] raw = beat_data[8*byte_index+:8];
-      assign beat_pairs[8*byte_index+:8]   = {raw[1:0], raw[3:2], raw[5:4], raw[7:6]};
-      assign beat_nibbles[8*byte_index+:8] = {raw[3:0], raw[7:4]};
-    end
-  endgenerate
-
-  wire [255:0] beat_ordered = seed_enc_q ? beat_nibbles : beat_pairs;
-  wire [2:0] beat_skip = dec_first_q ? (seed_enc_q ? {seed_off_q[0], 2'b00} : {seed_off_q, 1'b0}) : 3'd0;
   wire [FIELD_CNT_W-1:0] beat_fields = (seed_enc_q ? 8'd64 : 8'd128) -
       (dec_first_q ? {6'd0, seed_off_q} : 8'd0);
 
@@ -211,12 +198,16 @@ module cln_map_seed_fetch (
 
   assign beat_pop = beat_valid && (dec_load || (seed_busy_q && dec_drain));
 
-  wire [3:0] dec_nibble = dec_fields_q[3:0];
+  // the first symbol of a byte is in its high bits
+  wire [7:0] dec_pair_lsb = {dec_index_q ^ 7'd3, 1'b0};
+  wire [7:0] dec_nibble_lsb = {dec_index_q[5:0] ^ 6'd1, 2'b00};
+  wire [1:0] dec_pair = dec_beat_q[dec_pair_lsb+:2];
+  wire [3:0] dec_nibble = dec_beat_q[dec_nibble_lsb+:4];
   reg [SYM_W-1:0] dec_sym;
 
   always @(*) begin
     if (!seed_enc_q) begin
-      dec_sym = {1'b0, dec_fields_q[1:0]};
+      dec_sym = {1'b0, dec_pair};
     end else begin
       case (dec_nibble)
         4'd1: dec_sym = 3'd0;
@@ -236,6 +227,7 @@ module cln_map_seed_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_have_q  <= {FIELD_CNT_W{1'b0}};
+      dec_index_q <= 7'd0;
       dec_left_q  <= {POS_W{1'b0}};
       dec_next_q  <= {POS_W{1'b0}};
       dec_first_q <= 1'b0;
@@ -258,6 +250,11 @@ module cln_map_seed_fetch (
         end else if (dec_emit || (seed_stop && seed_busy_q)) begin
           dec_have_q <= seed_stop ? {FIELD_CNT_W{1'b0}} : dec_have_q - 1'b1;
         end
+        if (dec_load) begin
+          dec_index_q <= dec_first_q ? {5'd0, seed_off_q} : 7'd0;
+        end else if (dec_emit) begin
+          dec_index_q <= dec_index_q + 1'b1;
+        end
         if (dec_emit) begin
           dec_left_q <= dec_left_q - 1'b1;
           dec_next_q <= dec_next_q + 1'b1;
@@ -275,9 +272,7 @@ module cln_map_seed_fetch (
 
   always @(posedge clk) begin
     if (dec_load) begin
-      dec_fields_q <= beat_ordered >> beat_skip;
-    end else if (dec_emit) begin
-      dec_fields_q <= seed_enc_q ? dec_fields_q >> 4 : dec_fields_q >> 2;
+      dec_beat_q <= beat_data;
     end
   end
 
