@@ -39,13 +39,11 @@ module cln_map_seed (
   wire        dec_valid;
   wire        dec_end;
   wire [ 2:0] dec_sym;
-  wire [15:0] dec_pos;
   wire        hash_valid;
   wire        hash_end;
   wire        hash_kmer;
   wire        hash_full;
   wire [ 4:0] hash_span;
-  wire [15:0] hash_pos;
   wire [55:0] hash_value;
   wire        hash_strand;
   wire        pick_valid;
@@ -77,7 +75,6 @@ module cln_map_seed (
       .dec_valid_q         (dec_valid),
       .dec_end_q           (dec_end),
       .dec_sym_q           (dec_sym),
-      .dec_pos_q           (dec_pos),
       .pick_valid          (pick_valid),
       .out_push            (out_push),
       .out_pop             (out_pop),
@@ -93,13 +90,11 @@ module cln_map_seed (
       .dec_valid  (dec_valid),
       .dec_end    (dec_end),
       .dec_sym    (dec_sym),
-      .dec_pos    (dec_pos),
       .hash_valid (hash_valid),
       .hash_end   (hash_end),
       .hash_kmer  (hash_kmer),
       .hash_full  (hash_full),
       .hash_span  (hash_span),
-      .hash_pos   (hash_pos),
       .hash_value (hash_value),
       .hash_strand(hash_strand)
   );
@@ -115,7 +110,6 @@ module cln_map_seed (
       .hash_kmer      (hash_kmer),
       .hash_full      (hash_full),
       .hash_span      (hash_span),
-      .hash_pos       (hash_pos),
       .hash_value     (hash_value),
       .hash_strand    (hash_strand),
       .pick_valid     (pick_valid),

@@ -22,7 +22,6 @@ module cln_map_seed_fetch (
     output reg          dec_valid_q,
     output reg          dec_end_q,
     output reg  [  2:0] dec_sym_q,
-    output reg  [ 15:0] dec_pos_q,
     input  wire         pick_valid,
     input  wire         out_push,
     input  wire         out_pop,
@@ -182,7 +181,6 @@ module cln_map_seed_fetch (
   reg [6:0] dec_index_q;
   reg [FIELD_CNT_W-1:0] dec_have_q;
   reg [POS_W-1:0] dec_left_q;
-  reg [POS_W-1:0] dec_next_q;
   reg dec_first_q;
   reg [OCC_W-1:0] out_held_q;
 
@@ -229,18 +227,15 @@ module cln_map_seed_fetch (
       dec_have_q  <= {FIELD_CNT_W{1'b0}};
       dec_index_q <= 7'd0;
       dec_left_q  <= {POS_W{1'b0}};
-      dec_next_q  <= {POS_W{1'b0}};
       dec_first_q <= 1'b0;
       seed_tail_q <= TAIL_RUN;
       dec_valid_q <= 1'b0;
       dec_end_q   <= 1'b0;
       dec_sym_q   <= SYM_N;
-      dec_pos_q   <= {POS_W{1'b0}};
     end else begin
       if (seed_start) begin
         dec_have_q  <= {FIELD_CNT_W{1'b0}};
         dec_left_q  <= map_seed_len;
-        dec_next_q  <= {POS_W{1'b0}};
         dec_first_q <= 1'b1;
         seed_tail_q <= TAIL_RUN;
       end else begin
@@ -257,7 +252,6 @@ module cln_map_seed_fetch (
         end
         if (dec_emit) begin
           dec_left_q <= dec_left_q - 1'b1;
-          dec_next_q <= dec_next_q + 1'b1;
         end
         if (tail_emit) begin
           seed_tail_q <= seed_tail_q + 1'b1;
@@ -266,7 +260,6 @@ module cln_map_seed_fetch (
       dec_valid_q <= dec_emit || tail_emit;
       dec_end_q   <= tail_emit && seed_tail_q == TAIL_BREAK;
       dec_sym_q   <= dec_emit ? dec_sym : SYM_N;
-      dec_pos_q   <= dec_next_q;
     end
   end
 

@@ -7,13 +7,11 @@ module cln_map_seed_hash (
     input  wire        dec_valid,
     input  wire        dec_end,
     input  wire [ 2:0] dec_sym,
-    input  wire [15:0] dec_pos,
     output wire        hash_valid,
     output wire        hash_end,
     output wire        hash_kmer,
     output wire        hash_full,
     output wire [ 4:0] hash_span,
-    output wire [15:0] hash_pos,
     output wire [55:0] hash_value,
     output wire        hash_strand
 );
@@ -24,18 +22,17 @@ module cln_map_seed_hash (
 
   localparam HASH_W = CLN_MAP_HASH_W;
   localparam FIELDS = HASH_W / 2;
-  localparam POS_W = CLN_LEN_W;
   localparam SYM_W = 3;
   localparam [SYM_W-1:0] SYM_N = 3'd4;
   localparam HASH_STEPS = 7;
   localparam IDX_W = 5;
-  // control word of an item: valid, end, valid k-mer, full window, window span, position
-  localparam CTL_W = 1 + 1 + 1 + 1 + IDX_W + POS_W;
+  // control word of an item: valid, end, valid k-mer, full window, window span
+  localparam CTL_W = 1 + 1 + 1 + 1 + IDX_W;
   localparam CTL_VALID = CTL_W - 1;
   localparam CTL_END = CTL_W - 2;
   localparam CTL_KMER = CTL_W - 3;
   localparam CTL_FULL = CTL_W - 4;
-  localparam CTL_SPAN_LSB = POS_W;
+  localparam CTL_SPAN_LSB = 0;
 
   // job registers
   reg  [       4:0] seed_k_q;
@@ -116,7 +113,7 @@ module cln_map_seed_hash (
         kmer_run_q <= kmer_run;
         kmer_seg_q <= kmer_seg;
       end
-      kmer_ctl_q <= {dec_valid, dec_end, kmer_valid, kmer_seg == seed_w_q, kmer_span, dec_pos};
+      kmer_ctl_q <= {dec_valid, dec_end, kmer_valid, kmer_seg == seed_w_q, kmer_span};
     end
   end
 
@@ -221,7 +218,6 @@ module cln_map_seed_hash (
   assign hash_kmer   = hash_ctl[CTL_KMER];
   assign hash_full   = hash_ctl[CTL_FULL];
   assign hash_span   = hash_ctl[CTL_SPAN_LSB+:IDX_W];
-  assign hash_pos    = hash_ctl[POS_W-1:0];
   assign hash_value  = hash_value_q[HASH_STEPS-1];
   assign hash_strand = hash_strand_q[HASH_STEPS-1];
 

@@ -9,7 +9,6 @@ module cln_map_seed_window (
     input  wire        hash_kmer,
     input  wire        hash_full,
     input  wire [ 4:0] hash_span,
-    input  wire [15:0] hash_pos,
     input  wire [55:0] hash_value,
     input  wire        hash_strand,
     output wire        pick_valid,
@@ -38,15 +37,15 @@ module cln_map_seed_window (
   localparam IDX_W = 5;
   localparam NODE_W = 1 + HASH_W + IDX_W + 1;
   localparam TREE_LEVELS = 5;
-  // control word of an item: valid, end, valid k-mer, full window, window span, position
-  localparam CTL_W = 1 + 1 + 1 + 1 + IDX_W + POS_W;
+  // control word of an item: valid, end, valid k-mer, full window, window span
+  localparam CTL_W = 1 + 1 + 1 + 1 + IDX_W;
   localparam CTL_VALID = CTL_W - 1;
   localparam CTL_END = CTL_W - 2;
   localparam CTL_KMER = CTL_W - 3;
   localparam CTL_FULL = CTL_W - 4;
 
   // window of the last 32 items, entry 0 the newest
-  wire [CTL_W-1:0] win_ctl_in = {hash_valid, hash_end, hash_kmer, hash_full, hash_span, hash_pos};
+  wire [CTL_W-1:0] win_ctl_in = {hash_valid, hash_end, hash_kmer, hash_full, hash_span};
 
   reg [HASH_W-1:0] win_hash_q[0:WIN-1];
   reg [WIN-1:0] win_strand_q;
@@ -167,7 +166,8 @@ module cln_map_seed_window (
   wire [HASH_W-1:0] pick_hash = pick_node[IDX_W+1+:HASH_W];
   wire [ IDX_W-1:0] pick_idx = pick_node[1+:IDX_W];
   wire              pick_strand = pick_node[0];
-  wire [ POS_W-1:0] pick_pos = pick_ctl[POS_W-1:0] - {{(POS_W - IDX_W) {1'b0}}, pick_idx};
+  reg  [ POS_W-1:0] pick_item_q;
+  wire [ POS_W-1:0] pick_pos = pick_item_q - {{(POS_W - IDX_W) {1'b0}}, pick_idx};
   wire              pick_end = pick_ctl[CTL_END];
   wire              pick_kmer = pick_ctl[CTL_KMER];
   wire              pick_full = pick_ctl[CTL_FULL];
@@ -206,12 +206,18 @@ module cln_map_seed_window (
     if (!rst_n) begin
       pick_last_valid_q <= 1'b0;
       pend_valid_q <= 1'b0;
+      pick_item_q <= {POS_W{1'b0}};
       seed_count_q <= {POS_W{1'b0}};
     end else if (seed_start) begin
       pick_last_valid_q <= 1'b0;
       pend_valid_q <= 1'b0;
+      pick_item_q <= {POS_W{1'b0}};
       seed_count_q <= {POS_W{1'b0}};
     end else begin
+      // an item's position is the number of items before it in the read, except for the end item
+      if (pick_valid) begin
+        pick_item_q <= pick_item_q + 1'b1;
+      end
       if (push_full) begin
         pick_last_valid_q <= 1'b1;
       end
