@@ -3373,7 +3373,8 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - ``rtl/map/cln_map_bank.v``
      - one anchor bank of 4,096 words in 32 RAMs of 128 words
    * - ``cln_map_seed``
-     - ``rtl/map/cln_map_seed.v``
+     - ``rtl/map/cln_map_seed.v``, ``rtl/map/cln_map_seed_fetch.v``, ``rtl/map/cln_map_seed_hash.v``,
+       ``rtl/map/cln_map_seed_window.v``
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
    * - ``cln_map_lookup``
      - ``rtl/map/cln_map_lookup.v``
@@ -3879,14 +3880,18 @@ Seeder
 The seeder reads the read in requests of 128 bytes from its address, the last one shorter. A request is
 issued only when the beat buffer of 8 beats has room for all of its beats, counting those of the requests
 in flight, so the response ready stays high and the seeder never holds beats in the read DMA. The decoder
-takes one symbol per cycle from the head beat, whose fields are reordered so that the next symbol is always
-in the low bits, and skips the symbol offset in the first beat.
+copies the head beat into a register when it starts on it and selects one field per cycle by its index,
+which starts at the symbol offset in the first beat and at 0 in every other beat. The first symbol of a byte
+is in its high bits.
 
 Each symbol enters a pipeline without stalls: the rolling forward and reverse-complement values, a compare
 and a select stage for the canonical value, one stage per hash step, a window of the last 32 hashes and a
 minimum tree of five stages. The tree picks the smallest hash among the live entries of the window, the older
 entry on equal hashes. An entry is live when it lies within w − 1 positions of the newest and within its
-segment. The last stage sends the minimizer of a full window when its position differs from the one sent
+segment. Only the two newest entries are compared as a pair. The result moves along the window with the
+entries, so the first tree level selects from the stored order of each pair and its dead marks, and the
+levels above it compare the hashes. The last stage counts the items of the read, and the position of an
+item is the number of items before it. The last stage sends the minimizer of a full window when its position differs from the one sent
 before, and keeps the minimizer of a window that is still shorter than w until the segment ends or reaches w
 k-mers. The read ends with an N, which closes the last segment, and the end beat.
 
@@ -3900,6 +3905,153 @@ beats still to come and the symbols in the pipeline, and sends the end beat with
 count of the minimizers it sent. Minimizers already in the queue go out before the end beat. A cancel in
 the cycle of the start handshake stops the read being started. The seeder takes its next start once the
 end beat has been taken.
+
+Parts of the seeder
+^^^^^^^^^^^^^^^^^^^
+
+``cln_map_seed`` instantiates three parts and connects them by name. Its only logic is the start handshake
+that the hash pipeline and the window take from the fetch's ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``cln_map_seed_fetch``
+     - busy, stop and error flags, chunk requests, beat buffer of 8 beats, symbol decode, the break and end
+       items, and the count of items held in the pipeline and the output queue
+   * - ``cln_map_seed_hash``
+     - k and w, rolling forward and reverse-complement values, segment runs and window spans, canonical
+       value, hash pipeline of seven stages
+   * - ``cln_map_seed_window``
+     - window of 32 entries with the order of each neighbouring pair, minimum tree, minimizer choice and
+       count, output queue of 32 entries
+
+The parts are laid out one by one, each as the design's top. The table gives their cells in a generic Yosys
+synthesis, each read and measured on its own with ``yosys -p "read_slang --top <part> -D CLN_ASAP7_MACROS
+-f rtl/cln_common.f -f rtl/cln_map.f; synth -flatten -top <part>; stat"``. The earlier build decoded the
+head beat by shifting a reordered copy of it, compared every pair of window entries in the first tree level,
+and carried each item's position through the pipeline. Its undivided ``cln_map_seed`` had 34,412 cells.
+The beat buffer and the output queue (``cln_fifo`` of 8 x 256 and 32 x 74 bits) take 5,828 and 7,364 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - part
+     - cells, earlier build
+     - cells
+   * - ``cln_map_seed_fetch``, with the beat buffer
+     - 8,504
+     - 7,825
+   * - ``cln_map_seed_hash``
+     - 3,640
+     - 3,480
+   * - ``cln_map_seed_window``, with the output queue
+     - 22,432
+     - 18,230
+   * - ``cln_map_seed``, with its parts
+     - 34,396
+     - 29,445
+   * - flip-flops in ``cln_map_seed``
+     - 9,889
+     - 9,654
+
+.. list-table:: ``cln_map_seed_fetch``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_seed_start_valid``, ``seed_start_ready``
+     - in, out
+     - start of one read, as at ``cln_map_seed``
+   * - ``map_seed_addr[63:0]``, ``map_seed_len[15:0]``, ``map_seed_enc``, ``map_seed_off[1:0]``,
+       ``map_seed_cancel``
+     - in
+     - read address, symbols, encoding, symbol offset and cancel, as at ``cln_map_seed``
+   * - ``seed_rdma_req_valid``, ``rdma_req_ready``, ``seed_rdma_req_addr[63:0]``,
+       ``seed_rdma_req_len[19:0]``
+     - out, in, out, out
+     - read requests, as at ``cln_map_seed``
+   * - ``rdma_rsp_valid``, ``seed_rdma_rsp_ready``, ``rdma_rsp_data[255:0]``, ``rdma_rsp_last``,
+       ``rdma_rsp_error``
+     - in, out, in, in, in
+     - response stream, as at ``cln_map_seed``
+   * - ``seed_stop_q``, ``seed_error_q``
+     - out
+     - the read is stopped, and a response beat of the read carried the error bit
+   * - ``dec_valid_q``, ``dec_end_q``, ``dec_sym_q[2:0]``
+     - out
+     - one item per cycle at most: a symbol (0 to 3, or 4 for N), then the break item (4) and the end item
+   * - ``pick_valid``, ``out_push``, ``out_pop``
+     - in
+     - an item leaves the pipeline, an item enters the output queue, a beat leaves it
+   * - ``out_end_pop``
+     - in
+     - the end beat is taken, which ends the read
+
+.. list-table:: ``cln_map_seed_hash``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``seed_start``
+     - in
+     - start handshake of ``cln_map_seed``
+   * - ``map_seed_k[4:0]``, ``map_seed_w[5:0]``
+     - in
+     - k-mer length and window, taken with the start
+   * - ``dec_valid``, ``dec_end``, ``dec_sym[2:0]``
+     - in
+     - items of the decoder
+   * - ``hash_valid``, ``hash_end``
+     - out
+     - the same item 10 cycles later
+   * - ``hash_kmer``, ``hash_full``, ``hash_span[4:0]``
+     - out
+     - the item's symbol ends a k-mer, its segment has reached w k-mers, and the k-mers of its segment up to
+       w, less one (the oldest live entry of the window)
+   * - ``hash_value[55:0]``, ``hash_strand``
+     - out
+     - hash of the canonical k-mer, and 1 when the reverse complement is the smaller value
+
+.. list-table:: ``cln_map_seed_window``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``seed_start``
+     - in
+     - start handshake of ``cln_map_seed``
+   * - ``seed_stop_q``, ``seed_error_q``
+     - in
+     - flags of the fetch
+   * - ``hash_*``
+     - in
+     - items of the hash pipeline
+   * - ``pick_valid``, ``out_push``, ``out_pop``, ``out_end_pop``
+     - out
+     - an item leaves the last stage, an item enters the output queue, a beat leaves it, and the beat is the
+       end beat
+   * - ``seed_min_*``, ``look_min_ready``
+     - out, in
+     - minimizer stream, as at ``cln_map_seed``
 
 Lookup
 ^^^^^^
