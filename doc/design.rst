@@ -3934,6 +3934,10 @@ synthesis, each read and measured on its own with ``yosys -p "read_slang --top <
 head beat by shifting a reordered copy of it, compared every pair of window entries in the first tree level,
 and carried each item's position through the pipeline. Its undivided ``cln_map_seed`` had 34,412 cells.
 The beat buffer and the output queue (``cln_fifo`` of 8 x 256 and 32 x 74 bits) take 5,828 and 7,364 cells.
+The synthesis step of the ASAP7 flow (``syn/pnr/config.mk``) gives the fetch, the hash pipeline and the window
+13,821, 4,543 and 29,614 cells. Timed at WC before placement, with 30% of the period taken on every input and
+output, they meet 2.08 ns with 955, 1,096 and 607 ps of slack. The worst path of the window runs from
+``seed_stop_q`` to the write of the output queue.
 
 .. list-table::
    :header-rows: 1
