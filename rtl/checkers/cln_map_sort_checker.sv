@@ -4,6 +4,7 @@ module cln_map_sort_checker (
     input logic        map_sort_start_valid,
     input logic        sort_start_ready,
     input logic [12:0] map_sort_count,
+    input logic        map_sort_cancel,
     input logic        sort_done_valid,
     input logic        map_sort_done_ready,
     input logic        sort_done_sel,
@@ -15,7 +16,7 @@ module cln_map_sort_checker (
     input logic        sort_wr_sel,
     input logic [11:0] sort_wr_addr,
     input logic [63:0] sort_wr_data,
-    input logic [ 1:0] sort_state_q,
+    input logic [ 2:0] sort_state_q,
     input logic        pass_end_q,
     input logic        out_many_q,
     input logic [ 2:0] left_occ_q,
@@ -50,9 +51,11 @@ module cln_map_sort_checker (
   localparam int WORDS = 4096;
   localparam int KEY_W = 49;
   localparam int PREFETCH = 4;
-  localparam logic [1:0] SORT_SCAN = 2'd1;
-  localparam logic [1:0] SORT_MERGE = 2'd2;
-  localparam logic [1:0] SORT_DONE = 2'd3;
+  // cycles from a cancel to its done handshake, in the drain of the prefetch buffers and run queues
+  localparam int FLUSH_CYCLES = 6;
+  localparam logic [2:0] SORT_SCAN = 3'd1;
+  localparam logic [2:0] SORT_MERGE = 3'd2;
+  localparam logic [2:0] SORT_DONE = 3'd3;
 
   // the job and its passes as the ports show them
   logic             start;
@@ -70,9 +73,12 @@ module cln_map_sort_checker (
   logic             drop_q;
   logic [KEY_W-1:0] stream_key;
   logic             stream_valid;
+  logic             cut;
+  logic             cancelled_q;
 
   assign start = map_sort_start_valid && sort_start_ready;
   assign merge = sort_state_q == SORT_MERGE;
+  assign cut = map_sort_cancel && (start || sort_state_q == SORT_SCAN || merge);
   // the keys of a pass in their order, the scanned reads or the writes
   assign stream_valid = merge ? sort_wr_en : read_back_q;
   assign stream_key = merge ? sort_wr_data[KEY_W-1:0] : map_sort_rd_data[KEY_W-1:0];
@@ -90,8 +96,11 @@ module cln_map_sort_checker (
       prev_key_q  <= '0;
       first_q     <= 1'b1;
       drop_q      <= 1'b0;
+      cancelled_q <= 1'b0;
     end else begin
       read_back_q <= sort_rd_en;
+      if (cut) cancelled_q <= 1'b1;
+      else if (start) cancelled_q <= 1'b0;
       if (start || pass_end_q) begin
         reads_q     <= '0;
         writes_q    <= '0;
@@ -147,7 +156,17 @@ module cln_map_sort_checker (
   ));
 
   done_names_last_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_done_valid |-> sort_done_sel == src_q);
+  assert property (@(posedge clk) disable iff (!rst_n) sort_done_valid && !cancelled_q |-> sort_done_sel == src_q);
+
+  // a cancel ends every bank access at the cycle boundary and offers the done handshake soon after
+  quiet_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancelled_q |-> !sort_wr_en && !sort_rd_en);
+
+  cancel_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> ##[1:FLUSH_CYCLES] sort_done_valid);
+
+  cancel_in_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) cut && merge && left_occ_q != 0 && right_occ_q != 0);
 
   // bank accesses
   read_in_range :

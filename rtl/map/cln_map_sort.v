@@ -6,6 +6,7 @@ module cln_map_sort (
     input  wire        map_sort_start_valid,
     output wire        sort_start_ready,
     input  wire [12:0] map_sort_count,
+    input  wire        map_sort_cancel,
     output reg         sort_done_valid,
     input  wire        map_sort_done_ready,
     output reg         sort_done_sel,
@@ -51,10 +52,11 @@ module cln_map_sort (
   localparam LEFT_DESC_W = 2 * IDX_W + 1;
   localparam RIGHT_DESC_W = 2 * IDX_W;
 
-  localparam [1:0] SORT_IDLE = 2'd0;
-  localparam [1:0] SORT_SCAN = 2'd1;
-  localparam [1:0] SORT_MERGE = 2'd2;
-  localparam [1:0] SORT_DONE = 2'd3;
+  localparam [2:0] SORT_IDLE = 3'd0;
+  localparam [2:0] SORT_SCAN = 3'd1;
+  localparam [2:0] SORT_MERGE = 3'd2;
+  localparam [2:0] SORT_DONE = 3'd3;
+  localparam [2:0] SORT_FLUSH = 3'd4;
 
   localparam [1:0] PAIR_NONE = 2'd0;
   localparam [1:0] PAIR_LEFT = 2'd1;
@@ -114,7 +116,7 @@ module cln_map_sort (
   endfunction
 
   // job and passes
-  reg  [      1:0] sort_state_q;
+  reg  [      2:0] sort_state_q;
   reg  [CNT_W-1:0] sort_count_q;
   reg  [IDX_W-1:0] sort_final_q;
   reg              sort_src_q;
@@ -125,6 +127,11 @@ module cln_map_sort (
   wire             scan_run = sort_state_q == SORT_SCAN;
   wire             merge_run = sort_state_q == SORT_MERGE;
   wire             pass_clear = sort_start || pass_end_q;
+  wire             sort_flush = sort_state_q == SORT_FLUSH;
+  wire             flush_empty;
+
+  // a cancel lets the current cycle finish, then drops the words in flight without a read or write
+  wire             sort_cut = map_sort_cancel && (sort_start || scan_run || merge_run);
 
   assign sort_start_ready = sort_state_q == SORT_IDLE;
 
@@ -147,6 +154,8 @@ module cln_map_sort (
               sort_state_q    <= SORT_DONE;
               sort_done_valid <= 1'b1;
               sort_done_sel   <= 1'b0;
+            end else if (map_sort_cancel) begin
+              sort_state_q <= SORT_FLUSH;
             end else begin
               sort_state_q <= SORT_SCAN;
             end
@@ -154,7 +163,9 @@ module cln_map_sort (
         end
         SORT_SCAN, SORT_MERGE: begin
           // a pass whose output holds one run ends the sort
-          if (pass_end_q) begin
+          if (map_sort_cancel) begin
+            sort_state_q <= SORT_FLUSH;
+          end else if (pass_end_q) begin
             if (out_many_q) begin
               sort_state_q <= SORT_MERGE;
               sort_src_q   <= merge_run && !sort_src_q;
@@ -163,6 +174,13 @@ module cln_map_sort (
               sort_done_valid <= 1'b1;
               sort_done_sel   <= merge_run && !sort_src_q;
             end
+          end
+        end
+        SORT_FLUSH: begin
+          if (flush_empty) begin
+            sort_state_q    <= SORT_DONE;
+            sort_done_valid <= 1'b1;
+            sort_done_sel   <= sort_src_q;
           end
         end
         default: begin
@@ -232,6 +250,13 @@ module cln_map_sort (
       find_out_valid_q  <= 1'b0;
       find_out_pos_q    <= {IDX_W{1'b0}};
       find_out_end_q    <= 1'b0;
+    end else if (sort_cut) begin
+      find_todo_q       <= {MARK_WORDS{1'b0}};
+      find_addr_valid_q <= 1'b0;
+      find_next_q       <= 1'b0;
+      find_bits_q       <= {MARK_W{1'b0}};
+      find_end_q        <= 1'b1;
+      find_out_valid_q  <= 1'b0;
     end else if (pass_clear) begin
       find_todo_q       <= {mark_summary[MARK_WORDS-1:1], 1'b0};
       find_addr_valid_q <= 1'b1;
@@ -296,7 +321,7 @@ module cln_map_sort (
       pair_state_q <= PAIR_NONE;
       pair_left_q  <= {IDX_W{1'b0}};
       pair_right_q <= {IDX_W{1'b0}};
-    end else if (pass_clear) begin
+    end else if (sort_cut || pass_clear) begin
       pair_state_q <= PAIR_NONE;
     end else if (pair_take) begin
       if (find_out_end_q) begin
@@ -371,6 +396,8 @@ module cln_map_sort (
 
   wire             left_take;
   wire             right_take;
+  wire             left_pull;
+  wire             right_pull;
 
   wire             left_at_last = left_addr_q == left_last_q;
   wire             right_at_last = right_addr_q == right_last_q;
@@ -382,6 +409,10 @@ module cln_map_sort (
   assign left_desc_pop  = left_desc_valid && (!left_run_q || (left_issue && left_at_last));
   assign right_desc_pop = right_desc_valid && (!right_run_q || (right_issue && right_at_last));
 
+  // queued runs of a cancelled job are popped and dropped
+  wire left_load = left_desc_pop && !sort_cut && !sort_flush;
+  wire right_load = right_desc_pop && !sort_cut && !sort_flush;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_run_q   <= 1'b0;
@@ -392,7 +423,9 @@ module cln_map_sort (
       right_addr_q <= {IDX_W{1'b0}};
       right_last_q <= {IDX_W{1'b0}};
     end else begin
-      if (left_desc_pop) begin
+      if (sort_cut) begin
+        left_run_q <= 1'b0;
+      end else if (left_load) begin
         left_run_q  <= 1'b1;
         left_addr_q <= left_desc[LEFT_DESC_W-1-:IDX_W];
         left_last_q <= left_desc[IDX_W:1];
@@ -402,7 +435,9 @@ module cln_map_sort (
         left_addr_q <= left_addr_q + 1'b1;
       end
 
-      if (right_desc_pop) begin
+      if (sort_cut) begin
+        right_run_q <= 1'b0;
+      end else if (right_load) begin
         right_run_q  <= 1'b1;
         right_addr_q <= right_desc[RIGHT_DESC_W-1-:IDX_W];
         right_last_q <= right_desc[IDX_W-1:0];
@@ -418,8 +453,8 @@ module cln_map_sort (
       left_occ_q  <= {OCC_W{1'b0}};
       right_occ_q <= {OCC_W{1'b0}};
     end else begin
-      left_occ_q  <= left_occ_q + {{(OCC_W - 1) {1'b0}}, left_issue} - {{(OCC_W - 1) {1'b0}}, left_take};
-      right_occ_q <= right_occ_q + {{(OCC_W - 1) {1'b0}}, right_issue} - {{(OCC_W - 1) {1'b0}}, right_take};
+      left_occ_q  <= left_occ_q + {{(OCC_W - 1) {1'b0}}, left_issue} - {{(OCC_W - 1) {1'b0}}, left_pull};
+      right_occ_q <= right_occ_q + {{(OCC_W - 1) {1'b0}}, right_issue} - {{(OCC_W - 1) {1'b0}}, right_pull};
     end
   end
 
@@ -473,8 +508,8 @@ module cln_map_sort (
   wire [$clog2(BUF_DEPTH+1)-1:0] right_buf_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire left_refill = !left_head_valid_q || left_take;
-  wire right_refill = !right_head_valid_q || right_take;
+  wire left_refill = !left_head_valid_q || left_pull;
+  wire right_refill = !right_head_valid_q || right_pull;
   wire left_buf_push = left_arrive && (left_buf_valid || !left_refill);
   wire right_buf_push = right_arrive && (right_buf_valid || !right_refill);
   wire left_buf_pop = left_refill && left_buf_valid;
@@ -545,12 +580,22 @@ module cln_map_sort (
   wire left_first = left_word[KEY_W-1:0] <= right_word[KEY_W-1:0];
   wire left_only = left_solo || merge_right_done_q;
 
-  assign left_take = left_head_valid_q && !merge_left_done_q && (left_only || (right_head_valid_q && left_first));
-  assign right_take = right_head_valid_q && !merge_right_done_q &&
+  assign left_take = left_head_valid_q && !sort_flush && !merge_left_done_q &&
+      (left_only || (right_head_valid_q && left_first));
+  assign right_take = right_head_valid_q && !sort_flush && !merge_right_done_q &&
       (merge_left_done_q || (left_head_valid_q && !left_solo && !left_first));
+
+  // the heads of a cancelled job are dropped one word per cycle
+  assign left_pull = left_take || (sort_flush && left_head_valid_q);
+  assign right_pull = right_take || (sort_flush && right_head_valid_q);
+  assign flush_empty = left_occ_q == {OCC_W{1'b0}} && right_occ_q == {OCC_W{1'b0}} && !left_desc_valid &&
+      !right_desc_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      merge_left_done_q  <= 1'b0;
+      merge_right_done_q <= 1'b0;
+    end else if (sort_cut) begin
       merge_left_done_q  <= 1'b0;
       merge_right_done_q <= 1'b0;
     end else if (left_take && left_last) begin
@@ -572,7 +617,7 @@ module cln_map_sort (
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= read_scan_s1 || left_take || right_take;
+      out_valid_q <= (read_scan_s1 && scan_run) || left_take || right_take;
     end
   end
 
@@ -612,7 +657,7 @@ module cln_map_sort (
       mark_addr_q  <= {MARK_ADDR_W{1'b0}};
       mark_bits_q  <= {MARK_W{1'b0}};
     end else begin
-      pass_end_q   <= out_valid_q && out_final;
+      pass_end_q   <= out_valid_q && out_final && !sort_cut && !sort_flush;
       mark_write_q <= out_valid_q && ((out_bit == {BIT_W{1'b1}}) || out_final);
       mark_addr_q  <= out_pos_q[IDX_W-1:BIT_W];
       if (pass_clear) begin

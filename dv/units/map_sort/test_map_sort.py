@@ -4,6 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from cln_model import mapping
+
 WORDS = 4096
 KEY_BITS = 49
 KEY_MASK = (1 << KEY_BITS) - 1
@@ -11,6 +13,8 @@ TAG_LSB = KEY_BITS
 # cycles of the scan and at most of each merge pass beyond one per anchor
 SCAN_OVERHEAD = 4
 PASS_OVERHEAD = 16
+# cycles from a cancel to the done handshake
+CANCEL_CYCLES = 6
 
 
 def anchor_word(strand, r, q, tag=0):
@@ -69,6 +73,8 @@ class Bench:
         self.pending = None
         self.count = 0
         self.pass_writes = []
+        self.quiet = False
+        self.result = []
 
     async def start(self):
         dut = self.dut
@@ -76,6 +82,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.map_sort_start_valid.value = 0
         dut.map_sort_count.value = 0
+        dut.map_sort_cancel.value = 0
         dut.map_sort_done_ready.value = 0
         dut.map_sort_rd_data.value = 0
         for _ in range(4):
@@ -94,6 +101,10 @@ class Bench:
         data = self.pending if self.pending is not None else self.rng.getrandbits(64)
         dut.map_sort_rd_data.value = data
         self.pending = None
+
+        if self.quiet:
+            assert not int(dut.sort_rd_en.value), f"read of word {int(dut.sort_rd_addr.value)} after the cancel"
+            assert not int(dut.sort_wr_en.value), f"write of word {int(dut.sort_wr_addr.value)} after the cancel"
 
         if int(dut.sort_rd_en.value):
             sel = int(dut.sort_rd_sel.value)
@@ -146,6 +157,7 @@ class Bench:
         # result against a stable sort of the same words
         want = sorted(words, key=lambda word: word & KEY_MASK)
         got = self.banks[sel][:count]
+        self.result = got
         if got != want:
             first = next(index for index in range(count) if got[index] != want[index])
             raise AssertionError(f"{label}: word {first} of {count} in bank {sel} is {got[first]:#018x}, "
@@ -170,6 +182,49 @@ class Bench:
         else:
             dut._log.info(f"{label}: {count} anchors in {cycles} cycles")
             assert cycles == 1, f"{label}: {cycles} cycles"
+        return cycles
+
+
+    async def cancelled(self, words, at, label=""):
+        """Start a sort and cancel it in the cycle `at` cycles after the start handshake, 0 for the start cycle."""
+        dut = self.dut
+        count = len(words)
+        self.count = count
+        for index, word in enumerate(words):
+            self.banks[0][index] = word
+        before = [list(bank[:count]) for bank in self.banks]
+
+        assert int(dut.sort_start_ready.value), f"{label}: sort not idle"
+        dut.map_sort_count.value = count
+        dut.map_sort_start_valid.value = 1
+        dut.map_sort_cancel.value = int(at == 0)
+        self.quiet = at == 0
+        await self.step()
+        dut.map_sort_start_valid.value = 0
+        if at > 0:
+            for _ in range(at - 1):
+                assert not int(dut.sort_done_valid.value), f"{label}: done before the cancel"
+                await self.step()
+            assert not int(dut.sort_done_valid.value), f"{label}: done before the cancel"
+            dut.map_sort_cancel.value = 1
+            self.quiet = True
+            await self.step()
+        dut.map_sort_cancel.value = 0
+
+        # done handshake within the bound, without a bank access
+        cycles = 1
+        while not int(dut.sort_done_valid.value):
+            await self.step()
+            cycles += 1
+            assert cycles <= CANCEL_CYCLES, f"{label}: no done {CANCEL_CYCLES} cycles after the cancel"
+        dut.map_sort_done_ready.value = 1
+        await self.step()
+        dut.map_sort_done_ready.value = 0
+        self.quiet = False
+        assert int(dut.sort_start_ready.value), f"{label}: not idle after the done handshake"
+        dut._log.info(f"{label}: cancel {at} cycles after the start, done {cycles} cycles later")
+        if at == 0:
+            assert [bank[:count] for bank in self.banks] == before, f"{label}: a bank changed"
         return cycles
 
 
@@ -285,3 +340,59 @@ async def test_back_to_back(dut):
         elif kind == 2:
             words.sort(key=lambda word: word & KEY_MASK, reverse=True)
         await bench.sort(tagged(words), done_delay=rng.choice((0, 1, 5)), label=f"job {number}")
+
+
+
+
+def model_order(words):
+    """Keys of the words in the order of the reference model's sort."""
+    anchors = [mapping.unpack_anchor_word(word) for word in words]
+    return [mapping.anchor_word(anchor) for anchor in mapping.sort_anchors(anchors)]
+
+
+async def sort_after_cancel(bench, words, label):
+    await bench.sort(tagged(words), label=label)
+    got = [word & KEY_MASK for word in bench.result]
+    assert got == model_order(words), f"{label}: order differs from the model"
+
+
+@cocotb.test()
+async def test_cancel_mid_pass(dut):
+    bench = Bench(dut, 10, 100_000)
+    await bench.start()
+    rng = bench.rng
+    words = random_words(rng, 1500)
+    full = await bench.sort(tagged(words), label="reference run")
+    # in the scan, early and late in merge passes, including cycles where both prefetch buffers are full
+    for at in (1, 2, 3, 100, 1510, 1530, 1600, 3000, full // 2, full - 40):
+        await bench.cancelled(tagged(words), at, label=f"cancel at {at}")
+        await sort_after_cancel(bench, random_words(rng, rng.randint(2, 300)), label=f"after cancel at {at}")
+    await sort_after_cancel(bench, words, label="after the cancels")
+
+
+@cocotb.test()
+async def test_cancel_at_start(dut):
+    bench = Bench(dut, 11, 20_000)
+    await bench.start()
+    rng = bench.rng
+    for count in (0, 1, 2, 64, 700):
+        words = random_words(rng, count)
+        await bench.cancelled(tagged(words), 0, label=f"cancel at the start of {count}")
+        await sort_after_cancel(bench, random_words(rng, rng.randint(2, 200)), label=f"after {count}")
+
+
+@cocotb.test()
+async def test_cancel_before_done(dut):
+    bench = Bench(dut, 12, 60_000)
+    await bench.start()
+    rng = bench.rng
+    cases = [
+        ("sorted", sorted(random_words(rng, 500), key=lambda word: word & KEY_MASK)),
+        ("random", random_words(rng, 500)),
+        ("two runs", sorted(random_words(rng, 300), key=lambda word: word & KEY_MASK) * 2),
+    ]
+    for label, words in cases:
+        full = await bench.sort(tagged(words), label=f"{label} reference run")
+        # the last cycle before done, in which the last pass ends
+        await bench.cancelled(tagged(words), full - 1, label=f"{label} cancel before done")
+        await sort_after_cancel(bench, random_words(rng, 400), label=f"after {label}")
