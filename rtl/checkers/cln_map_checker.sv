@@ -53,6 +53,12 @@ module cln_map_checker (
     input logic        map_pick_start_valid,
     input logic        pick_start_ready,
     input logic [12:0] map_pick_count,
+    input logic        map_sort_cancel,
+    input logic        map_chain_cancel,
+    input logic        map_pick_cancel,
+    input logic        sort_done_valid,
+    input logic        chain_done_valid,
+    input logic        pick_done_valid,
     input logic        look_done_valid,
     input logic        map_look_done_ready,
     input logic [12:0] look_done_anchors,
@@ -78,6 +84,12 @@ module cln_map_checker (
   localparam logic [1:0] OWNER_FRONT = 2'd1;
   localparam logic [1:0] OWNER_BACK = 2'd2;
   localparam logic [2:0] BACK_IDLE = 3'd0;
+  localparam logic [2:0] BACK_SORT = 3'd1;
+  localparam logic [2:0] BACK_CHAIN = 3'd2;
+  localparam logic [2:0] BACK_PICK = 3'd3;
+  localparam logic [2:0] BACK_END = 3'd4;
+  // a cancelled sort offers its done within 6 cycles, and the back context ends in the cycle after it
+  localparam int SORT_CANCEL_END = 7;
   localparam logic [2:0] ENTRY_FREE = 3'd0;
   localparam logic [2:0] ENTRY_EXT = 3'd3;
 
@@ -224,6 +236,38 @@ module cln_map_checker (
       map_pick_start_valid && $stable(
       map_pick_count
   ));
+
+  // cancels of the back context's parts, one per job, between the start handshake and the done
+  logic back_cancelled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) back_cancelled_q <= 1'b0;
+    else if (map_back_state_q == BACK_IDLE) back_cancelled_q <= 1'b0;
+    else if (map_sort_cancel || map_chain_cancel || map_pick_cancel) back_cancelled_q <= 1'b1;
+  end
+
+  sort_cancel_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) map_sort_cancel |->
+      map_back_state_q == BACK_SORT && !sort_start_ready && !map_sort_start_valid && !sort_done_valid);
+
+  chain_cancel_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) map_chain_cancel |->
+      map_back_state_q == BACK_CHAIN && !chain_start_ready && !map_chain_start_valid && !chain_done_valid);
+
+  pick_cancel_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) map_pick_cancel |->
+      map_back_state_q == BACK_PICK && !pick_start_ready && !map_pick_start_valid && !pick_done_valid);
+
+  cancel_once :
+  assert property (@(posedge clk) disable iff (!rst_n) map_sort_cancel || map_chain_cancel || map_pick_cancel |->
+      !back_cancelled_q && 32'(map_sort_cancel) + 32'(map_chain_cancel) + 32'(map_pick_cancel) == 1);
+
+  sort_cancel_ends_job :
+  assert property (@(posedge clk) disable iff (!rst_n) map_sort_cancel |->
+      ##[1:SORT_CANCEL_END] map_back_state_q == BACK_END);
+
+  sort_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n) map_sort_cancel);
 
   // anchor counts
   anchors_in_store :

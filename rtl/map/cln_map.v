@@ -203,6 +203,7 @@ module cln_map (
   wire                       map_sort_start_valid;
   wire                       sort_start_ready;
   wire [               12:0] map_sort_count;
+  wire                       map_sort_cancel;
   wire                       sort_rd_en;
   wire                       sort_rd_sel;
   wire [               11:0] sort_rd_addr;
@@ -224,6 +225,11 @@ module cln_map (
   wire [               15:0] map_chain_maxgap;
   wire [                7:0] map_chain_wlin;
   wire [                7:0] map_chain_wlog;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the chainer and picker take these through their cancel ports
+  wire                       map_chain_cancel;
+  wire                       map_pick_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       chain_rd_en;
   wire [               11:0] chain_rd_addr;
   wire [               63:0] map_chain_rd_data;
@@ -429,6 +435,7 @@ module cln_map (
       .map_sort_start_valid  (map_sort_start_valid),
       .sort_start_ready      (sort_start_ready),
       .map_sort_count        (map_sort_count),
+      .map_sort_cancel       (map_sort_cancel),
       .sort_done_valid       (sort_done_valid),
       .map_sort_done_ready   (map_sort_done_ready),
       .sort_done_sel         (sort_done_sel),
@@ -440,6 +447,7 @@ module cln_map (
       .map_chain_maxgap      (map_chain_maxgap),
       .map_chain_wlin        (map_chain_wlin),
       .map_chain_wlog        (map_chain_wlog),
+      .map_chain_cancel      (map_chain_cancel),
       .chain_done_valid      (chain_done_valid),
       .map_chain_done_ready  (map_chain_done_ready),
       .map_pick_start_valid  (map_pick_start_valid),
@@ -451,6 +459,7 @@ module cln_map (
       .map_pick_qlen         (map_pick_qlen),
       .map_pick_margin       (map_pick_margin),
       .map_pick_reflen       (map_pick_reflen),
+      .map_pick_cancel       (map_pick_cancel),
       .pick_chain_valid      (pick_chain_valid),
       .map_pick_chain_ready  (map_pick_chain_ready),
       .pick_chain_clip_start (pick_chain_clip_start),
@@ -638,6 +647,7 @@ module cln_map (
       .map_sort_start_valid(map_sort_start_valid),
       .sort_start_ready    (sort_start_ready),
       .map_sort_count      (map_sort_count),
+      .map_sort_cancel     (map_sort_cancel),
       .sort_rd_en          (sort_rd_en),
       .sort_rd_sel         (sort_rd_sel),
       .sort_rd_addr        (sort_rd_addr),

@@ -76,6 +76,7 @@ module cln_map_ctx (
     output wire        map_sort_start_valid,
     input  wire        sort_start_ready,
     output wire [12:0] map_sort_count,
+    output wire        map_sort_cancel,
     input  wire        sort_done_valid,
     output wire        map_sort_done_ready,
     input  wire        sort_done_sel,
@@ -87,6 +88,7 @@ module cln_map_ctx (
     output wire [15:0] map_chain_maxgap,
     output wire [ 7:0] map_chain_wlin,
     output wire [ 7:0] map_chain_wlog,
+    output wire        map_chain_cancel,
     input  wire        chain_done_valid,
     output wire        map_chain_done_ready,
     output wire        map_pick_start_valid,
@@ -98,6 +100,7 @@ module cln_map_ctx (
     output wire [15:0] map_pick_qlen,
     output wire [15:0] map_pick_margin,
     output wire [31:0] map_pick_reflen,
+    output wire        map_pick_cancel,
     input  wire        pick_chain_valid,
     output wire        map_pick_chain_ready,
     input  wire        pick_chain_clip_start,
@@ -257,6 +260,7 @@ module cln_map_ctx (
   reg [2:0] map_back_state_q;
   reg [ENTRY_W-1:0] map_back_entry_q;
   reg map_back_start_q;
+  reg map_back_cancel_q;
   reg [ANC_CNT_W-1:0] map_back_count_q;
   reg [4:0] map_back_k_q;
   reg [15:0] map_back_max_dist_q;
@@ -311,6 +315,12 @@ module cln_map_ctx (
   wire map_chain_done = map_back_state_q == BACK_CHAIN && !map_back_start_q && chain_done_valid;
   wire map_pick_chain = map_back_state_q == BACK_PICK && !map_back_start_q && pick_chain_valid;
   wire map_pick_done = map_back_state_q == BACK_PICK && !map_back_start_q && pick_done_valid;
+
+  // the back context cancels its part by the rule of the front
+  wire map_back_stop = map_back_kill && !map_back_start_q && !map_back_cancel_q;
+  wire map_sort_stop = map_back_stop && map_back_state_q == BACK_SORT && !sort_done_valid;
+  wire map_chain_stop = map_back_stop && map_back_state_q == BACK_CHAIN && !chain_done_valid;
+  wire map_pick_stop = map_back_stop && map_back_state_q == BACK_PICK && !pick_done_valid;
 
   // range checks of the header
   wire [8:0] map_two_k = {map_hdr_k_q, 1'b0};
@@ -576,6 +586,7 @@ module cln_map_ctx (
       map_back_bank1_q <= BANK1;
       map_back_sorted_q <= 1'b0;
       map_back_start_q <= 1'b0;
+      map_back_cancel_q <= 1'b0;
       map_back_count_q <= {ANC_CNT_W{1'b0}};
       map_back_k_q <= 5'd0;
       map_back_max_dist_q <= 16'd0;
@@ -597,6 +608,7 @@ module cln_map_ctx (
         map_back_bank0_q <= map_front_bank_q;
         map_back_bank1_q <= map_other_bank;
         map_back_start_q <= 1'b1;
+        map_back_cancel_q <= 1'b0;
         map_back_count_q <= map_front_anchors_q;
         map_back_k_q <= map_hdr_k_q[4:0];
         map_back_max_dist_q <= map_hdr_max_dist_q;
@@ -619,7 +631,11 @@ module cln_map_ctx (
         map_back_start_q <= 1'b0;
       end
 
-      // a killed job finishes the part it is in and skips the rest
+      if (map_sort_stop || map_chain_stop || map_pick_stop) begin
+        map_back_cancel_q <= 1'b1;
+      end
+
+      // a killed job waits for the done of the part it is in and skips the rest
       if (map_sort_done) begin
         map_back_sorted_q <= sort_done_sel;
         map_back_state_q  <= map_back_kill ? BACK_END : BACK_CHAIN;
@@ -706,6 +722,7 @@ module cln_map_ctx (
   // sort, chaining and selection
   assign map_sort_start_valid = map_sort_start;
   assign map_sort_count = map_back_count_q;
+  assign map_sort_cancel = map_sort_stop;
   assign map_sort_done_ready = map_back_state_q == BACK_SORT && !map_back_start_q;
   assign map_chain_start_valid = map_chain_start;
   assign map_chain_count = map_back_count_q;
@@ -714,6 +731,7 @@ module cln_map_ctx (
   assign map_chain_maxgap = map_back_max_gap_q;
   assign map_chain_wlin = map_back_wlin_q;
   assign map_chain_wlog = map_back_wlog_q;
+  assign map_chain_cancel = map_chain_stop;
   assign map_chain_done_ready = map_back_state_q == BACK_CHAIN && !map_back_start_q;
   assign map_pick_start_valid = map_pick_start;
   assign map_pick_count = map_back_count_q;
@@ -723,6 +741,7 @@ module cln_map_ctx (
   assign map_pick_qlen = map_back_qlen_q;
   assign map_pick_margin = map_back_margin_q;
   assign map_pick_reflen = map_back_ref_len_q;
+  assign map_pick_cancel = map_pick_stop;
   assign map_pick_chain_ready = map_back_state_q == BACK_PICK && !map_back_start_q;
   assign map_pick_done_ready = map_back_state_q == BACK_PICK && !map_back_start_q;
 

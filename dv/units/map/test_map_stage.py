@@ -7,6 +7,9 @@ from cln_model.defs import (ST_ABORTED, ST_BAD_BUFFER, ST_BAD_INDEX, ST_BELOW_MI
 from map_bench import BKT, HDR, POS, SEED, Bench, Index
 
 FOUR_GB = 1 << 32
+# abort of a job in its sort to the completion: the table's sampling of the mark, the sort's cancel and drain,
+# the end of the back context and the completion offer
+ABORT_IN_SORT_CYCLES = 24
 
 
 def repeated_reference(bench, copies=3, segment=400, flank=3000):
@@ -328,3 +331,45 @@ async def test_random_kills(dut):
     late = sum(1 for job in bench.jobs if job.killed and not job.kill_counts)
     dut._log.info(f"{aborted} jobs aborted, {late} kills after the completion was offered, {bench.cycle} cycles")
     assert aborted >= 5, f"only {aborted} jobs aborted"
+
+
+@cocotb.test()
+async def test_abort_in_sort(dut):
+    """An abort while a sort of 4,096 anchors runs ends the map job within a bound far below the sort."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    rng = bench.rng
+    unit = seq.random_dna(bench.np_rng, 60)
+    reference = np.concatenate([seq.random_dna(bench.np_rng, 500), np.tile(unit, 120),
+                                seq.random_dna(bench.np_rng, 500)]).astype(np.uint8)
+    index = Index(bench, reference=reference)
+    plain = Index(bench, 8000)
+    read = index.sample(rng, 300, start=800)
+    victim = bench.job(index, read, index.header(repeat_limit=65535, chains=2))
+    # jobs behind the victim run their sorts after the cancel
+    after = [bench.job(plain, random_read(bench, plain, rng.randint(150, 250)), plain.header(chains=2))
+             for _ in range(3)]
+    sort_seen = {"first": None}
+
+    def trigger(job):
+        ctx = dut.u_ctx
+        if bench.back_tag() != job.tag or int(ctx.map_back_state_q.value) != 1:
+            return
+        if sort_seen["first"] is None:
+            sort_seen["first"] = bench.cycle
+            sort_seen["anchors"] = int(dut.map_sort_count.value)
+        # in the second merge pass
+        if int(dut.u_sort.sort_state_q.value) == 2 and bench.cycle - sort_seen["first"] >= 2 * 4096 + 2000:
+            bench.kill(job)
+            job.trigger = None
+
+    victim.trigger = trigger
+    await bench.drain(150_000)
+    assert victim.abort_cycle is not None, "the victim never reached its sort"
+    cycles = victim.cpl_cycle - victim.abort_cycle
+    dut._log.info(f"abort {victim.abort_cycle - sort_seen['first']} cycles into the sort of "
+                  f"{sort_seen['anchors']} anchors, completion {cycles} cycles after the abort")
+    assert sort_seen["anchors"] == 4096, "the victim's sort is not full"
+    assert victim.cpl["status"] == ST_ABORTED
+    assert cycles <= ABORT_IN_SORT_CYCLES, f"completion {cycles} cycles after the abort"
+    assert all(job.cpl["status"] == ST_OK for job in after), "a job after the cancel failed"
