@@ -21,6 +21,10 @@ module cln_map_lookup_checker (
     input logic        rdma_pos_req_ready,
     input logic [63:0] look_pos_rdma_req_addr,
     input logic [19:0] look_pos_rdma_req_len,
+    input logic        rdma_bkt_rsp_last,
+    input logic        rdma_pos_rsp_last,
+    input logic [ 4:0] look_flight_q,
+    input logic [ 4:0] look_bkt_flight_q,
     input logic        look_anc_wr_en,
     input logic [11:0] look_anc_wr_addr,
     input logic [63:0] look_anc_wr_data,
@@ -60,6 +64,7 @@ module cln_map_lookup_checker (
 );
 
   localparam int BURSTS = 16;
+  localparam int BKT_BURSTS = 12;
   localparam int ANCHORS = 4096;
   localparam int HIT_W = 49;
 
@@ -165,6 +170,72 @@ module cln_map_lookup_checker (
   position_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(pos_open) <= BURSTS && (!pos_push || pos_book_ready));
+
+  // bursts of both clients from the request handshake to the last beat, as the read DMA splits them at lines
+  function automatic int lines(input logic [63:0] addr, input logic [19:0] len);
+    return int'((21'(addr[6:0]) + 21'(len) - 21'd1) >> 7) + 1;
+  endfunction
+
+  wire bkt_req = look_bkt_rdma_req_valid && rdma_bkt_req_ready;
+  wire pos_req = look_pos_rdma_req_valid && rdma_pos_req_ready;
+  logic [1:0] bkt_cost_q[BURSTS];
+  logic [3:0] bkt_wr_q;
+  logic [3:0] bkt_rd_q;
+  logic [1:0] pos_cost_q[BURSTS];
+  logic [3:0] pos_wr_q;
+  logic [3:0] pos_rd_q;
+  int bkt_bursts_q;
+  int pos_bursts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bkt_wr_q     <= '0;
+      bkt_rd_q     <= '0;
+      pos_wr_q     <= '0;
+      pos_rd_q     <= '0;
+      bkt_bursts_q <= 0;
+      pos_bursts_q <= 0;
+    end else begin
+      if (bkt_req) begin
+        bkt_cost_q[bkt_wr_q] <= 2'(lines(look_bkt_rdma_req_addr, look_bkt_rdma_req_len));
+        bkt_wr_q <= bkt_wr_q + 4'd1;
+      end
+      if (bkt_take && rdma_bkt_rsp_last) bkt_rd_q <= bkt_rd_q + 4'd1;
+      if (pos_req) begin
+        pos_cost_q[pos_wr_q] <= 2'(lines(look_pos_rdma_req_addr, look_pos_rdma_req_len));
+        pos_wr_q <= pos_wr_q + 4'd1;
+      end
+      if (pos_take && rdma_pos_rsp_last) pos_rd_q <= pos_rd_q + 4'd1;
+      bkt_bursts_q <= bkt_bursts_q + (bkt_req ? lines(
+          look_bkt_rdma_req_addr, look_bkt_rdma_req_len
+      ) : 0) - (bkt_take && rdma_bkt_rsp_last ? int'(bkt_cost_q[bkt_rd_q]) : 0);
+      pos_bursts_q <= pos_bursts_q + (pos_req ? lines(
+          look_pos_rdma_req_addr, look_pos_rdma_req_len
+      ) : 0) - (pos_take && rdma_pos_rsp_last ? int'(pos_cost_q[pos_rd_q]) : 0);
+    end
+  end
+
+  // a piece of a position read holds at most 16 entries
+  position_piece :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_req |->
+      look_pos_rdma_req_len <= 20'd128 && lines(
+      look_pos_rdma_req_addr, look_pos_rdma_req_len
+  ) <= 2);
+
+  bursts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_bursts_q + pos_bursts_q <= BURSTS && bkt_bursts_q <= BKT_BURSTS);
+
+  bursts_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(look_flight_q) >= bkt_bursts_q + pos_bursts_q && int'(look_bkt_flight_q) >= bkt_bursts_q &&
+      int'(look_flight_q) <= BURSTS && int'(look_bkt_flight_q) <= BKT_BURSTS);
+
+  bursts_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) look_done_valid |-> look_flight_q == 5'd0);
+
+  bursts_full :
+  cover property (@(posedge clk) disable iff (!rst_n) bkt_bursts_q + pos_bursts_q == BURSTS && pos_bursts_q > 0);
 
   bucket_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) bkt_take |-> bkt_head_valid);

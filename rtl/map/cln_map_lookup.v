@@ -71,6 +71,11 @@ module cln_map_lookup (
   localparam BURSTS = CLN_MAP_BURSTS;
   localparam FLIGHT_W = 5;
   localparam [FLIGHT_W-1:0] BURSTS_FULL = BURSTS;
+  // bucket reads leave 4 bursts to the position reads, which drain the bucket responses, so that bucket
+  // responses waiting for queue room never hold every burst
+  localparam [FLIGHT_W-1:0] BKT_BURSTS_FULL = BURSTS - 4;
+  localparam LINE_W = 7;
+  localparam [LINE_W:0] LINE_BYTES = 128;
   localparam ENTRIES = 4;
   localparam ENTRY_W = 64;
   // a hit as it is written: strand, reference position and query position
@@ -79,6 +84,7 @@ module cln_map_lookup (
   localparam INFO_W = KEY_W + POS_W + POS_W + 1;
   localparam POS_LOW_W = 35;
   localparam POS_LEN_W = 19;
+  localparam PIECES_W = POS_LEN_W - LINE_W;
   localparam PRQ_DEPTH = 4;
   localparam PRQ_W = 1 + POS_LOW_W + POS_LEN_W + INFO_W;
   localparam [2:0] PRQ_FULL = PRQ_DEPTH;
@@ -200,7 +206,8 @@ module cln_map_lookup (
   reg [INFO_W-1:0] mz_info_q;
 
   wire bkt_req_free = !look_bkt_rdma_req_valid || rdma_bkt_req_ready;
-  wire bkt_load = mz_valid_q && bkt_req_free && !look_stop;
+  wire bkt_fits;
+  wire bkt_load = mz_valid_q && bkt_req_free && bkt_fits && !look_stop;
   wire [4:0] bkt_open;
   wire                mz_room = {1'b0, bkt_open} + {5'd0, mz_valid_q} + {5'd0, look_bkt_rdma_req_valid} <
       {1'b0, BURSTS_FULL};
@@ -236,12 +243,16 @@ module cln_map_lookup (
   reg  [      31:0] bkt_req_lo_q;
   reg               bkt_req_carry_q;
   reg  [INFO_W-1:0] bkt_req_info_q;
+  reg               bkt_req_two_q;
 
   wire [      32:0] bkt_lo_sum = {1'b0, look_bkt_lo_q} + {2'd0, mz_bucket_q, 3'd0};
+  // an entry at an address with [6:0] above 120 crosses a line and takes two bursts
+  wire              bkt_two = bkt_lo_sum[LINE_W-1:0] > 7'd120;
   wire              bkt_push = look_bkt_rdma_req_valid && rdma_bkt_req_ready;
   wire              bkt_take = rdma_bkt_rsp_valid && look_bkt_rdma_rsp_ready;
   wire              bkt_head_valid;
   wire [INFO_W-1:0] bkt_head_info;
+  wire              bkt_head_two;
   /* verilator lint_off UNUSEDSIGNAL */
   // bursts in flight are bounded at intake, which the checker compares
   wire              bkt_book_ready;
@@ -268,21 +279,22 @@ module cln_map_lookup (
       bkt_req_lo_q    <= bkt_lo_sum[31:0];
       bkt_req_carry_q <= bkt_lo_sum[32];
       bkt_req_info_q  <= mz_info_q;
+      bkt_req_two_q   <= bkt_two;
     end
   end
 
   cln_fifo #(
-      .DATA_W(INFO_W),
+      .DATA_W(INFO_W + 1),
       .DEPTH (BURSTS)
   ) u_bkt_book (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (bkt_push),
       .in_ready (bkt_book_ready),
-      .in_data  (bkt_req_info_q),
+      .in_data  ({bkt_req_two_q, bkt_req_info_q}),
       .out_valid(bkt_head_valid),
       .out_ready(bkt_take && rdma_bkt_rsp_last),
-      .out_data (bkt_head_info),
+      .out_data ({bkt_head_two, bkt_head_info}),
       .count    (bkt_open)
   );
 
@@ -340,29 +352,49 @@ module cln_map_lookup (
       .count    (prq_count)
   );
 
-  // position requests in minimizer order
-  reg [POS_LOW_W:0] pos_req_lo_q;
-  reg [POS_LEN_W-1:0] pos_req_len_q;
+  // position reads in minimizer order, in pieces of 128 bytes, each of one burst or of two when the table is not
+  // line aligned
+  reg [63:0] pos_cur_addr_q;
+  reg pos_cur_valid_q;
+  reg [PIECES_W-1:0] pos_cur_left_q;
+  reg [LINE_W:0] pos_cur_end_q;
+  reg [INFO_W-1:0] pos_cur_info_q;
+  reg [63:0] pos_req_addr_q;
+  reg [LINE_W:0] pos_req_len_q;
   reg [INFO_W-1:0] pos_req_info_q;
+  reg pos_req_two_q;
 
+  wire [POS_LOW_W:0] prq_lo = prq_head[PRQ_W-1-:POS_LOW_W+1];
+  wire [POS_LEN_W-1:0] prq_len = prq_head[INFO_W+:POS_LEN_W];
+  wire [POS_LEN_W-1:0] prq_span = prq_len - 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // position reads in flight are bounded by the burst count, which the checker compares with the book
   wire [4:0] pos_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [FLIGHT_W-1:0] look_flight_q;
+  reg [FLIGHT_W-1:0] look_bkt_flight_q;
   wire pos_req_free = !look_pos_rdma_req_valid || rdma_pos_req_ready;
-  wire pos_room = {1'b0, pos_open} + {5'd0, look_pos_rdma_req_valid} < {1'b0, BURSTS_FULL};
-  wire pos_load = prq_valid && pos_req_free && pos_room && !look_stop;
+  wire pos_cur_last = pos_cur_left_q == {PIECES_W{1'b0}};
+  wire [LINE_W:0] pos_piece_len = pos_cur_last ? pos_cur_end_q : LINE_BYTES;
+  wire [LINE_W:0] pos_piece_end = {1'b0, pos_cur_addr_q[LINE_W-1:0]} + pos_piece_len - 1'b1;
+  wire pos_two = pos_piece_end[LINE_W];
+  wire [FLIGHT_W:0] pos_need = {1'b0, look_flight_q} + (pos_two ? 6'd2 : 6'd1);
+  wire pos_load = pos_cur_valid_q && pos_req_free && pos_need <= {1'b0, BURSTS_FULL} && !look_stop;
+  wire pos_cur_load = prq_valid && (!pos_cur_valid_q || (pos_load && pos_cur_last)) && !look_stop;
   wire pos_push = look_pos_rdma_req_valid && rdma_pos_req_ready;
   wire pos_take = rdma_pos_rsp_valid && look_pos_rdma_rsp_ready;
   wire pos_head_valid;
   wire [INFO_W-1:0] pos_head_info;
+  wire pos_head_two;
   /* verilator lint_off UNUSEDSIGNAL */
   // reads in flight are bounded at issue, which the checker compares
   wire pos_book_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign prq_pop = prq_valid && (pos_load || look_stop);
-  assign look_pos_rdma_req_addr = {
-    pos_req_lo_q[POS_LOW_W] ? look_pos_hi_next_q : look_pos_hi_q, pos_req_lo_q[POS_LOW_W-1:0]
-  };
-  assign look_pos_rdma_req_len = {1'b0, pos_req_len_q};
+  assign prq_pop = prq_valid && (pos_cur_load || look_stop);
+  assign look_pos_rdma_req_addr = pos_req_addr_q;
+  assign look_pos_rdma_req_len = {{(20 - LINE_W - 1) {1'b0}}, pos_req_len_q};
   assign pos_error = pos_take && rdma_pos_rsp_error;
 
   always @(posedge clk or negedge rst_n) begin
@@ -375,24 +407,72 @@ module cln_map_lookup (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_cur_valid_q <= 1'b0;
+    end else if (pos_cur_load) begin
+      pos_cur_valid_q <= 1'b1;
+    end else if (look_stop || (pos_load && pos_cur_last)) begin
+      pos_cur_valid_q <= 1'b0;
+    end
+  end
+
+  // the end of a read is kept as its piece count and the bytes of its last piece
   always @(posedge clk) begin
+    if (pos_cur_load) begin
+      pos_cur_addr_q <= {
+        prq_lo[POS_LOW_W] ? look_pos_hi_next_q : look_pos_hi_q, prq_lo[POS_LOW_W-1:0]
+      };
+      pos_cur_left_q <= prq_span[POS_LEN_W-1:LINE_W];
+      pos_cur_end_q <= {1'b0, prq_span[LINE_W-1:0]} + 1'b1;
+      pos_cur_info_q <= prq_head[INFO_W-1:0];
+    end else if (pos_load) begin
+      pos_cur_addr_q <= {pos_cur_addr_q[63:LINE_W] + 1'b1, pos_cur_addr_q[LINE_W-1:0]};
+      pos_cur_left_q <= pos_cur_left_q - 1'b1;
+    end
     if (pos_load) begin
-      {pos_req_lo_q, pos_req_len_q, pos_req_info_q} <= prq_head;
+      pos_req_addr_q <= pos_cur_addr_q;
+      pos_req_len_q  <= pos_piece_len;
+      pos_req_info_q <= pos_cur_info_q;
+      pos_req_two_q  <= pos_two;
+    end
+  end
+
+  // bursts reserved from the load of a request until its last beat, over both clients, the position reads
+  // first
+  wire [FLIGHT_W-1:0] bkt_bursts = bkt_two ? 5'd2 : 5'd1;
+  wire [FLIGHT_W-1:0] bkt_freed = bkt_take && rdma_bkt_rsp_last ? (bkt_head_two ? 5'd2 : 5'd1) : 5'd0;
+  wire [FLIGHT_W-1:0] pos_bursts = pos_two ? 5'd2 : 5'd1;
+  wire [FLIGHT_W-1:0] pos_freed = pos_take && rdma_pos_rsp_last ? (pos_head_two ? 5'd2 : 5'd1) : 5'd0;
+  wire [FLIGHT_W:0] bkt_total_need = {1'b0, look_flight_q} + {1'b0, bkt_bursts} +
+      (pos_load ? {1'b0, pos_bursts} : 6'd0);
+  wire [FLIGHT_W:0] bkt_own_need = {1'b0, look_bkt_flight_q} + {1'b0, bkt_bursts};
+
+  assign bkt_fits = bkt_total_need <= {1'b0, BURSTS_FULL} && bkt_own_need <= {1'b0, BKT_BURSTS_FULL};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_flight_q     <= {FLIGHT_W{1'b0}};
+      look_bkt_flight_q <= {FLIGHT_W{1'b0}};
+    end else begin
+      look_flight_q <= look_flight_q + (bkt_load ? bkt_bursts : 5'd0) + (pos_load ? pos_bursts : 5'd0) - bkt_freed -
+          pos_freed;
+      look_bkt_flight_q <= look_bkt_flight_q + (bkt_load ? bkt_bursts : 5'd0) - bkt_freed;
     end
   end
 
   cln_fifo #(
-      .DATA_W(INFO_W),
+      .DATA_W(INFO_W + 1),
       .DEPTH (BURSTS)
   ) u_pos_book (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (pos_push),
       .in_ready (pos_book_ready),
-      .in_data  (pos_req_info_q),
+      .in_data  ({pos_req_two_q, pos_req_info_q}),
       .out_valid(pos_head_valid),
       .out_ready(pos_take && rdma_pos_rsp_last),
-      .out_data (pos_head_info),
+      .out_data ({pos_head_two, pos_head_info}),
       .count    (pos_open)
   );
 
@@ -529,6 +609,6 @@ module cln_map_lookup (
   end
 
   assign look_idle = !mz_valid_q && !look_bkt_rdma_req_valid && !bkt_head_valid && !be_valid_q && !prq_valid &&
-      !look_pos_rdma_req_valid && !pos_head_valid && pos_held_q == 3'd0 && !look_anc_wr_en;
+      !pos_cur_valid_q && !look_pos_rdma_req_valid && !pos_head_valid && pos_held_q == 3'd0 && !look_anc_wr_en;
 
 endmodule

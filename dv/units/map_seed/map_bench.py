@@ -356,6 +356,7 @@ class Bench:
         self.look_hold = False
         self.next_addr = 0x1_0000_0000 + self.rng.randrange(0, 1 << 20) * 64
         self.max_open = {port.name: 0 for port in self.ports}
+        self.max_index_open = 0
 
     def expect(self, condition, message):
         if not condition:
@@ -409,6 +410,7 @@ class Bench:
         for port in self.ports:
             port.sample()
             self.max_open[port.name] = max(self.max_open[port.name], port.open)
+        self.max_index_open = max(self.max_index_open, self.bkt_port.open + self.pos_port.open)
         if self.written.get("map_seed_start_valid") and int(dut.seed_start_ready.value):
             self.seed_job = self.seed_waiting.popleft()
             self.seed_job.seed_start = self.cycle

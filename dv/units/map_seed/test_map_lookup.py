@@ -4,6 +4,10 @@ import numpy as np
 from cln_model import mapping
 from map_bench import Bench, Index
 
+# bursts in flight of the bucket and position reads together, and of the bucket reads alone
+LOOK_BURSTS = 16
+LOOK_BUCKET_BURSTS = 12
+
 
 def reference(rng, n):
     return [rng.randrange(4) for _ in range(n)]
@@ -168,7 +172,10 @@ async def test_lookup_in_flight(dut):
     index = random_index(bench, 20000, k=15, w=2, bits=16, repeat_limit=1000)
     job = mapped_job(bench, index, 1500)
     await bench.drain(100000)
-    assert bench.max_open["bucket"] == 16 and bench.max_open["position"] == 16, f"reads in flight {bench.max_open}"
+    # bucket entries at 8-byte aligned addresses and position pieces are one burst each
+    assert bench.max_index_open == LOOK_BURSTS and bench.max_open["bucket"] == LOOK_BUCKET_BURSTS, \
+        f"reads in flight {bench.max_open}, {bench.max_index_open} together"
+    assert bench.max_open["position"] > LOOK_BURSTS - LOOK_BUCKET_BURSTS, f"reads in flight {bench.max_open}"
     dut._log.info(f"{len(job.minimizers)} minimizers and {job.done[0]} anchors in "
                   f"{bench.cycle - job.look_start} cycles at a latency of 150")
 
