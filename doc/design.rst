@@ -2864,8 +2864,8 @@ crosses a 128-byte line, so it has at most 4 beats and never crosses a 4 KB page
 the beat of the first byte, and every later burst starts on a line. Each client splits one request at a
 time while up to two more wait in its request queue. The burst arbiter issues at most one burst per cycle
 and only when a reorder buffer slot is free and the client holds fewer than 8 slots, or 16 for a client
-set in ``DEEP_CLIENTS``. The top sets it for the bucket and position clients of the map stage, which
-together can then hold every slot while the other clients wait.
+set in ``DEEP_CLIENTS``. The top sets it for the bucket and position clients of the map stage, whose lookup
+keeps the two to 16 bursts together, so at least 16 slots remain for the other clients.
 
 .. list-table::
    :header-rows: 1
@@ -3377,7 +3377,8 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - read fetch, symbol decode, rolling canonical k-mers, hash pipeline, window minimizers
    * - ``cln_map_lookup``
      - ``rtl/map/cln_map_lookup.v``
-     - bucket reads, up to 16 in flight, repeat filter, position reads, key filter, anchor writes
+     - bucket reads, repeat filter, position reads, key filter, anchor writes, 16 bursts in flight over both
+       reads
    * - ``cln_map_sort``
      - ``rtl/map/cln_map_sort.v``
      - natural merge sort between two banks, one anchor per cycle per pass
@@ -3465,9 +3466,11 @@ unless the status is ``OK``, and frees the entry when ``wr_map_cpl_ready`` takes
 An entry samples the abort and squash marks of its tag in every cycle and keeps a kill once it sees one. A
 waiting entry that is killed goes to its completion without a context. The front context finishes the reads
 it has issued, cancels the seeder and the lookup once their start handshakes are done and before their last
-beats, and ends the job after the lookup's done. The sort, the chainer and the picker have no cancel, so a
-killed job in the back context finishes the part it is in and skips the rest, which takes at most one sort
-of 4,096 anchors. An extension offer that the dispatcher has not taken is withdrawn, so a killed job does
+beats, and ends the job after the lookup's done. The back context cancels the sort, the chainer or the
+picker by the same rule. The cancel is a single pulse, sent once the part's start handshake is done and
+never in a cycle in which the part offers its done handshake. The context then waits for that done and
+skips the rest of the job. A job aborted in its sort has its completion offered within 24 cycles of the
+abort. An extension offer that the dispatcher has not taken is withdrawn, so a killed job does
 not wait for an engine, and an extension that was taken ends through the engine. A squashed job completes
 in the same way, and the writer drops its completion.
 
@@ -3553,14 +3556,14 @@ paths run from the record port's tag to the record RAM and through the bank rout
      - lookup start, cancel and done
    * - ``map_sort_*``, ``sort_start_ready``, ``sort_done_valid``, ``sort_done_sel``
      - out, in, in, in
-     - sort start and done
+     - sort start, cancel and done
    * - ``map_chain_*``, ``chain_start_ready``, ``chain_done_valid``
      - out, in, in
-     - chainer start and done, and the writes of kept chains into the table
+     - chainer start, cancel and done, and the writes of kept chains into the table
    * - ``map_pick_*``, ``pick_start_ready``, ``pick_chain_valid``, ``pick_chain_clip_start``,
        ``pick_chain_clip_end``, ``pick_done_valid``, ``pick_done_chains[2:0]``
      - out, in, in, in, in, in, in
-     - picker start, kept chains and done
+     - picker start, cancel, kept chains and done
    * - ``map_front_bank_q[1:0]``, ``map_front_bank_live_q``
      - out
      - the bank of the front context's lookup, and whether it holds one
@@ -3667,7 +3670,13 @@ sum of the steps below for n ≥ 2 anchors.
      - at most n + 16
 
 A random order of 4,096 anchors has about 2,048 runs, so it takes 11 or 12 merge passes and about 53,400
-cycles. The sort has no cancel and always runs to its done handshake.
+cycles.
+
+A cancel in the scan or in a merge pass lets the current cycle end. From the next cycle the sort makes no
+read and no write, drops the words of its prefetch buffers and run queues at one word per cycle, and then
+offers ``sort_done_valid``, at most 6 cycles after the cycle of the cancel. ``sort_done_sel`` then names no
+sorted bank. A cancel in the cycle of the start handshake stops the sort being started, and a cancel in any
+other cycle has no effect.
 
 .. list-table:: ``cln_map_bank``
    :header-rows: 1
@@ -3763,10 +3772,11 @@ its done handshake with the error flags it has seen.
      - the seeder's minimizer stream, taken up to and including its end beat
    * - ``look_bkt_rdma_req_*``, ``rdma_bkt_req_ready``, ``look_bkt_rdma_rsp_ready``, ``rdma_bkt_rsp_*``
      - out, in, out, in
-     - bucket reads of its own read client, 8 bytes each, up to 16 in flight
+     - bucket reads of its own read client, 8 bytes each
    * - ``look_pos_rdma_req_*``, ``rdma_pos_req_ready``, ``look_pos_rdma_rsp_ready``, ``rdma_pos_rsp_*``
      - out, in, out, in
-     - position reads of its own read client, 8c bytes per bucket, in minimizer order
+     - position reads of its own read client, 8c bytes per bucket in pieces of at most 128 bytes, in minimizer
+       order
    * - ``look_anc_wr_en``, ``look_anc_wr_addr[11:0]``, ``look_anc_wr_data[63:0]``
      - out
      - anchor writes, hits 0 to 4,095 at their hit numbers
@@ -3793,6 +3803,9 @@ its done handshake with the error flags it has seen.
    * - ``map_sort_start_valid``, ``sort_start_ready``, ``map_sort_count[12:0]``
      - in, out, in
      - start, with the anchors in words 0 to count − 1 of logical bank 0
+   * - ``map_sort_cancel``
+     - in
+     - stop the current sort
    * - ``sort_rd_en``, ``sort_rd_sel``, ``sort_rd_addr[11:0]``, ``map_sort_rd_data[63:0]``
      - out, out, out, in
      - read of logical bank 0 or 1, data one cycle after ``sort_rd_en``
@@ -3910,8 +3923,16 @@ than 16 minimizers are in those stages or have a bucket read in flight. Each buc
 minimizer in a queue of 16 entries until its response. The repeat filter and the low half of the position
 address are computed in the stage after the response, and an entry that passes goes into a queue of 4
 position requests. The bucket response ready is high only while that queue and that stage have room for
-one more entry. Position requests leave in queue order while fewer than 16 are in flight, each with its
-minimizer in a second queue of 16.
+one more entry. The position read of a bucket leaves in queue order as pieces of 128 bytes, the last one
+shorter, and each piece keeps its minimizer in a second queue of 16 entries.
+
+Bucket and position reads share a count of 16 bursts (``CLN_MAP_BURSTS``), so the stage never holds more
+than half of the read DMA's reorder slots. A request counts from its load into the request register until
+its last beat is taken. It counts as one burst, or as two when its bytes cross a 128-byte line, which a
+piece does whenever the position table is not 128-byte aligned. Bucket reads may hold at most 12 of the 16,
+and a position piece takes a free burst ahead of a bucket read in the same cycle. Position reads drain the
+queue that bucket responses wait for, so this reserve keeps bucket responses from holding every burst while
+their position reads wait.
 
 A position beat holds four entries. The stage after the beat compares their keys and reference positions,
 and a beat with at least one hit enters a queue of 4 hit groups, from which one anchor per cycle is written
@@ -3947,8 +3968,7 @@ known.
 The DP word of anchor i is written one cycle after its f. A DP word without a predecessor holds k in
 [19:0] and zero in [32:20]. The chainer reads anchor i + 1 in the phases of anchor i and never stalls, so
 ``chain_done_valid`` rises 4N + 16 cycles after the start handshake of a job of N anchors, and one cycle
-after it for a job without anchors. ``chain_done_valid`` is held until it is taken. The chainer has no
-cancel, so ``cln_map`` waits for its done when the job is stopped.
+after it for a job without anchors. ``chain_done_valid`` is held until it is taken.
 
 .. list-table:: ``cln_map_chain_lane``
    :header-rows: 1
@@ -3996,7 +4016,7 @@ after R kept chains, after 16 tries, or at the end of the list.
 A job of N anchors whose walks visit M anchors in T tries takes about N + 2M + 10T cycles when its chains
 are taken at once, such as 4,422 cycles from the start handshake to ``pick_done_valid`` for 4,096 anchors and
 4 chains, and 12,303 cycles for one chain through 4,096 anchors. A job without anchors offers
-``pick_done_valid`` with no chain in the cycle after the start. The picker has no cancel.
+``pick_done_valid`` with no chain in the cycle after the start.
 
 .. list-table:: ``cln_map_pick_window``
    :header-rows: 1
@@ -4030,7 +4050,7 @@ Ports of the stage
 
 Directions are at ``cln_map``. Its read clients are numbered after the lanes: header reads at
 ``CLN_RDMA_CLI_LANE0 + NUM_ENGINES``, the seeder one above it, then the bucket reads and the position
-reads. The bucket and position clients may have 16 bursts in flight each.
+reads. The bucket and position clients together have at most 16 bursts in flight.
 
 .. list-table:: ``cln_map``
    :header-rows: 1

@@ -131,10 +131,10 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 
 - `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, two of `cln_unpack` on this RTL; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
-- The map stage's bucket and position read clients can together hold all 32 reorder slots, which stalls other reads while a lookup runs.
+- The lookup keeps its bucket and position reads to 16 bursts in flight together, which makes a lookup of many minimizers about twice as long at a read latency of 150 cycles (19,244 against 10,058 cycles for 999 minimizers in the `map_seed` testbench's `test_lookup_in_flight`).
 - Mutant rows m55, m61 and m62 of the map stage are open: each changes a value that is overwritten before it is read, and no proof of it has been run.
 - The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
-- The sort, chainer and picker of the map stage have no cancel, so an aborted map job waits for the part it is in, up to a full sort of 4,096 anchors.
+- The chainer and picker of the map stage are not yet connected to their cancels, so an aborted map job waits for the part it is in, up to a chaining of 4,096 anchors (16,400 cycles).
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests reach the sort, chain and selection phases by timing, place index tables at 8-byte aligned addresses only and inject SLVERR only.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
