@@ -3928,8 +3928,8 @@ shorter, and each piece keeps its minimizer in a second queue of 16 entries.
 
 Bucket and position reads share a count of 16 bursts (``CLN_MAP_BURSTS``), so the stage never holds more
 than half of the read DMA's reorder slots. A request counts from its load into the request register until
-its last beat is taken. It counts as one burst, or as two when its bytes cross a 128-byte line, which a
-piece does whenever the position table is not 128-byte aligned. Bucket reads may hold at most 12 of the 16,
+its last beat is taken. It counts as one burst, or as two when its bytes cross a 128-byte line. A piece of
+a read that does not start on a line crosses one, except possibly the last piece. Bucket reads may hold at most 12 of the 16,
 and a position piece takes a free burst ahead of a bucket read in the same cycle. Position reads drain the
 queue that bucket responses wait for, so this reserve keeps bucket responses from holding every burst while
 their position reads wait.

@@ -358,6 +358,8 @@ module cln_map_lookup (
   reg pos_cur_valid_q;
   reg [PIECES_W-1:0] pos_cur_left_q;
   reg [LINE_W:0] pos_cur_end_q;
+  reg pos_cur_two_q;
+  reg pos_cur_end_two_q;
   reg [INFO_W-1:0] pos_cur_info_q;
   reg [63:0] pos_req_addr_q;
   reg [LINE_W:0] pos_req_len_q;
@@ -367,6 +369,7 @@ module cln_map_lookup (
   wire [POS_LOW_W:0] prq_lo = prq_head[PRQ_W-1-:POS_LOW_W+1];
   wire [POS_LEN_W-1:0] prq_len = prq_head[INFO_W+:POS_LEN_W];
   wire [POS_LEN_W-1:0] prq_span = prq_len - 1'b1;
+  wire [LINE_W:0] prq_end = {1'b0, prq_lo[LINE_W-1:0]} + {1'b0, prq_span[LINE_W-1:0]};
 
   /* verilator lint_off UNUSEDSIGNAL */
   // position reads in flight are bounded by the burst count, which the checker compares with the book
@@ -377,8 +380,7 @@ module cln_map_lookup (
   wire pos_req_free = !look_pos_rdma_req_valid || rdma_pos_req_ready;
   wire pos_cur_last = pos_cur_left_q == {PIECES_W{1'b0}};
   wire [LINE_W:0] pos_piece_len = pos_cur_last ? pos_cur_end_q : LINE_BYTES;
-  wire [LINE_W:0] pos_piece_end = {1'b0, pos_cur_addr_q[LINE_W-1:0]} + pos_piece_len - 1'b1;
-  wire pos_two = pos_piece_end[LINE_W];
+  wire pos_two = pos_cur_last ? pos_cur_end_two_q : pos_cur_two_q;
   wire [FLIGHT_W:0] pos_need = {1'b0, look_flight_q} + (pos_two ? 6'd2 : 6'd1);
   wire pos_load = pos_cur_valid_q && pos_req_free && pos_need <= {1'b0, BURSTS_FULL} && !look_stop;
   wire pos_cur_load = prq_valid && (!pos_cur_valid_q || (pos_load && pos_cur_last)) && !look_stop;
@@ -417,7 +419,8 @@ module cln_map_lookup (
     end
   end
 
-  // the end of a read is kept as its piece count and the bytes of its last piece
+  // the end of a read is kept as its piece count and the bytes of its last piece, and every piece but the last
+  // crosses a line unless the read starts on one
   always @(posedge clk) begin
     if (pos_cur_load) begin
       pos_cur_addr_q <= {
@@ -425,6 +428,8 @@ module cln_map_lookup (
       };
       pos_cur_left_q <= prq_span[POS_LEN_W-1:LINE_W];
       pos_cur_end_q <= {1'b0, prq_span[LINE_W-1:0]} + 1'b1;
+      pos_cur_two_q <= prq_lo[LINE_W-1:0] != {LINE_W{1'b0}};
+      pos_cur_end_two_q <= prq_end[LINE_W];
       pos_cur_info_q <= prq_head[INFO_W-1:0];
     end else if (pos_load) begin
       pos_cur_addr_q <= {pos_cur_addr_q[63:LINE_W] + 1'b1, pos_cur_addr_q[LINE_W-1:0]};
