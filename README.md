@@ -102,8 +102,8 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
 | wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 23 min 23 s, 151.0 min | `make ci` |
 | synthesized full top before the map stage, worst setup slack at WC before placement, reset release left out | 0 ps or more | +84.1 ps | `make synth` |
-| map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 656, 19.2%, 32 of 32 reads | `make test` (`test_map_measure`) |
-| cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,178, 243, 1,156, 212 | `make test` (`test_map_measure`) |
+| map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 521, 15.1%, 32 of 32 reads | `make test` (`test_map_measure`) |
+| cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,381, 252, 1,152, 212 | `make test` (`test_map_measure`) |
 | host jobs' share of engine steps beside a queue of map jobs | no target | 55.0% | `make test` (`test_map_measure`) |
 
 ## Layout
@@ -131,7 +131,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 
 - `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, two of `cln_unpack` on this RTL; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
-- The lookup keeps its bucket and position reads to 16 bursts in flight together, which makes a lookup of many minimizers about twice as long at a read latency of 150 cycles (19,244 against 10,058 cycles for 999 minimizers in the `map_seed` testbench's `test_lookup_in_flight`).
+- The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant rows m55, m61 and m62 of the map stage are open: each changes a value that is overwritten before it is read, and no proof of it has been run.
 - The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
 - The chainer and picker of the map stage are not yet connected to their cancels, so an aborted map job waits for the part it is in, up to a chaining of 4,096 anchors (16,400 cycles).
