@@ -31,6 +31,17 @@ module cln_wr_formal (
     input logic [ 31:0] disp_tag_rsize,
     input logic [ 31:0] disp_tag_abort,
     input logic [ 31:0] disp_tag_squash,
+    input logic [ 31:0] disp_tag_map,
+    input logic         map_cpl_valid,
+    input logic [  4:0] map_cpl_tag,
+    input logic [  7:0] map_cpl_status,
+    input logic [ 31:0] map_cpl_score,
+    input logic [ 15:0] map_cpl_minimizers,
+    input logic [ 12:0] map_cpl_anchors,
+    input logic [  2:0] map_cpl_chains,
+    input logic [  7:0] map_cpl_flags,
+    input logic [ 63:0] map_rec_addr,
+    input logic [255:0] map_rec_data,
     input logic [  7:0] disp_q_reset_done,
     input logic         m_axi_awready,
     input logic         m_axi_wready,
@@ -39,6 +50,8 @@ module cln_wr_formal (
 );
 
   localparam int ENGINES = 2;
+  localparam int SOURCES = ENGINES + 2;
+  localparam int MAP_SOURCE = ENGINES + 1;
 
   logic [        1:0] wr_res_ready;
   logic               wr_cpl_ready;
@@ -64,6 +77,12 @@ module cln_wr_formal (
   logic               m_axi_wvalid;
   logic               m_axi_bready;
   logic [ENGINES-1:0] wr_cig_ready;
+  logic               wr_map_cpl_ready;
+  logic [        4:0] wr_rec_rd_tag;
+  logic               wr_ext_done_valid;
+  logic [        4:0] wr_ext_done_tag;
+  logic [        7:0] wr_ext_done_status;
+  logic [       31:0] wr_ext_done_score;
 
   cln_wr #(
       .NUM_ENGINES(ENGINES)
@@ -103,23 +122,23 @@ module cln_wr_formal (
       .disp_tag_rsize    (disp_tag_rsize),
       .disp_tag_abort    (disp_tag_abort),
       .disp_tag_squash   (disp_tag_squash),
-      .disp_tag_map      ('0),
-      .map_cpl_valid     (1'b0),
-      .wr_map_cpl_ready  (),
-      .map_cpl_tag       ('0),
-      .map_cpl_status    ('0),
-      .map_cpl_score     ('0),
-      .map_cpl_minimizers('0),
-      .map_cpl_anchors   ('0),
-      .map_cpl_chains    ('0),
-      .map_cpl_flags     ('0),
-      .wr_rec_rd_tag     (),
-      .map_rec_addr      ('0),
-      .map_rec_data      ('0),
-      .wr_ext_done_valid (),
-      .wr_ext_done_tag   (),
-      .wr_ext_done_status(),
-      .wr_ext_done_score (),
+      .disp_tag_map      (disp_tag_map),
+      .map_cpl_valid     (map_cpl_valid),
+      .wr_map_cpl_ready  (wr_map_cpl_ready),
+      .map_cpl_tag       (map_cpl_tag),
+      .map_cpl_status    (map_cpl_status),
+      .map_cpl_score     (map_cpl_score),
+      .map_cpl_minimizers(map_cpl_minimizers),
+      .map_cpl_anchors   (map_cpl_anchors),
+      .map_cpl_chains    (map_cpl_chains),
+      .map_cpl_flags     (map_cpl_flags),
+      .wr_rec_rd_tag     (wr_rec_rd_tag),
+      .map_rec_addr      (map_rec_addr),
+      .map_rec_data      (map_rec_data),
+      .wr_ext_done_valid (wr_ext_done_valid),
+      .wr_ext_done_tag   (wr_ext_done_tag),
+      .wr_ext_done_status(wr_ext_done_status),
+      .wr_ext_done_score (wr_ext_done_score),
       .wr_release_valid  (wr_release_valid),
       .wr_release_tag    (wr_release_tag),
       .wr_cq_tail        (wr_cq_tail),
@@ -175,19 +194,22 @@ module cln_wr_formal (
     assume (disp_tag_slot == '0 && disp_tag_gen == '0 && disp_tag_engine == '0);
     assume (disp_tag_raddr == 64'h1000 && disp_tag_rsize == 32'd32 && disp_tag_abort == '0);
     assume (disp_q_reset_done == '0 && m_axi_bresp == '0);
+    assume (map_cpl_status == '0 && map_cpl_score == '0 && map_cpl_minimizers == '0);
+    assume (map_cpl_anchors == '0 && map_cpl_chains == '0 && map_cpl_flags == '0);
+    assume (map_rec_addr == 64'h2000 && map_rec_data == '0);
   end
 `endif
 
-  // results and dispatcher completions hold until taken
-  logic [ENGINES:0] offer_wait_q;
-  logic [     14:0] offer_tag_q;
-  logic [ENGINES:0] offer_valid;
-  logic [ENGINES:0] offer_ready;
-  logic [     14:0] offer_tag;
+  // results, dispatcher completions and map completions hold until taken
+  logic [  SOURCES-1:0] offer_wait_q;
+  logic [5*SOURCES-1:0] offer_tag_q;
+  logic [  SOURCES-1:0] offer_valid;
+  logic [  SOURCES-1:0] offer_ready;
+  logic [5*SOURCES-1:0] offer_tag;
 
-  assign offer_valid = {disp_cpl_valid, eng_res_valid};
-  assign offer_ready = {wr_cpl_ready, wr_res_ready};
-  assign offer_tag   = {disp_cpl_tag, eng_res_tag};
+  assign offer_valid = {map_cpl_valid, disp_cpl_valid, eng_res_valid};
+  assign offer_ready = {wr_map_cpl_ready, wr_cpl_ready, wr_res_ready};
+  assign offer_tag   = {map_cpl_tag, disp_cpl_tag, eng_res_tag};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +222,7 @@ module cln_wr_formal (
   end
 
   generate
-    for (genvar source = 0; source <= ENGINES; source++) begin : g_source
+    for (genvar source = 0; source < SOURCES; source++) begin : g_source
       always_comb begin
         if (rst_n && offer_wait_q[source]) begin
           assume (offer_valid[source] && offer_tag[5*source+:5] == offer_tag_q[5*source+:5]);
@@ -268,22 +290,22 @@ module cln_wr_formal (
 
   // the watched tag belongs to one source from its first word or offer until the writer takes it
   logic               held_q;
-  logic [  ENGINES:0] own_q;
+  logic [SOURCES-1:0] own_q;
   logic               first_seen_q;
   logic               result_seen_q;
-  logic [  ENGINES:0] present;
-  logic [  ENGINES:0] offer_watch;
+  logic [SOURCES-1:0] present;
+  logic [SOURCES-1:0] offer_watch;
   logic [ENGINES-1:0] word_watch;
   logic               intake;
 
   always_comb begin
-    for (int source = 0; source <= ENGINES; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       offer_watch[source] = offer_valid[source] && offer_tag[5*source+:5] == watch_q;
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       word_watch[engine] = eng_cig_valid[engine] && eng_cig_tag[5*engine+:5] == watch_q;
     end
-    present = offer_watch | {1'b0, word_watch};
+    present = offer_watch | {2'b0, word_watch};
     intake  = |(offer_watch & offer_ready);
   end
 
@@ -310,6 +332,38 @@ module cln_wr_formal (
       if (own_q != '0) assume ((present & ~own_q) == '0);
       if (result_seen_q || |offer_watch[ENGINES-1:0]) assume (word_watch == '0);
       if (first_seen_q) assume ((word_watch & eng_cig_first) == '0);
+    end
+  end
+
+  // the map bit of the watched tag rises at rest and falls only after a release, and each map job offers
+  // one map completion
+  logic map_now;
+  logic map_q;
+  logic release_q;
+  logic map_taken_q;
+  logic release_watch;
+
+  assign map_now = disp_tag_map[watch_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_q       <= 1'b0;
+      release_q   <= 1'b0;
+      map_taken_q <= 1'b0;
+    end else begin
+      map_q     <= map_now;
+      release_q <= release_watch;
+      if (intake && offer_watch[MAP_SOURCE]) map_taken_q <= 1'b1;
+      else if (release_watch) map_taken_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (map_now && !map_q) assume (!held_q && own_q == '0 && present == '0);
+      if (map_q && !map_now) assume (release_q);
+      if (release_q) assume (!map_now);
+      if (offer_watch[MAP_SOURCE]) assume (map_now && !map_taken_q);
     end
   end
 
@@ -341,34 +395,41 @@ module cln_wr_formal (
     if (rst_n && b_wait_q) assume (m_axi_bvalid && m_axi_bresp == bresp_q);
   end
 
-  // life of the watched tag in the writer
-  localparam logic [1:0] TAG_OUT = 2'd0;
-  localparam logic [1:0] TAG_TAKEN = 2'd1;
-  localparam logic [1:0] TAG_ENDED = 2'd2;
+  // life of the watched tag in the writer. A host job or a map completion goes from its intake to the
+  // entry write or skip and the release, an extension from its intake to the record write or skip and
+  // its wr_ext_done.
+  localparam logic [2:0] TAG_OUT = 3'd0;
+  localparam logic [2:0] TAG_TAKEN = 3'd1;
+  localparam logic [2:0] TAG_ENDED = 3'd2;
+  localparam logic [2:0] TAG_EXT = 3'd3;
+  localparam logic [2:0] TAG_EXT_ENDED = 3'd4;
 
-  logic [1:0] life_q;
+  logic [2:0] life_q;
   logic       write_watch;
   logic       skip_watch;
-  logic       release_watch;
+  logic       ext_done_watch;
   logic       issue_watch;
   logic       response_watch;
+  logic       ext_intake;
 
   assign write_watch = u_wr.wr_move_s3 && u_wr.wr_tag_s3 == watch_q;
   assign skip_watch = u_wr.wr_skip && u_wr.wr_tag_s2 == watch_q;
   assign release_watch = wr_release_valid && wr_release_tag == watch_q;
+  assign ext_done_watch = wr_ext_done_valid && wr_ext_done_tag == watch_q;
   assign issue_watch = u_wr.wr_issue_payload && u_wr.wr_issue_tag == watch_q;
   assign response_watch = u_wr.wr_b_payload_take && u_wr.wr_b_tag == watch_q;
+  assign ext_intake = map_now && !offer_watch[MAP_SOURCE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       life_q <= TAG_OUT;
       held_q <= 1'b0;
     end else begin
-      if (intake) life_q <= TAG_TAKEN;
-      if (write_watch || skip_watch) life_q <= TAG_ENDED;
-      if (release_watch) life_q <= TAG_OUT;
+      if (intake) life_q <= ext_intake ? TAG_EXT : TAG_TAKEN;
+      if (write_watch || skip_watch) life_q <= life_q == TAG_EXT ? TAG_EXT_ENDED : TAG_ENDED;
+      if (release_watch || ext_done_watch) life_q <= TAG_OUT;
       if (intake) held_q <= 1'b1;
-      else if (release_watch) held_q <= 1'b0;
+      else if (release_watch || ext_done_watch) held_q <= 1'b0;
     end
   end
 
@@ -381,17 +442,28 @@ module cln_wr_formal (
   logic written_q;
   logic skipped_q;
   logic paid_q;
+  logic extended_q;
+  logic ext_skipped_q;
+  logic entry_written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= 1'b0;
-      skipped_q <= 1'b0;
-      paid_q    <= 1'b0;
+      written_q       <= 1'b0;
+      skipped_q       <= 1'b0;
+      paid_q          <= 1'b0;
+      extended_q      <= 1'b0;
+      ext_skipped_q   <= 1'b0;
+      entry_written_q <= 1'b0;
     end else begin
       if (write_watch) written_q <= 1'b1;
       if (skip_watch) skipped_q <= 1'b1;
       if (response_watch) paid_q <= 1'b1;
       else if (release_watch) paid_q <= 1'b0;
+      if (ext_done_watch && !ext_skipped_q) extended_q <= 1'b1;
+      if (skip_watch && life_q == TAG_EXT) ext_skipped_q <= 1'b1;
+      else if (ext_done_watch) ext_skipped_q <= 1'b0;
+      if (write_watch && life_q == TAG_TAKEN) entry_written_q <= 1'b1;
+      else if (release_watch) entry_written_q <= 1'b0;
     end
   end
 
@@ -400,15 +472,76 @@ module cln_wr_formal (
       cover (release_watch && written_q);
       cover (release_watch && skipped_q);
       cover (intake && paid_q);
+      cover (ext_done_watch && ext_skipped_q);
+      cover (release_watch && map_now && entry_written_q && extended_q);
     end
   end
 
-  // one entry write or one skip per intake, then one release
+  // where the watched tag sits in the response queue, by kind of write
+  localparam logic [1:0] KIND_ENTRY = 2'd0;
+  localparam logic [1:0] KIND_PAYLOAD = 2'd1;
+  localparam logic [1:0] KIND_CHAIN = 2'd2;
+  localparam logic [1:0] KIND_RECORD = 2'd3;
+
+  logic [5:0] b_hits;
+  logic [5:0] b_payload_hits;
+  logic [5:0] b_chain_hits;
+  logic [5:0] b_record_hits;
+  logic       b_record_seen;
+  logic       b_record_first;
+
+  always_comb begin
+    b_hits = '0;
+    b_payload_hits = '0;
+    b_chain_hits = '0;
+    b_record_hits = '0;
+    b_record_seen = 1'b0;
+    b_record_first = 1'b0;
+    for (int entry = 0; entry < 32; entry++) begin
+      if (6'(entry) < u_wr.u_b_fifo.count &&
+          u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][4:0] == watch_q) begin
+        case (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr+5'(entry))][9:8])
+          KIND_ENTRY:   b_hits += 6'd1;
+          KIND_PAYLOAD: b_payload_hits += 6'd1;
+          KIND_CHAIN: begin
+            b_chain_hits += 6'd1;
+            if (b_record_seen) b_record_first = 1'b1;
+          end
+          default: begin
+            b_record_hits += 6'd1;
+            b_record_seen = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  // one entry write or one skip per host intake or map completion, then one release, and one record write
+  // or skip per extension, then one wr_ext_done
   always_comb begin
     if (rst_n) begin
-      if (write_watch || skip_watch) assert (life_q == TAG_TAKEN && !(write_watch && skip_watch));
-      if (release_watch) assert (life_q == TAG_ENDED);
+      if (write_watch || skip_watch) begin
+        assert ((life_q == TAG_TAKEN || life_q == TAG_EXT) && !(write_watch && skip_watch));
+      end
+      if (write_watch) assert (u_wr.wr_ext_s3 == (life_q == TAG_EXT));
+      if (release_watch) assert (life_q == TAG_ENDED && !ext_done_watch);
+      if (ext_done_watch) assert (life_q == TAG_EXT_ENDED);
       if (intake) assert (life_q == TAG_OUT);
+    end
+  end
+
+  // a map tag is released only after its map completion, whose entry follows every write of its
+  // extensions
+  always_comb begin
+    if (rst_n) begin
+      if (release_watch && map_now) assert (map_taken_q);
+      if (life_q == TAG_TAKEN || life_q == TAG_ENDED) assert (map_taken_q == map_now);
+      if (intake && offer_watch[MAP_SOURCE]) begin
+        assert (pend_watch == 6'd0 && b_chain_hits == 6'd0 && b_record_hits == 6'd0);
+      end
+      if (write_watch && life_q == TAG_TAKEN) begin
+        assert (pend_watch == 6'd0 && b_chain_hits == 6'd0 && b_record_hits == 6'd0);
+      end
     end
   end
 
@@ -434,24 +567,6 @@ module cln_wr_formal (
   end
 
   // where the watched tag sits, used as induction strengthening
-  logic [5:0] b_hits;
-  logic [5:0] b_payload_hits;
-
-  always_comb begin
-    b_hits = '0;
-    b_payload_hits = '0;
-    for (int entry = 0; entry < 32; entry++) begin
-      if (6'(entry) < u_wr.u_b_fifo.count &&
-          u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr + 5'(entry))][4:0] == watch_q) begin
-        if (u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr+5'(entry))][8]) begin
-          b_payload_hits += 6'd1;
-        end else begin
-          b_hits += 6'd1;
-        end
-      end
-    end
-  end
-
   localparam logic [2:0] LANE_IDLE = 3'd0;
   localparam logic [2:0] LANE_LOOKUP = 3'd1;
   localparam logic [2:0] LANE_RUN = 3'd6;
@@ -493,27 +608,21 @@ module cln_wr_formal (
   logic in_s2;
   logic in_s3;
   logic in_release;
+  logic in_ext_done;
 
   assign in_s1 = u_wr.wr_valid_s1 && u_wr.wr_tag_s1 == watch_q;
   assign in_s2 = u_wr.wr_valid_s2 && u_wr.wr_tag_s2 == watch_q;
   assign in_s3 = u_wr.wr_valid_s3 && u_wr.wr_tag_s3 == watch_q;
   assign in_release = u_wr.wr_release_valid_q && u_wr.wr_release_tag_q == watch_q;
+  assign in_ext_done = u_wr.wr_ext_done_valid_q && u_wr.wr_ext_done_tag_q == watch_q;
 
   always_comb begin
     if (rst_n) begin
       assert (held_q == (life_q != TAG_OUT));
-      assert (life_q != 2'd3);
+      assert (life_q <= TAG_EXT_ENDED);
       assert (u_wr.wr_arb_ptr_q <= 2'(ENGINES + 1));
-      // no tag is a map job's here, so nothing takes the extension path
-      assert (!(u_wr.wr_valid_s1 && (u_wr.wr_ext_s1 || u_wr.wr_map_s1)));
-      assert (!(u_wr.wr_valid_s2 && u_wr.wr_ext_s2) && !(u_wr.wr_valid_s3 && u_wr.wr_ext_s3));
-      assert (!u_wr.wr_chain_s3);
-      for (int entry = 0; entry < 32; entry++) begin
-        if (6'(entry) < u_wr.u_b_fifo.count) begin
-          assert (!u_wr.u_b_fifo.fifo_array[5'(u_wr.u_b_fifo.fifo_rd_ptr+5'(entry))][9]);
-        end
-      end
       assert (u_wr.wr_issue_ptr_q <= 2'(ENGINES));
+      if (u_wr.wr_chain_s3) assert (u_wr.wr_valid_s3 && u_wr.wr_ext_s3);
       assert (u_wr.u_b_fifo.count <= 6'd32);
       assert (u_wr.u_b_fifo.count == 6'(5'(u_wr.u_b_fifo.fifo_wr_ptr - u_wr.u_b_fifo.fifo_rd_ptr)) ||
               (u_wr.u_b_fifo.count == 6'd32 && u_wr.u_b_fifo.fifo_wr_ptr == u_wr.u_b_fifo.fifo_rd_ptr));
@@ -521,14 +630,32 @@ module cln_wr_formal (
       assert (u_wr.wr_pend_q[watch_q] == (pend_watch != 6'd0));
       assert ((own_q & (own_q - 1'b1)) == '0);
       if (held_q) assert (own_q == '0);
-      if (own_q == '0 || own_q[ENGINES]) assert (pend_watch == 6'd0);
-      if (first_seen_q || result_seen_q) assert (own_q != '0 && !own_q[ENGINES]);
-      if (life_q == TAG_OUT) assert (!in_s1 && !in_s2 && !in_s3 && b_hits == 6'd0 && !in_release);
-      if (life_q == TAG_TAKEN) begin
-        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && b_hits == 6'd0 && !in_release);
+      if (own_q == '0 || own_q[SOURCES-1:ENGINES] != '0) assert (pend_watch == 6'd0);
+      if (first_seen_q || result_seen_q) assert (own_q != '0 && own_q[SOURCES-1:ENGINES] == '0);
+      if (map_taken_q) assert (life_q == TAG_TAKEN || life_q == TAG_ENDED);
+      if (own_q[MAP_SOURCE]) assert (map_now && !map_taken_q);
+      assert (map_q == map_now || release_q || (map_now && life_q == TAG_OUT && own_q == '0));
+      if (release_q) assert (life_q == TAG_OUT);
+      assert (!b_record_first && b_chain_hits <= 6'd1 && b_record_hits <= 6'd1);
+      if (life_q == TAG_OUT) begin
+        assert (!in_s1 && !in_s2 && !in_s3 && !in_release && !in_ext_done);
+        assert (b_hits == 6'd0 && b_chain_hits == 6'd0 && b_record_hits == 6'd0);
+      end
+      if (life_q == TAG_TAKEN || life_q == TAG_EXT) begin
+        assert (3'(in_s1) + 3'(in_s2) + 3'(in_s3) == 3'd1 && !in_release && !in_ext_done);
+        assert (b_hits == 6'd0 && b_record_hits == 6'd0);
+        if (in_s1) assert (u_wr.wr_ext_s1 == (life_q == TAG_EXT));
+        if (in_s2) assert (u_wr.wr_ext_s2 == (life_q == TAG_EXT));
+        if (in_s3) assert (u_wr.wr_ext_s3 == (life_q == TAG_EXT));
+        if (!(in_s3 && life_q == TAG_EXT && !u_wr.wr_chain_s3)) assert (b_chain_hits == 6'd0);
       end
       if (life_q == TAG_ENDED) begin
-        assert (!in_s1 && !in_s2 && !in_s3 && 6'(in_release) + b_hits == 6'd1);
+        assert (!in_s1 && !in_s2 && !in_s3 && !in_ext_done && 6'(in_release) + b_hits == 6'd1);
+        assert (b_chain_hits == 6'd0 && b_record_hits == 6'd0);
+      end
+      if (life_q == TAG_EXT_ENDED) begin
+        assert (!in_s1 && !in_s2 && !in_s3 && !in_release && 6'(in_ext_done) + b_record_hits == 6'd1);
+        assert (b_hits == 6'd0 && b_chain_hits <= b_record_hits);
       end
     end
   end
