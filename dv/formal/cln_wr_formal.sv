@@ -460,6 +460,7 @@ module cln_wr_formal (
       if (response_watch) paid_q <= 1'b1;
       else if (release_watch) paid_q <= 1'b0;
       if (ext_done_watch && !ext_skipped_q) extended_q <= 1'b1;
+      else if (release_watch) extended_q <= 1'b0;
       if (skip_watch && life_q == TAG_EXT) ext_skipped_q <= 1'b1;
       else if (ext_done_watch) ext_skipped_q <= 1'b0;
       if (write_watch && life_q == TAG_TAKEN) entry_written_q <= 1'b1;
@@ -473,7 +474,9 @@ module cln_wr_formal (
       cover (release_watch && skipped_q);
       cover (intake && paid_q);
       cover (ext_done_watch && ext_skipped_q);
-      cover (release_watch && map_now && entry_written_q && extended_q);
+      cover (ext_done_watch && !ext_skipped_q);
+      cover (intake && offer_watch[MAP_SOURCE] && extended_q);
+      cover (release_watch && map_now && entry_written_q);
     end
   end
 

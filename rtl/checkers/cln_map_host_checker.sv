@@ -27,6 +27,7 @@ module cln_map_host_checker (
 );
 
   localparam int TAGS = 32;
+  localparam logic [1:0] KIND_ENTRY = 2'd0;
   localparam logic [1:0] KIND_PAYLOAD = 2'd1;
   localparam logic [1:0] KIND_CHAIN = 2'd2;
   localparam logic [1:0] KIND_RECORD = 2'd3;
@@ -115,6 +116,21 @@ module cln_map_host_checker (
   map_release_after_cpl :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_release_valid && disp_tag_map[wr_release_tag] |-> cpl_seen_q[wr_release_tag]);
+
+  // an extension writes a record and never a completion entry, and the map job's one entry follows its
+  // map completion
+  entry_after_map_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_issue && wr_issue_kind == KIND_ENTRY && disp_tag_map[wr_issue_tag] |-> cpl_seen_q[wr_issue_tag]);
+
+  record_before_map_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_issue && (wr_issue_kind == KIND_CHAIN || wr_issue_kind == KIND_RECORD) |->
+      !cpl_seen_q[wr_issue_tag]);
+
+  ext_done_before_map_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_ext_done_valid |-> disp_tag_map[wr_ext_done_tag] && !cpl_seen_q[wr_ext_done_tag]);
 
   // no write of a map job leaves its buffer, and no CIGAR word leaves the chain's share
   record_in_buffer :

@@ -44,6 +44,11 @@ module cln_wr_checker #(
     input logic [                      4:0] wr_b_tag,
     input logic                             wr_issue_payload,
     input logic [                      4:0] wr_issue_tag,
+    input logic                             wr_issue,
+    input logic [                      1:0] wr_issue_kind,
+    input logic                             wr_b_take,
+    input logic [                      1:0] wr_b_kind,
+    input logic                             wr_ext_s3,
     input logic                             wr_move_s3,
     input logic [                      4:0] wr_tag_s3,
     input logic [                      4:0] wr_tag_s2,
@@ -57,6 +62,8 @@ module cln_wr_checker #(
 );
 
   localparam int NUM_TAGS = 32;
+  localparam logic [1:0] KIND_CHAIN = 2'd2;
+  localparam logic [1:0] KIND_RECORD = 2'd3;
 
   // payload writes without a response, per tag
   logic [5:0] open_q[NUM_TAGS];
@@ -70,6 +77,27 @@ module cln_wr_checker #(
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         open_q[tag] <= open_q[tag] + 6'(wr_issue_payload && wr_issue_tag == 5'(tag)) -
             6'(wr_b_payload_take && wr_b_tag == 5'(tag));
+      end
+    end
+  end
+
+  // chain and record beats without a response, per tag
+  logic [5:0] record_open_q[NUM_TAGS];
+  logic       record_issue;
+  logic       record_take;
+
+  assign record_issue = wr_issue && (wr_issue_kind == KIND_CHAIN || wr_issue_kind == KIND_RECORD);
+  assign record_take  = wr_b_take && (wr_b_kind == KIND_CHAIN || wr_b_kind == KIND_RECORD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        record_open_q[tag] <= '0;
+      end
+    end else begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        record_open_q[tag] <= record_open_q[tag] + 6'(record_issue && wr_issue_tag == 5'(tag)) -
+            6'(record_take && wr_b_tag == 5'(tag));
       end
     end
   end
@@ -212,6 +240,20 @@ module cln_wr_checker #(
 
   no_payload_after_intake :
   assert property (@(posedge clk) disable iff (!rst_n) wr_issue_payload |-> !intake_q[wr_issue_tag]);
+
+  // an extension ends after both beats of its record, and a map completion and every completion entry
+  // come after the writes of the tag's extensions
+  ext_done_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_ext_done_valid |-> record_open_q[wr_ext_done_tag] == 0 && open_q[wr_ext_done_tag] == 0);
+
+  map_cpl_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_cpl_valid && wr_map_cpl_ready |-> record_open_q[map_cpl_tag] == 0 && open_q[map_cpl_tag] == 0);
+
+  entry_after_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_move_s3 && !wr_ext_s3 |-> record_open_q[wr_tag_s3] == 0);
 
   payload_response_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) wr_b_payload_take |-> open_q[wr_b_tag] != 0);
