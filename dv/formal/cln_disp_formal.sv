@@ -28,7 +28,27 @@ module cln_disp_formal (
     input logic         wr_cpl_ready,
     input logic [  4:0] wr_tag_rd_tag,
     input logic         wr_release_valid,
-    input logic [  4:0] wr_release_tag
+    input logic [  4:0] wr_release_tag,
+    input logic         map_ext_valid,
+    input logic [  4:0] map_ext_tag,
+    input logic         map_ext_cigar,
+    input logic [ 63:0] map_ext_qaddr,
+    input logic [  1:0] map_ext_qoff,
+    input logic         map_ext_qenc,
+    input logic         map_ext_qrc,
+    input logic [ 15:0] map_ext_qlen,
+    input logic [ 63:0] map_ext_taddr,
+    input logic [  1:0] map_ext_toff,
+    input logic         map_ext_tenc,
+    input logic [ 15:0] map_ext_tlen,
+    input logic [ 63:0] map_ext_raddr,
+    input logic [ 31:0] map_ext_rsize,
+    input logic [  2:0] map_ext_slot,
+    input logic         map_ext_copy,
+    input logic         ext_end_valid,
+    input logic [  4:0] ext_end_tag,
+    input logic         map_done_valid,
+    input logic [  4:0] map_done_tag
 );
 
   `include "cln_defs.vh"
@@ -89,8 +109,10 @@ module cln_disp_formal (
   logic [ 31:0] disp_tag_squash;
   logic [ 31:0] disp_tag_kill;
   logic         disp_map_valid;
+  logic [  4:0] disp_map_tag;
   logic [  2:0] disp_map_slot;
   logic         disp_map_copy;
+  logic         disp_ext_ready;
 
   cln_disp #(
       .NUM_ENGINES(ENGINES)
@@ -171,7 +193,7 @@ module cln_disp_formal (
       .disp_tag_map       (),
       .disp_map_valid     (disp_map_valid),
       .map_ready          (1'b1),
-      .disp_map_tag       (),
+      .disp_map_tag       (disp_map_tag),
       .disp_map_qaddr     (),
       .disp_map_qlen      (),
       .disp_map_qenc      (),
@@ -182,23 +204,23 @@ module cln_disp_formal (
       .disp_map_cigar     (),
       .disp_map_slot      (disp_map_slot),
       .disp_map_copy      (disp_map_copy),
-      .map_ext_valid      (1'b0),
-      .disp_ext_ready     (),
-      .map_ext_tag        (5'd0),
-      .map_ext_cigar      (1'b0),
-      .map_ext_slot       (3'd0),
-      .map_ext_copy       (1'b0),
-      .map_ext_qaddr      (64'd0),
-      .map_ext_qoff       (2'd0),
-      .map_ext_qenc       (1'b0),
-      .map_ext_qrc        (1'b0),
-      .map_ext_qlen       (16'd0),
-      .map_ext_taddr      (64'd0),
-      .map_ext_toff       (2'd0),
-      .map_ext_tenc       (1'b0),
-      .map_ext_tlen       (16'd0),
-      .map_ext_raddr      (64'd0),
-      .map_ext_rsize      (32'd0),
+      .map_ext_valid      (map_ext_valid),
+      .disp_ext_ready     (disp_ext_ready),
+      .map_ext_tag        (map_ext_tag),
+      .map_ext_cigar      (map_ext_cigar),
+      .map_ext_slot       (map_ext_slot),
+      .map_ext_copy       (map_ext_copy),
+      .map_ext_qaddr      (map_ext_qaddr),
+      .map_ext_qoff       (map_ext_qoff),
+      .map_ext_qenc       (map_ext_qenc),
+      .map_ext_qrc        (map_ext_qrc),
+      .map_ext_qlen       (map_ext_qlen),
+      .map_ext_taddr      (map_ext_taddr),
+      .map_ext_toff       (map_ext_toff),
+      .map_ext_tenc       (map_ext_tenc),
+      .map_ext_tlen       (map_ext_tlen),
+      .map_ext_raddr      (map_ext_raddr),
+      .map_ext_rsize      (map_ext_rsize),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag)
   );
@@ -246,26 +268,19 @@ module cln_disp_formal (
     end
   end
 
-  // host jobs only, so no tag carries the map bit and no queue is held
-  always_comb begin
-    if (rst_n && rdma_rsp_valid && rdma_rsp_last) begin
-      assume (rdma_rsp_data[CLN_DESC_CTRL_LSB-256+CLN_CTRL_MODE_LSB+:2] != CLN_MODE_MAP);
-    end
-    if (rst_n) begin
-      assert (u_disp.disp_tag_map_q == '0 && u_disp.disp_map_count_q == '0);
-      assert (u_disp.disp_q_held == '0 && !u_disp.disp_drop && !disp_map_valid);
-      if (u_disp.u_bind.disp_chk_valid_q) assert (!u_disp.u_bind.disp_chk_map);
-    end
-  end
-
-  // a tag is released only while an engine or the writer holds it
+  // tags held by an engine, the writer or the map stage
   logic [TAGS-1:0] handed_q;
   logic [TAGS-1:0] on_engine_q;
   logic [TAGS-1:0] engine_q;
+  logic [TAGS-1:0] map_q;
+  logic [TAGS-1:0] ext_q;
+  logic [TAGS-1:0] done_q;
   logic [TAGS-1:0] back;
   logic            cpl_take;
+  logic            ext_take;
 
   assign cpl_take = disp_cpl_valid && wr_cpl_ready;
+  assign ext_take = map_ext_valid && disp_ext_ready;
 
   always_comb begin
     for (int tag = 0; tag < TAGS; tag++) begin
@@ -281,6 +296,9 @@ module cln_disp_formal (
       handed_q    <= '0;
       on_engine_q <= '0;
       engine_q    <= '0;
+      map_q       <= '0;
+      ext_q       <= '0;
+      done_q      <= '0;
     end else begin
       for (int tag = 0; tag < TAGS; tag++) begin
         if (disp_job_valid != 0 && disp_job_tag == tag) begin
@@ -289,18 +307,35 @@ module cln_disp_formal (
           engine_q[tag]    <= disp_job_valid[1];
         end else if (cpl_take && disp_cpl_tag == tag) begin
           handed_q[tag] <= 1'b1;
-        end else if ((wr_release_valid && wr_release_tag == tag) || back[tag]) begin
+        end else if ((wr_release_valid && wr_release_tag == tag) || back[tag] ||
+                     (ext_end_valid && ext_end_tag == tag)) begin
           handed_q[tag]    <= 1'b0;
           on_engine_q[tag] <= 1'b0;
         end
+
+        if (disp_map_valid && disp_map_tag == tag) map_q[tag] <= 1'b1;
+        else if (wr_release_valid && wr_release_tag == tag) map_q[tag] <= 1'b0;
+
+        if (ext_take && map_ext_tag == tag) ext_q[tag] <= 1'b1;
+        else if (ext_end_valid && ext_end_tag == tag) ext_q[tag] <= 1'b0;
+
+        if (map_done_valid && map_done_tag == tag) done_q[tag] <= 1'b1;
+        else if (wr_release_valid && wr_release_tag == tag) done_q[tag] <= 1'b0;
       end
     end
   end
 
-  // an engine hands back only jobs bound to it and not yet ended
+  // engines hand back only jobs bound to them, and the writer releases a host tag it holds and a map
+  // tag after its map completion
   always_comb begin
     if (rst_n) begin
-      if (wr_release_valid) assume (handed_q[wr_release_tag] && !back[wr_release_tag]);
+      if (wr_release_valid) begin
+        if (map_q[wr_release_tag]) begin
+          assume (done_q[wr_release_tag] && !ext_q[wr_release_tag]);
+        end else begin
+          assume (handed_q[wr_release_tag] && !back[wr_release_tag]);
+        end
+      end
       for (int engine = 0; engine < ENGINES; engine++) begin
         if (eng_handback_valid[engine]) begin
           assume (on_engine_q[eng_handback_tag[5*engine+:5]] &&
@@ -310,13 +345,36 @@ module cln_disp_formal (
     end
   end
 
-  // life of the watched tag in the dispatcher
-  localparam logic [1:0] TAG_FREE = 2'd0;
-  localparam logic [1:0] TAG_FETCHED = 2'd1;
-  localparam logic [1:0] TAG_HANDED = 2'd2;
-  localparam logic [1:0] TAG_BACK = 2'd3;
+  // the map stage offers an extension for a map tag with none open and no completion, with the slot and
+  // copy the tag pinned, and may withdraw an offer in any cycle, which covers the withdrawal after an
+  // abort or a reset
+  always_comb begin
+    if (rst_n) begin
+      if (map_ext_valid) begin
+        assume (map_q[map_ext_tag] && !ext_q[map_ext_tag] && !done_q[map_ext_tag]);
+        assume (map_ext_slot == u_disp.u_alloc.disp_tag_slot_q[3*map_ext_tag+:3] &&
+                map_ext_copy == u_disp.u_alloc.disp_tag_copy_q[map_ext_tag]);
+      end
+      if (ext_end_valid) begin
+        assume (ext_q[ext_end_tag] && handed_q[ext_end_tag] && !back[ext_end_tag]);
+        assume (!(wr_release_valid && wr_release_tag == ext_end_tag));
+        if (disp_job_valid != 0) assume (disp_job_tag != ext_end_tag);
+      end
+      if (map_done_valid) begin
+        assume (map_q[map_done_tag] && !ext_q[map_done_tag] && !done_q[map_done_tag]);
+        assume (!(ext_take && map_ext_tag == map_done_tag));
+      end
+    end
+  end
 
-  logic [ 1:0] life_q;
+  // life of the watched tag in the dispatcher
+  localparam logic [2:0] TAG_FREE = 3'd0;
+  localparam logic [2:0] TAG_FETCHED = 3'd1;
+  localparam logic [2:0] TAG_HANDED = 3'd2;
+  localparam logic [2:0] TAG_BACK = 3'd3;
+  localparam logic [2:0] TAG_MAP = 3'd4;
+
+  logic [ 2:0] life_q;
   logic        pinned_q;
   logic [ 3:0] pin_copy_q;
   logic [15:0] pin_gen_q;
@@ -325,14 +383,24 @@ module cln_disp_formal (
   logic        cpl_watch;
   logic        release_watch;
   logic        back_watch;
+  logic        map_go_watch;
+  logic        drop_watch;
+  logic        ext_end_watch;
+  logic        map_watch;
+  logic        ext_bound_q;
 
   assign issue = u_disp.disp_decide && u_disp.disp_free_tag_q == watch_q;
   assign bind_watch = disp_job_valid != 0 && disp_job_tag == watch_q;
   assign cpl_watch = cpl_take && disp_cpl_tag == watch_q;
   assign release_watch = wr_release_valid && wr_release_tag == watch_q;
   assign back_watch = back[watch_q];
+  assign map_go_watch = disp_map_valid && disp_map_tag == watch_q;
+  assign drop_watch = u_disp.disp_drop && u_disp.disp_meta_tag == watch_q;
+  assign ext_end_watch = ext_end_valid && ext_end_tag == watch_q;
+  assign map_watch = map_q[watch_q];
 
-  // a handed-back job completed by the dispatcher keeps its pin until its release, off every engine
+  // a handed-back job completed by the dispatcher keeps its pin until its release, or for an
+  // extension until its end, off every engine
   logic ret_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,30 +408,35 @@ module cln_disp_formal (
       ret_done_q <= 1'b0;
     end else if (cpl_watch && life_q == TAG_BACK) begin
       ret_done_q <= 1'b1;
-    end else if (release_watch) begin
+    end else if (release_watch || ext_end_watch) begin
       ret_done_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      life_q     <= TAG_FREE;
-      pinned_q   <= 1'b0;
-      pin_copy_q <= '0;
-      pin_gen_q  <= '0;
+      life_q      <= TAG_FREE;
+      pinned_q    <= 1'b0;
+      pin_copy_q  <= '0;
+      pin_gen_q   <= '0;
+      ext_bound_q <= 1'b0;
     end else begin
       if (issue) life_q <= TAG_FETCHED;
+      if (map_go_watch || ext_end_watch) life_q <= TAG_MAP;
       if (bind_watch || cpl_watch) life_q <= TAG_HANDED;
-      if (release_watch) life_q <= TAG_FREE;
+      if (release_watch || drop_watch) life_q <= TAG_FREE;
       if (back_watch) life_q <= TAG_BACK;
 
-      if (bind_watch && disp_pin_valid) begin
+      if ((bind_watch || map_go_watch) && disp_pin_valid) begin
         pinned_q   <= 1'b1;
         pin_copy_q <= {disp_pin_slot, prof_slot_copy[disp_pin_slot]};
         pin_gen_q  <= prof_slot_gen[16*disp_pin_slot+:16];
       end else if (release_watch) begin
         pinned_q <= 1'b0;
       end
+
+      if (bind_watch && map_watch) ext_bound_q <= 1'b1;
+      else if (release_watch) ext_bound_q <= 1'b0;
     end
   end
 
@@ -376,11 +449,12 @@ module cln_disp_formal (
     end
   end
 
-  // a tag is issued only while free and leaves the dispatcher once per issue or hand-back
+  // a tag is issued only while free and leaves the dispatcher once per issue or hand-back, to an
+  // engine, as a completion or to the map stage
   always_comb begin
     if (rst_n) begin
       if (issue) assert (life_q == TAG_FREE);
-      if (bind_watch && life_q != TAG_BACK) begin
+      if (bind_watch && life_q != TAG_BACK && life_q != TAG_MAP) begin
         assert (life_q == TAG_FETCHED && !pinned_q && disp_pin_valid);
       end
       // a handed-back job of an aborted or reset queue completes from the dispatcher
@@ -388,16 +462,37 @@ module cln_disp_formal (
         assert (life_q == TAG_FETCHED || (life_q == TAG_BACK &&
                 (u_disp.disp_tag_abort_q[watch_q] || u_disp.disp_tag_squash_q[watch_q])));
       end
+      if (map_go_watch) begin
+        assert (life_q == TAG_FETCHED && !pinned_q && disp_pin_valid && disp_job_valid == 0);
+        assert (disp_pin_slot == disp_map_slot && disp_map_copy == prof_slot_copy[disp_map_slot]);
+      end
+      if (drop_watch) assert (life_q == TAG_FETCHED);
       assert (!(bind_watch && cpl_watch));
       assert (u_disp.disp_tag_busy_q[watch_q] == (life_q != TAG_FREE));
     end
   end
 
-  // a handed-back job is bound again without a pin, with the copy and generation it pinned
+  // an extension binds only under a map tag that holds its pin, without a pin of its own, and a map tag
+  // reaches an engine or a dispatcher completion only as an extension
+  always_comb begin
+    if (rst_n) begin
+      if (bind_watch && map_watch) begin
+        assert ((life_q == TAG_MAP || life_q == TAG_BACK) && pinned_q && !disp_pin_valid);
+        assert ({disp_job_slot, disp_job_copy} == pin_copy_q);
+      end
+      if (bind_watch && life_q == TAG_MAP) assert (map_watch && ext_take && map_ext_tag == watch_q);
+      if (ext_take && map_ext_tag == watch_q) assert (map_watch && life_q == TAG_MAP && pinned_q);
+      if (cpl_watch && map_watch) assert (life_q == TAG_BACK && ext_q[watch_q]);
+    end
+  end
+
+  // a handed-back job is bound again without a pin, with the copy and, for a host job, the generation it
+  // pinned
   always_comb begin
     if (rst_n && bind_watch && life_q == TAG_BACK) begin
       assert (pinned_q && !disp_pin_valid);
-      assert ({disp_job_slot, disp_job_copy} == pin_copy_q && u_disp.u_bind.disp_bind_gen == pin_gen_q);
+      assert ({disp_job_slot, disp_job_copy} == pin_copy_q);
+      if (!map_watch) assert (u_disp.u_bind.disp_bind_gen == pin_gen_q);
     end
   end
 
@@ -410,7 +505,7 @@ module cln_disp_formal (
     if (rst_n && bind_watch) begin
       assert (u_disp.u_bind.u_tag_bind.wr_en && u_disp.u_bind.u_tag_bind.wr_addr == watch_q);
       assert (u_disp.u_bind.u_tag_bind.wr_data[1:0] == 2'(disp_job_valid[1]));
-      if (life_q != TAG_BACK) begin
+      if (life_q == TAG_FETCHED) begin
         assert (u_disp.u_bind.u_tag_table.wr_en && u_disp.u_bind.u_tag_table.wr_addr == watch_q);
         assert (u_disp.u_bind.u_tag_table.wr_data[TT_GEN_LSB+:16] == bind_gen);
       end
@@ -439,7 +534,7 @@ module cln_disp_formal (
 
   always_comb begin
     if (rst_n) begin
-      if (disp_pin_valid) assert (disp_job_valid != 0);
+      if (disp_pin_valid) assert ((disp_job_valid != 0) != disp_map_valid);
       if (release_pinned_q) begin
         assert (disp_unpin_valid && {disp_unpin_slot, disp_unpin_copy} == release_copy_q);
       end
@@ -448,17 +543,20 @@ module cln_disp_formal (
     end
   end
 
-  // the watched tag goes round, pinned or completed by the dispatcher, and is issued again
+  // the watched tag goes round, pinned, completed by the dispatcher or as a map job, and is issued again
   logic reissue_q;
   logic rebound_q;
+  logic map_released_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reissue_q <= 1'b0;
-      rebound_q <= 1'b0;
+      reissue_q      <= 1'b0;
+      rebound_q      <= 1'b0;
+      map_released_q <= 1'b0;
     end else begin
       if (release_watch) reissue_q <= 1'b1;
       if (bind_watch && life_q == TAG_BACK) rebound_q <= 1'b1;
+      map_released_q <= release_watch && map_watch && ext_bound_q;
     end
   end
 
@@ -469,6 +567,9 @@ module cln_disp_formal (
       cover (issue && reissue_q);
       cover (bind_watch && life_q == TAG_BACK);
       cover (release_pinned_q && rebound_q);
+      cover (map_go_watch);
+      cover (bind_watch && life_q == TAG_MAP);
+      cover (release_pinned_q && map_released_q);
     end
   end
 
@@ -492,8 +593,9 @@ module cln_disp_formal (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-    end else if (u_disp.disp_new_bind) begin
-      written_q[u_disp.disp_head_tag] <= 1'b1;
+    end else begin
+      if (u_disp.disp_new_bind) written_q[u_disp.disp_head_tag] <= 1'b1;
+      if (u_disp.u_bind.disp_ext_bind) written_q[map_ext_tag] <= 1'b1;
     end
   end
 
@@ -574,10 +676,12 @@ module cln_disp_formal (
       assert (handed_q[watch_q] == (life_q == TAG_HANDED));
       assert (pinned_q == u_disp.u_alloc.disp_tag_pinned_q[watch_q]);
       if (pinned_q) begin
-        assert (life_q == TAG_HANDED || life_q == TAG_BACK);
+        assert (life_q == TAG_HANDED || life_q == TAG_BACK || life_q == TAG_MAP);
         assert (pin_copy_q == {u_disp.u_alloc.disp_tag_slot_q[3*watch_q+:3], u_disp.u_alloc.disp_tag_copy_q[watch_q]});
-        assert (pin_copy_q == {watch_entry[JOB_SLOT_LSB+:3], watch_entry[JOB_W]} &&
-                pin_gen_q == watch_entry[JOB_W+1+:16]);
+        if (!map_watch || ext_bound_q) begin
+          assert (pin_copy_q == {watch_entry[JOB_SLOT_LSB+:3], watch_entry[JOB_W]});
+          assert ((map_watch ? 16'd0 : pin_gen_q) == watch_entry[JOB_W+1+:16]);
+        end
       end
       if (life_q == TAG_HANDED) assert (on_engine_q[watch_q] == (pinned_q && !ret_done_q));
       if (ret_done_q) assert (life_q == TAG_HANDED && pinned_q);
@@ -587,8 +691,16 @@ module cln_disp_formal (
               (u_disp.disp_tag_back_q[watch_q] || (u_disp.u_bind.disp_ret_valid_q && ret_tag_q == watch_q)));
       if (u_disp.u_bind.disp_ret_valid_q && ret_tag_q == watch_q) begin
         assert (pin_copy_q == {u_disp.u_bind.disp_ret_entry[JOB_SLOT_LSB+:3], u_disp.u_bind.disp_ret_copy} &&
-                pin_gen_q == u_disp.u_bind.disp_ret_gen);
+                (map_watch ? 16'd0 : pin_gen_q) == u_disp.u_bind.disp_ret_gen);
       end
+      // the map bit, the open extension and the map completion of the watched tag
+      assert (u_disp.disp_tag_map_q[watch_q] == map_watch);
+      if (map_watch) assert (pinned_q && life_q != TAG_FREE && life_q != TAG_FETCHED);
+      if (life_q == TAG_MAP) assert (map_watch);
+      assert (ext_q[watch_q] == (map_watch && (life_q == TAG_HANDED || life_q == TAG_BACK)));
+      if (done_q[watch_q]) assert (map_watch && life_q == TAG_MAP);
+      if (ext_q[watch_q] || (map_watch && life_q != TAG_MAP)) assert (ext_bound_q);
+      if (ext_bound_q) assert (map_watch);
     end
   end
 

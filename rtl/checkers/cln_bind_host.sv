@@ -85,6 +85,7 @@ bind cln_top cln_tag_checker #(
     .map_ready         (map_ready),
     .disp_map_tag      (disp_map_tag),
     .disp_map_slot     (disp_map_slot),
+    .disp_map_copy     (disp_map_copy),
     .disp_tag_map_q    (u_disp.disp_tag_map_q),
     .disp_map_count_q  (u_disp.disp_map_count_q),
     .map_cpl_valid     (map_cpl_valid),

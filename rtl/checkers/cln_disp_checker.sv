@@ -200,6 +200,15 @@ module cln_disp_checker #(
       map_ext_valid && disp_ext_ready |->
       disp_tag_map_q[map_ext_tag] && disp_tag_busy_q[map_ext_tag] && disp_tag_pinned_q[map_ext_tag]);
 
+  // a map tag holds its pin, and reaches an engine only as an extension or its rebinding
+  map_tag_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) (disp_tag_map_q & ~disp_tag_pinned_q) == '0);
+
+  map_tag_bound_as_ext :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_job_valid != 0 && disp_tag_map_q[disp_job_tag] |->
+      disp_ext_bind && map_ext_tag == disp_job_tag || disp_ret_bind);
+
   ext_behind_return :
   assert property (@(posedge clk) disable iff (!rst_n) disp_ext_bind |-> !disp_ret_valid_q && !disp_new_bind);
 

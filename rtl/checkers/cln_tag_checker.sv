@@ -49,6 +49,7 @@ module cln_tag_checker #(
     input logic                     map_ready,
     input logic [              4:0] disp_map_tag,
     input logic [              2:0] disp_map_slot,
+    input logic                     disp_map_copy,
     input logic [             31:0] disp_tag_map_q,
     input logic [              3:0] disp_map_count_q,
     input logic                     map_cpl_valid,
@@ -260,6 +261,10 @@ module cln_tag_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           map_cpl_taken[tag] |-> map_q[tag] && life_q[tag] == TAG_MAP && !map_cpl_seen_q[tag]);
 
+      map_cpl_from_back :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cpl_taken[tag] && map_q[tag] |-> life_q[tag] == TAG_BACK);
+
       ext_done_ended :
       assert property (@(posedge clk) disable iff (!rst_n)
           ext_done[tag] |-> map_q[tag] && life_q[tag] == TAG_ENDED && !map_cpl_seen_q[tag]);
@@ -334,6 +339,10 @@ module cln_tag_checker #(
   pin_with_binding :
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_pin_valid |-> disp_job_valid != 0 || disp_map_valid && map_ready);
+
+  map_pin_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_map_valid && map_ready |-> disp_job_valid == 0 && disp_map_copy == prof_slot_copy[disp_map_slot]);
 
   map_count_kept :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
