@@ -147,8 +147,10 @@ answered by the staging register after a write and one answered in the last cycl
 each lane context taken by the band, a header row read after a hand-back, a first binding and the binding of a
 handed-back job offered to an engine, a pin of either copy of a slot, a commit refused for its band width,
 a header read of a pinned copy answered while its slot commits again, a commit whose second gap piece sets
-the gap term, a header row that carries a second piece, and a map dispatch, an extension bound to an engine
-and a map tag released with its unpin), which shows that the assumptions leave
+the gap term, a header row that carries a second piece, a map dispatch, an extension bound to an engine
+and a map tag released with its unpin, an extension's record written and its ``wr_ext_done``, an extension
+skipped for a squashed tag, a map completion taken after a record, and a map completion's entry written and
+its tag released), which shows that the assumptions leave
 the properties something to check. ``make formal`` runs the proof and the cover task of every harness, three
 tasks at a time (``FORMAL_JOBS``) with the engine tasks first, and fails when any of them fails, errors, stays
 undecided, leaves a cover unreached or passes its time limit (see `Run time`_). The runs and their logs are
@@ -170,26 +172,36 @@ kept in ``build/formal``.
      - ``abc pdr``, unbounded
    * - ``cln_disp_tags``
      - ``cln_disp``
-     - A tag is issued only while it is free. It leaves the dispatcher exactly once per issue, either bound
-       to an engine or as a dispatcher completion, and its busy bit is set from issue to release. It pins
-       at most once, at its binding. The unpin follows the release of a pinned tag by one cycle and names
-       the slot and copy that the tag pinned. A tag that never pinned releases no pin, and every unpin
-       follows a release. A handed-back tag is bound again without a pin, with the slot, copy and
-       generation that it pinned at its first binding. Every binding rewrites the tag's engine in the tag
-       table, and a first binding also its generation. A job is offered to one engine at a time, only
-       while that engine is ready and not parked, and only with a tag that is on no engine. The harness
-       sends no descriptor of mode 3 and no extension, and asserts that no tag then carries the map bit,
-       no queue is held and no descriptor is dropped. Map jobs are taken by ``cln_disp_maps``.
+     - A tag is issued only while it is free. It leaves the dispatcher exactly once per issue, bound to an
+       engine, as a dispatcher completion, to the map stage or dropped, and its busy bit is set from issue to
+       release. It pins at most once, at its first binding or its map dispatch. The unpin follows the release
+       of a pinned tag by one cycle and names the slot and copy that the tag pinned. A tag that never pinned
+       releases no pin, and every unpin follows a release. A handed-back tag is bound again without a pin,
+       with the slot and copy that it pinned and, for a host job, the generation. Every binding rewrites the
+       tag's engine in the tag table, and a first binding also its generation. A job is offered to one engine
+       at a time, only while that engine is ready and not parked, and only with a tag that is on no engine.
+       Descriptors of every mode come in, and the map stage's side is driven by the harness. A map job leaves
+       the check stage only while no job is bound, pins the active copy of its slot there, and goes to the
+       stage with that slot and copy. A dropped descriptor frees a tag that was fetched and nothing else. The
+       map bit of a tag is set from its map dispatch to its release, and the tag holds its pin all that time.
+       Its extensions are bound only through the extension port or, after a hand-back, from the return
+       register, each without a pin and with the slot and copy of the map job's pin, and the dispatcher
+       completes a map tag only for a handed-back extension. The pin is released by one unpin, one cycle after
+       the map tag's release.
      - k-induction (``smtbmc yices``, depth 3), unbounded
    * - ``cln_wr_tags``
      - ``cln_wr``
-     - A tag taken in as an engine result or a dispatcher completion gets exactly one completion entry
-       write or one squash release, never both and never two. It is released exactly once, after that
-       write or squash, and never without an intake. No tag carries the map bit in this harness, so the
-       extension and map completion paths are checked in simulation only. An engine result is taken only when no payload
-       write of its job is in flight and its engine's lane holds no word of the job. No payload write of
-       the tag is issued from intake to release or while the tag is aborted, squashed or marked with a
-       write error, and every payload response belongs to a write in flight.
+     - A tag taken in as an engine result or a dispatcher completion of a host job, or as a map
+       completion, gets exactly one completion entry write or one squash release, never both and never
+       two. It is released exactly once, after that write or squash, and never without an intake. An
+       engine result or a dispatcher completion under the map bit is an extension. It gets one record
+       write (both beats) or one skip and then one ``wr_ext_done``, never a completion entry and never a
+       release. A map tag is released only after its map completion, and the map completion is taken, and
+       its entry written, only with no payload, chain or record write of the tag in flight. An engine
+       result is taken only when no payload write of its job is in flight and its engine's lane holds no
+       word of the job. No payload write of the tag is issued from intake to release or
+       ``wr_ext_done``, or while the tag is aborted, squashed or marked with a write error, and every
+       payload response belongs to a write in flight.
      - k-induction (``smtbmc bitwuzla``, depth 4), unbounded
    * - ``cln_fetch_reads``
      - ``cln_unpack_fetch``
@@ -261,45 +273,71 @@ kept in ``build/formal``.
        the tags dispatched to the map stage and not yet released, their count equals the dispatcher's map
        count and never exceeds 8, and each of them holds its pin. An extension is bound only under such a
        tag, without a pin, and a map tag is offered to an engine or completed by the dispatcher only as
-       an extension.
+       an extension. These are stated for all tags at once, and the map count and its limit are proved
+       here only. ``cln_disp_tags`` proves the pin and binding properties without a bound.
      - bounded (``smtbmc yices``, depth 16)
 
-The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag.
-The harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job
-and failed-descriptor queues, the hand-back marks and return register, the writer stages, the payload
-lanes, the write response queue and the release register) and the pointer and count relations of those
-queues. The dispatcher harness asserts that every job table entry holds its own tag and that the watched
-tag's entry holds the copy and generation it pinned. The writer harness asserts the state of each payload
-lane against the word stream and that the payload count of the watched tag equals its payload writes in
-the response queue. The fetch harness keeps its own chunk count, address and length per stream and asserts
-them against the unit's. The header harness of the profile store asserts the pin counts and commit rules
-of ``cln_prof_pins`` again, and that the width check of a running commit agrees with the header that the
-commit has written. It follows the last-beat mark through the row tree, and asserts that the flag and second
-piece of the copy under commit and the gap sums agree with the header registers. The slot harness asserts
-that every job in the dispatcher's job queue names a slot whose generation is not 0. These strengthening assertions are proved together with the properties.
+The tag properties are stated for one watched tag, an unconstrained constant, so they hold for every tag. The
+harnesses also assert where the watched tag can be (the descriptor read queue, the check stage, the job and
+failed-descriptor queues, the hand-back marks and return register, the writer stages, the payload lanes, the
+write response queue and the release register) and the pointer and count relations of those queues. The
+dispatcher harness asserts that every job table entry holds its own tag and that the watched tag's entry holds
+the copy and generation it pinned, with generation 0 for a map tag once an extension has been bound. It also
+ties the map bit, the open extension and the map completion of the watched tag to its place. The writer
+harness asserts the state of each payload lane against the word stream, that the payload count of the watched
+tag equals its payload writes in the response queue, and where an extension's chain and record beats and its
+``wr_ext_done`` register are, with the chain beat ahead of the record. The fetch harness keeps its own chunk
+count, address and length per stream and asserts them against the unit's. The header harness of the profile
+store asserts the pin counts and commit rules of ``cln_prof_pins`` again, and that the width check of a
+running commit agrees with the header that the commit has written. It follows the last-beat mark through the
+row tree, and asserts that the flag and second piece of the copy under commit and the gap sums agree with the
+header registers. The slot harness asserts that every job in the dispatcher's job queue names a slot whose
+generation is not 0. These strengthening assertions are proved together with the properties.
 
 Map jobs in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``cln_disp_maps`` cuts ``cln_map`` out and drives its side of the dispatcher from the harness. The map
-stage always has room (``map_ready`` is tied high, as the limit of eight map jobs guarantees). It offers an
-extension only for a tag that it holds, that has no extension open and whose map job has not completed,
-with the slot and copy the tag pinned and free other fields. An offer may be withdrawn in any cycle, which
-includes the withdrawal after an abort or a queue reset. An extension ends, through the engine's result and
-the writer's ``wr_ext_done``, only while an engine or the writer holds it, and the map job completes only
-with no extension open. The writer releases a map tag only after that completion, and a host tag only while
-it holds it, as in ``cln_disp_tags``. Engines follow the engine contract below.
+The dispatcher proofs ``cln_disp_tags`` and ``cln_disp_maps`` cut ``cln_map`` out and drive its side of the
+dispatcher from the harness. The map stage always has room (``map_ready`` is tied high, as the limit of
+eight map jobs guarantees). It offers an extension only for a tag that it holds, that has no extension open
+and whose map job has not completed, with the slot and copy the tag pinned and free other fields. An offer
+may be withdrawn in any cycle, which includes the withdrawal after an abort or a queue reset. An extension
+ends, through the engine's result and the writer's ``wr_ext_done``, only while an engine or the writer
+holds it, and the map job completes only with no extension open. The writer releases a map tag only after
+that completion, and a host tag only while it holds it. Engines follow the engine contract below.
 
-The proof is bounded because the map paths would need the induction strengthening of ``cln_disp_tags``
-extended to the map table and the held queues. It covers every trace of 16 steps from reset (steps 0 to 15). Its cover task
-shows a map dispatch in step 8, an extension bound to an engine in step 9 and the release of a map tag
-whose extension has run, with its unpin, in step 13. The bound therefore holds one full life of a map job
-with one extension, and not the limit of eight map jobs, a drop or a held queue. Those, the map table of
-``cln_map`` itself, the writer's map completion entry and the record writes are checked in simulation by
-``map_tags_counted``, ``drop_only_held`` and ``ext_under_map_tag`` in ``cln_disp_checker``, ``map_count_kept``
-and ``pin_recorded`` in ``cln_tag_checker``, and ``ext_under_map``, ``cpl_after_extensions``,
-``map_cpl_once`` and ``map_release_after_cpl`` in ``cln_map_host_checker``. ``cln_wr_tags`` still sets no
-map bit, and ``cln_prof_pins`` needs no change, because it takes pins from any source.
+``cln_disp_tags`` follows one watched tag through a map job: the check stage, the map dispatch with its pin,
+each extension on an engine, handed back, rebound or completed from the return register, the map
+completion and the release with its unpin. Its strengthening is that of the host jobs with the map bit, the
+open extension and the map completion of the watched tag tied to that life. It is unbounded and covers any
+number of extensions per map job and any number of map jobs, drops and held queues. It leaves out the map
+count and its limit of eight, because the count is a sum over all tags, and a proof of it would have to show
+that the tags of the descriptor read queue and the check stage are distinct. ``cln_disp_maps`` states that
+count, and the map bits and pins of all tags at once, and is bounded. It covers every trace of 16 steps
+from reset (steps 0 to 15). Its cover task shows a map dispatch in step 8, an extension bound to an engine in
+step 9 and the release of a map tag whose extension has run, with its unpin, in step 13. That bound holds
+one full life of a map job with one extension, and not the limit of eight map jobs, so the limit itself is
+checked in simulation by ``map_tags_counted`` and ``map_go_with_room`` in ``cln_disp_checker`` and
+``map_count_kept`` in ``cln_tag_checker``. The cover task of ``cln_disp_tags`` reaches a map dispatch in
+step 8, an extension bound from the map stage in step 9 and the unpin after the release of a map tag that
+ran an extension in step 13. It reaches no drop within its 30 steps, because a drop needs eight map jobs in
+flight first.
+
+``cln_wr_tags`` drives the writer's map side. The map bit of the watched tag (``disp_tag_map``) rises only
+while the writer holds nothing of the tag, falls in the cycle after its release and only then, and is free
+for the other tags. The map completion (``map_cpl_*``) is a third source of results that holds its valid and
+tag until taken, offers the watched tag only under its map bit and once per map job, and, like every source,
+offers a tag only while the writer does not hold it and no other source owns it. The writer holds an
+extension from its intake to its ``wr_ext_done``, so the map completion waits for the end of every extension
+that reached the writer. The record port (``map_rec_addr``, ``map_rec_data``) and the map completion's
+fields are free. The proof is unbounded. Its cover task shows an extension skipped for a squashed tag in
+step 6, an extension's record written and its ``wr_ext_done`` in step 10, a map completion taken after a
+record in step 11 and a map completion's entry written and its tag released in step 9. The writer does not
+see when the map stage binds an extension, so an extension that never reaches the writer is outside this
+proof. The map table of ``cln_map`` has no proof, and its rules are the assumptions above, which
+``ext_under_map``, ``cpl_after_extensions``, ``map_cpl_once``, ``map_release_after_cpl`` and
+``ext_done_before_map_cpl`` of ``cln_map_host_checker`` and ``map_cpl_after_writes`` of ``cln_wr_checker``
+check in simulation. ``cln_prof_pins`` needs no change, because it takes pins from any source.
 
 Engine contract
 ~~~~~~~~~~~~~~~
@@ -342,10 +380,12 @@ another, except the rule of the engine's read response port, which only the boun
        its result is offered.
      - ``cln_wr_tags``
      - ``cln_engine_ends``
-   * - A tag is offered to the writer by one source at a time and not again until the writer releases it.
+   * - A tag is offered to the writer by one source at a time and not again until the writer releases it,
+       or for an extension until its ``wr_ext_done``.
      - ``cln_wr_tags``
      - ``cln_engine_ends`` and ``cln_disp_tags``
-   * - The writer releases a tag only after the dispatcher has handed it out, once per hand-out.
+   * - The writer releases a tag only after the dispatcher has handed it out, once per hand-out, and a map
+       tag only after its map completion.
      - ``cln_disp_tags``
      - ``cln_wr_tags``
    * - The profile store answers each accepted table row request of an engine with one response, and the
@@ -520,6 +560,7 @@ Assumptions
        copy and the generations may change in any cycle. An engine hands back only a job that is bound
        to it and has been neither handed back nor released since, and a tag is not handed back and released
        in the same cycle. The park inputs are free, so a hand-back may come after the park has ended.
+       The map stage follows the rules under `Map jobs in the proofs`_, and ``map_ready`` is tied high.
    * - ``cln_wr_tags``
      - Engine results and dispatcher completions hold valid and tag until taken. A tag is offered by at
        most one source at a time and is not offered again until the writer has released it, which follows
@@ -531,8 +572,10 @@ Assumptions
        valid together with a result of the same tag on its engine. The watched tag belongs to one source
        from the first cycle in which it offers a word or a result until the writer takes the result. No
        other source offers it meanwhile, and its engine sends one first word of it at most and no word
-       after offering the result. The cover task alone also fixes the fields and ring controls that no
-       assertion reads, the result buffer (32 bytes at 0x1000), the abort marks and BRESP (OKAY).
+       after offering the result. The map bit and the map completion follow the rules under `Map jobs in
+       the proofs`_, and an extension counts as held from its intake to its ``wr_ext_done``. The cover task
+       alone also fixes the fields and ring controls that no assertion reads, the result buffer (32 bytes
+       at 0x1000), the record address (0x2000), the abort marks and BRESP (OKAY).
    * - ``cln_fetch_reads``
      - The read DMA sends a beat only while a request that it has accepted still lacks its last beat. The
        job setup, the context controls and the window slots are free.
@@ -670,6 +713,24 @@ name (``g_lane[engine].u_lane``), which Verilator and slang resolve from the bou
    * - The release of a tag without a pin is followed by no unpin, and every unpin follows a release.
      - ``cln_disp_tags``
      - ``cln_tag_checker.no_unpin_unpinned``, ``unpin_after_release``
+   * - A map job goes to the stage from a fetched tag, with no binding in its cycle, pins the active copy
+       of its slot and names that slot and copy.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.map_fetched``, ``map_pin_alone``, ``pin_with_binding``
+   * - A dropped descriptor frees a fetched tag only.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.drop_fetched``
+   * - The map bit of a tag is set from its map dispatch to its release, and the tag holds its pin
+       meanwhile.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.map_marked``, ``pin_recorded``, ``cln_disp_checker.map_tag_pinned``
+   * - An extension is bound only under a map tag that holds its pin, without a pin, with the slot and copy
+       of that pin, through the extension port or from the return register.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.ext_holds_pin``, ``cln_disp_checker.ext_under_map_tag``, ``map_tag_bound_as_ext``
+   * - The dispatcher completes a map tag only for a handed-back extension.
+     - ``cln_disp_tags``
+     - ``cln_tag_checker.map_cpl_from_back``
    * - A tag gets an entry write or a squash release only after its intake, and never both.
      - ``cln_wr_tags``
      - ``cln_tag_checker.write_once``
@@ -698,6 +759,21 @@ name (``g_lane[engine].u_lane``), which Verilator and slang resolve from the bou
    * - Every payload response belongs to a payload write in flight.
      - ``cln_wr_tags``
      - ``cln_wr_checker.payload_response_tracked``
+   * - An extension gets one record write or one skip and then one ``wr_ext_done``, never a completion
+       entry or a release.
+     - ``cln_wr_tags``
+     - ``cln_tag_checker.write_once``, ``ext_done_ended``, ``cln_map_host_checker.entry_after_map_cpl``,
+       ``record_before_map_cpl``, ``ext_done_before_map_cpl``
+   * - A map tag is released only after its map completion, which gets one entry write or one squash
+       release.
+     - ``cln_wr_tags``
+     - ``cln_tag_checker.map_cpl_once``, ``release_ended``, ``cln_map_host_checker.map_cpl_once``,
+       ``map_release_after_cpl``
+   * - The map completion is taken, and every completion entry written, only with no payload, chain or
+       record write of the tag in flight, and ``wr_ext_done`` follows the responses of both record beats.
+     - ``cln_wr_tags``
+     - ``cln_wr_checker.map_cpl_after_writes``, ``entry_after_records``, ``entry_after_payload``,
+       ``ext_done_after_record``
    * - A stream asks for no chunk after its last one.
      - ``cln_fetch_reads``
      - ``cln_unpack_fetch_checker.chunk_in_stream``
@@ -924,6 +1000,22 @@ what the proof allows.
    * - An engine hands back only a tag that the dispatcher has bound.
      - ``cln_disp_lengths``
      - ``cln_engine_ends`` within its bound, and ``cln_tag_checker.handback_bound`` in simulation
+   * - The map stage offers an extension only for a map tag with no extension open and no map completion,
+       with the slot and copy the tag pinned, and offers the map completion once, with no extension open.
+     - ``cln_disp_tags``, ``cln_disp_maps``, ``cln_wr_tags``
+     - no proof, because ``cln_map`` has none. ``cln_map_host_checker.ext_under_map``,
+       ``cpl_after_extensions``, ``map_cpl_once``, ``cln_disp_checker.ext_under_map_tag`` and
+       ``cln_wr_checker.map_cpl_after_writes`` check it in simulation
+   * - The map bit of a tag rises only while the writer holds nothing of the tag and falls in the cycle
+       after its release.
+     - ``cln_wr_tags``
+     - ``cln_disp_tags`` (the bit is set from the map dispatch of a fetched tag to its release), and
+       ``cln_tag_checker.map_marked`` in simulation
+   * - The writer releases a map tag only after its map completion, and an extension ends only while an
+       engine or the writer holds it.
+     - ``cln_disp_tags``, ``cln_disp_maps``
+     - ``cln_wr_tags``, and ``cln_tag_checker.release_ended``, ``ext_done_ended`` and
+       ``cln_map_host_checker.map_release_after_cpl`` in simulation
 
 Each twin in the table below was shown to fail on a copy of the RTL with a one-line fault. Each copy ran
 one test, either ``test_random_global`` on the small top (``dv/run.py tests_small``) or,
@@ -1029,20 +1121,21 @@ Run time
 ~~~~~~~~
 
 Every task has a limit in wall-clock time, which only guards against a hang. The wall-clock time of a task
-grows with the load of the machine, while the processor time that sby reports changes much less, so the
-table gives both. Each figure comes from one run of ``make formal-<proof>_<task>`` on the shared 8-core build
-machine, one task at a time, with the other work on the machine at a load average of 16 to 36 for the
-earlier setup and 10 to 15 for the current one. The band rows tasks and the checkpoint store, lane and
-dispatcher length tasks were run alone at a load average of 3 to 5, and their earlier columns hold the
-figures of the band rows proof before it took the job fields and the store's answers at its ports. The
-added tasks take 85 s of processor time together. The profile header and dispatcher slot tasks, and the lane
-tasks after the change of their header rule, were run two at a time at a load average of 3 to 4, and the
-header and slot tasks take 13 s of processor time together. The map tasks were run two at a time at a load average of about 3
-and take 71 s of processor time together. The bound of the map proof is set by its run time, because
-step 16 alone takes about 80 s. In the last CI run, with all 22 tasks, three
-at a time, beside the other stages of ``make ci`` and a layout run at a load average of about 30, ``make
-formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and the band rows proof 79 s
-(51 s of processor time).
+grows with the load of the machine, while the processor time that sby reports changes much less, so the table
+gives both. Each figure comes from one run of ``make formal-<proof>_<task>`` on the shared 8-core build
+machine, one task at a time, with the other work on the machine at a load average of 16 to 36 for the earlier
+setup and 10 to 15 for the current one. The band rows tasks and the checkpoint store, lane and dispatcher
+length tasks were run alone at a load average of 3 to 5, and their earlier columns hold the figures of the
+band rows proof before it took the job fields and the store's answers at its ports. The added tasks take 85 s
+of processor time together. The profile header and dispatcher slot tasks, and the lane tasks after the change
+of their header rule, were run two at a time at a load average of 3 to 4, and the header and slot tasks take
+13 s of processor time together. The map tasks were run two at a time at a load average of about 3 and take 71
+s of processor time together. The bound of the map proof is set by its run time, because step 16 alone takes
+about 80 s. The dispatcher tag and writer tasks, since they take map jobs, were run two at a time at a load
+average of 12 to 16, and their earlier columns hold the figures of the same tasks without map jobs. In the
+last CI run, with all 22 tasks, three at a time, beside the other stages of ``make ci`` and a layout run at a
+load average of about 30, ``make formal`` took 339 s, the engine proof 338 s of it (258 s of processor time)
+and the band rows proof 79 s (51 s of processor time).
 
 .. list-table::
    :header-rows: 1
@@ -1170,31 +1263,31 @@ formal`` took 339 s, the engine proof 338 s of it (258 s of processor time) and 
    * - ``cln_disp_tags_prove``
      - ``smtbmc yices``
      - 300
-     - 36
-     - 35
      - 39
      - 38
+     - 67
+     - 41
    * - ``cln_disp_tags_cover``
      - ``smtbmc yices``
      - 300
      - 36
      - 34
-     - 36
-     - 34
+     - 68
+     - 45
    * - ``cln_wr_tags_prove``
      - ``smtbmc bitwuzla``
      - 300
-     - 49
-     - 47
      - 46
      - 45
+     - 93
+     - 42
    * - ``cln_wr_tags_cover``
      - ``smtbmc yices``
      - 300
-     - 76
-     - 72
      - 4
      - 3
+     - 16
+     - 10
    * - ``cln_prof_pins_prove``
      - ``abc pdr``
      - 300
@@ -1287,7 +1380,9 @@ register with it whenever a load is answered (``load_data``), whether the entry 
        ``cpl_fetched``, ``result_bound``, ``write_once``, ``release_ended``, ``busy_while_live``,
        ``unpin_pinned``, ``no_unpin_unpinned``, ``pin_at_first_bind``, ``bind_or_complete``,
        ``back_cpl_dropped``, ``rebind_same_copy``, ``bind_writes_entry``, ``pin_recorded``, ``back_marked``,
-       ``pin_with_binding``, ``unpin_after_release``
+       ``pin_with_binding``, ``unpin_after_release``, ``map_fetched``, ``drop_fetched``, ``map_cpl_once``,
+       ``map_cpl_from_back``, ``ext_done_ended``, ``ext_holds_pin``, ``map_marked``, ``map_writes_entry``,
+       ``map_pin_alone``, ``map_count_kept``
    * - ``cln_engine_checker``
      - ``bind_free``, ``table_row_asked``, ``read_beat_asked``, ``result_live``, ``handback_live``,
        ``handback_alone``, ``word_live``, ``word_held``, ``word_follows_first``, ``one_first_word``,
@@ -2443,6 +2538,15 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   shows an intake after a payload write and a release after an entry write in separate traces, because one
   trace of both (18 cycles) does not finish within the 300 s limit. The sequence fetch proof ties off the
   start band read ports, so the start band reads are checked only by simulation.
+- The map count of the dispatcher and its limit of eight are proved only within 16 steps
+  (``cln_disp_maps``), which reach one map job, because the unbounded tag proof follows one tag and the
+  count is a sum over all of them. The map table of ``cln_map`` has no proof, so the rules of its extension
+  offers and map completions that ``cln_disp_tags``, ``cln_disp_maps`` and ``cln_wr_tags`` assume are
+  checked only by ``cln_map_host_checker`` and ``cln_wr_checker`` in simulation. No cover trace of
+  ``cln_disp_tags`` reaches a drop, which needs eight map jobs in flight. The writer's cover task shows an
+  extension's record and a map completion's entry in separate traces, because one trace of both (about 17
+  cycles) had not finished after 10 minutes. The twins added with the map paths of the proofs have not been
+  shown to fail on a planted fault.
 - The proofs of ``make formal`` and the model's ``test_speed`` are limited in wall-clock time, so a heavily
   loaded machine can fail them. The engine proof, the longest task, took 213 to 278 s of processor time and
   215 to 473 s of its 900 s limit in four runs on its own at load averages up to 48 (`make

@@ -149,7 +149,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The proofs of m17 and m18 rest on guarded equivalence with undefined bits set to 0, and m18's takes up to 1,504 s of its 1,800 s limit.
 - On the one-engine top of 16 cells (`tests_small`), where 19 mutant rows run, only six tests reach the engine, because it refuses band 64.
 - The generation wrap is tested only in the manual suite `tests_one_engine`, and a stalled table row request is not seen at the top's ports.
-- The proof of map jobs (`cln_disp_maps`) covers the dispatcher only and is bounded at 16 steps, and the writer's one completion per map job is checked in simulation only.
+- The map count and its limit of eight are proved only within 16 steps (`cln_disp_maps`), and the map table of `cln_map` has no proof, so the map stage's rules that the dispatcher and writer proofs assume are checked in simulation only.
 - `make gls` covers the reset and one test, without checkers or delays.
 - The engine proof is bounded at 22 steps on one engine of four cells, and no proof states that every job ends.
 - Proofs and the model's `test_speed` have wall-clock limits that a heavily loaded machine can miss.
