@@ -1130,13 +1130,13 @@ band rows proof before it took the job fields and the store's answers at its por
 of processor time together. The profile header and dispatcher slot tasks, and the lane tasks after the change
 of their header rule, were run two at a time at a load average of 3 to 4, and the header and slot tasks take
 13 s of processor time together. The map tasks were run two at a time at a load average of about 3 and take
-71 s of processor time together. The bound of the map proof is set by its run time, because step 16 alone takes
-about 80 s. The dispatcher tag and writer tasks, since they take map jobs, were run in one ``make formal
+71 s of processor time together. The bound of the map proof is set by its run time, because step 16 alone
+takes about 80 s. The dispatcher tag and writer tasks, since they take map jobs, were run in one ``make formal
 FORMAL_JOBS=2`` of all 24 tasks at a load average of 4 to 9, which took 271 s of wall-clock time, and their
 earlier columns hold the figures of the same tasks without map jobs. Together they take 118 s of processor
-time, against 120 s before. In the last CI run, with all 22 tasks, three at a time, beside the other stages
-of ``make ci`` and a layout run at a load average of about 30, ``make formal`` took 339 s, the engine proof
-338 s of it (258 s of processor time) and the band rows proof 79 s (51 s of processor time).
+time, against 120 s before. In the last CI run, with all 22 tasks, three at a time, beside the other stages of
+``make ci`` and a layout run at a load average of about 30, ``make formal`` took 339 s, the engine proof 338 s
+of it (258 s of processor time) and the band rows proof 79 s (51 s of processor time).
 
 .. list-table::
    :header-rows: 1
