@@ -153,5 +153,5 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - `make gls` covers the reset and one test, without checkers or delays.
 - The engine proof is bounded at 22 steps on one engine of four cells, and no proof states that every job ends.
 - Proofs and the model's `test_speed` have wall-clock limits that a heavily loaded machine can miss.
-- Nine simulation twins of proof properties have not been seen to fail on a planted fault.
+- Nine simulation twins of proof properties, and the twins added with the map paths of the proofs, have not been seen to fail on a planted fault.
 - The full top is timed only before placement, where its reset release is one unbuffered net of about 12,800 loads.
