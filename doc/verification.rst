@@ -312,7 +312,10 @@ completion and the release with its unpin. Its strengthening is that of the host
 open extension and the map completion of the watched tag tied to that life. It is unbounded and covers any
 number of extensions per map job and any number of map jobs, drops and held queues. It leaves out the map
 count and its limit of eight, because the count is a sum over all tags, and a proof of it would have to show
-that the tags of the descriptor read queue and the check stage are distinct. ``cln_disp_maps`` states that
+that the tags of the descriptor read queue and the check stage are distinct. A strengthening of
+``cln_disp_maps`` that places every fetched tag exactly once in the descriptor, job and failed-descriptor
+queues and the check stage was tried. Its induction step failed, and with the number of fetched tags added it
+had not finished after 4 minutes, above the time allowed for a task. ``cln_disp_maps`` states that
 count, and the map bits and pins of all tags at once, and is bounded. It covers every trace of 16 steps
 from reset (steps 0 to 15). Its cover task shows a map dispatch in step 8, an extension bound to an engine in
 step 9 and the release of a map tag whose extension has run, with its unpin, in step 13. That bound holds
