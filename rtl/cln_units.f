@@ -37,6 +37,9 @@ rtl/map/cln_map_seed.v
 rtl/map/cln_map_lookup.v
 rtl/map/cln_map_sort.v
 rtl/map/cln_map_chain_lane.v
+rtl/map/cln_map_chain_max4.v
+rtl/map/cln_map_chain_score.v
+rtl/map/cln_map_chain_ctrl.v
 rtl/map/cln_map_chain.v
 rtl/map/cln_map_pick_window.v
 rtl/map/cln_map_pick.v

@@ -662,6 +662,7 @@ module cln_map (
       .map_chain_maxgap     (map_chain_maxgap),
       .map_chain_wlin       (map_chain_wlin),
       .map_chain_wlog       (map_chain_wlog),
+      .map_chain_cancel     (1'b0),
       .chain_rd_en          (chain_rd_en),
       .chain_rd_addr        (chain_rd_addr),
       .map_chain_rd_data    (map_chain_rd_data),

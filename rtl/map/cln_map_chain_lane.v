@@ -19,7 +19,7 @@ module cln_map_chain_lane (
 
     // six cycles later
     output reg               lane_ok_q,
-    output reg signed [20:0] lane_cost_q
+    output reg signed [17:0] lane_cost_q
 );
 
   localparam POS_W = 16;
@@ -27,23 +27,29 @@ module cln_map_chain_lane (
   localparam LOG_W = 13;
   localparam BETA_W = 19;
   localparam BITS_W = 5;
+  localparam COST_W = 18;
 
   // s1 differences
-  reg             lane_s1_ok_q;
-  reg [     32:0] lane_s1_dr_q;
+  // dr fits 16 bits when the high halves are equal, or differ by the borrow of the low halves
+  wire [POS_W:0] lane_dr_low = {1'b0, chain_anc_r[POS_W-1:0]} - {1'b0, chain_cand_r[POS_W-1:0]};
+  wire lane_hi_same = chain_anc_r[31:POS_W] == chain_cand_r[31:POS_W];
+  wire lane_hi_next = {1'b0, chain_anc_r[31:POS_W]} == {1'b0, chain_cand_r[31:POS_W]} + 1'b1;
+
+  reg lane_s1_ok_q;
+  reg lane_s1_dr_fit_q;
+  reg [POS_W-1:0] lane_s1_dr16_q;
   reg [POS_W : 0] lane_s1_dq_q;
 
   always @(posedge clk) begin
-    lane_s1_ok_q <= chain_cand_valid && chain_cand_strand == chain_anc_strand;
-    lane_s1_dr_q <= {1'b0, chain_anc_r} - {1'b0, chain_cand_r};
-    lane_s1_dq_q <= {1'b0, chain_anc_q} - {1'b0, chain_cand_q};
+    lane_s1_ok_q     <= chain_cand_valid && chain_cand_strand == chain_anc_strand;
+    lane_s1_dr_fit_q <= lane_dr_low[POS_W] ? lane_hi_next : lane_hi_same;
+    lane_s1_dr16_q   <= lane_dr_low[POS_W-1:0];
+    lane_s1_dq_q     <= {1'b0, chain_anc_q} - {1'b0, chain_cand_q};
   end
 
   // s2 distance limits
-  wire [POS_W-1:0] lane_s1_dr16 = lane_s1_dr_q[POS_W-1:0];
   wire [POS_W-1:0] lane_s1_dq16 = lane_s1_dq_q[POS_W-1:0];
-  wire lane_s1_dr_ok = lane_s1_dr_q[32:POS_W] == {(33 - POS_W) {1'b0}} && lane_s1_dr16 != 0 &&
-      lane_s1_dr16 <= chain_maxdist;
+  wire lane_s1_dr_ok = lane_s1_dr_fit_q && lane_s1_dr16_q != 0 && lane_s1_dr16_q <= chain_maxdist;
   wire lane_s1_dq_ok = !lane_s1_dq_q[POS_W] && lane_s1_dq16 != 0 && lane_s1_dq16 <= chain_maxdist;
 
   reg lane_s2_ok_q;
@@ -52,8 +58,8 @@ module cln_map_chain_lane (
 
   always @(posedge clk) begin
     lane_s2_ok_q   <= lane_s1_ok_q && lane_s1_dr_ok && lane_s1_dq_ok;
-    lane_s2_diff_q <= {1'b0, lane_s1_dr16} - {1'b0, lane_s1_dq16};
-    lane_s2_near_q <= lane_s1_dr16 < lane_s1_dq16 ? lane_s1_dr16 : lane_s1_dq16;
+    lane_s2_diff_q <= {1'b0, lane_s1_dr16_q} - {1'b0, lane_s1_dq16};
+    lane_s2_near_q <= lane_s1_dr16_q < lane_s1_dq16 ? lane_s1_dr16_q : lane_s1_dq16;
   end
 
   // s3 gap and min(dq, dr, k)
@@ -110,9 +116,17 @@ module cln_map_chain_lane (
   end
 
   // s6 candidate cost without f(j)
+  // A beta of 2^17 or more is dropped and the cost kept to 18 bits, because f(j) stays below 4,096 k < 2^17,
+  // so such a candidate scores below zero and never beats k.
+  wire lane_s5_beta_fit = lane_s5_beta_q[BETA_W-1:COST_W-1] == 2'b00;
+
   always @(posedge clk) begin
-    lane_ok_q   <= lane_s5_ok_q;
-    lane_cost_q <= $signed({16'd0, lane_s5_near_q}) - $signed({2'b00, lane_s5_beta_q});
+    lane_ok_q <= lane_s5_ok_q && lane_s5_beta_fit;
+    lane_cost_q <= $signed(
+        {{(COST_W - 5) {1'b0}}, lane_s5_near_q}
+    ) - $signed(
+        {1'b0, lane_s5_beta_q[COST_W-2:0]}
+    );
   end
 
 endmodule

@@ -3,6 +3,9 @@ FILELISTS = []
 SOURCES = [
     "rtl/common/cln_ram_1r1w.v",
     "rtl/map/cln_map_chain_lane.v",
+    "rtl/map/cln_map_chain_max4.v",
+    "rtl/map/cln_map_chain_score.v",
+    "rtl/map/cln_map_chain_ctrl.v",
     "rtl/map/cln_map_chain.v",
     "rtl/map/cln_map_pick_window.v",
     "rtl/map/cln_map_pick.v",

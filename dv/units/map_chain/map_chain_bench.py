@@ -64,7 +64,7 @@ class Bench:
         dut = self.dut
         inputs = ("tb_anc_wr_en", "tb_anc_wr_addr", "tb_anc_wr_data", "tb_dp_wr_en", "tb_dp_wr_addr",
                   "tb_dp_wr_data", "map_chain_start_valid", "map_chain_count", "map_chain_k",
-                  "map_chain_maxdist", "map_chain_maxgap", "map_chain_wlin", "map_chain_wlog",
+                  "map_chain_maxdist", "map_chain_maxgap", "map_chain_wlin", "map_chain_wlog", "map_chain_cancel",
                   "map_chain_done_ready", "map_pick_start_valid", "map_pick_count", "map_pick_chains",
                   "map_pick_min_score", "map_pick_min_anchors", "map_pick_qlen", "map_pick_margin",
                   "map_pick_reflen", "map_pick_chain_ready", "map_pick_done_ready")
