@@ -1,3 +1,6 @@
-bind cln_map_chain cln_map_chain_checker u_checker (.*);
+bind cln_map_chain cln_map_chain_checker u_checker (
+    .*,
+    .chain_fin_valid(u_ctrl.fin_valid_q)
+);
 
 bind cln_map_pick cln_map_pick_checker u_checker (.*);

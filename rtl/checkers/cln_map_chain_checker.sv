@@ -5,6 +5,7 @@ module cln_map_chain_checker (
     input logic        chain_start_ready,
     input logic [12:0] map_chain_count,
     input logic [ 4:0] map_chain_k,
+    input logic        map_chain_cancel,
     input logic        chain_rd_en,
     input logic [11:0] chain_rd_addr,
     input logic [63:0] map_chain_rd_data,
@@ -12,7 +13,8 @@ module cln_map_chain_checker (
     input logic [11:0] chain_wr_addr,
     input logic [63:0] chain_wr_data,
     input logic        chain_done_valid,
-    input logic        map_chain_done_ready
+    input logic        map_chain_done_ready,
+    input logic        chain_fin_valid
 );
 
   // job and its writes, as seen at the ports
@@ -20,25 +22,29 @@ module cln_map_chain_checker (
   logic [12:0] count_q;
   logic [ 4:0] k_q;
   logic [12:0] writes_q;
+  logic        cancelled_q;
 
   wire         start = map_chain_start_valid && chain_start_ready;
   wire         done = chain_done_valid && map_chain_done_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q   <= 1'b0;
-      count_q  <= '0;
-      k_q      <= '0;
-      writes_q <= '0;
+      busy_q      <= 1'b0;
+      count_q     <= '0;
+      k_q         <= '0;
+      writes_q    <= '0;
+      cancelled_q <= 1'b0;
     end else begin
       if (start) begin
-        busy_q   <= 1'b1;
-        count_q  <= map_chain_count;
-        k_q      <= map_chain_k;
-        writes_q <= '0;
+        busy_q      <= 1'b1;
+        count_q     <= map_chain_count;
+        k_q         <= map_chain_k;
+        writes_q    <= '0;
+        cancelled_q <= map_chain_cancel;
       end else begin
         if (done) busy_q <= 1'b0;
         if (chain_wr_en) writes_q <= writes_q + 1'b1;
+        if (map_chain_cancel && busy_q) cancelled_q <= 1'b1;
       end
     end
   end
@@ -95,7 +101,25 @@ module cln_map_chain_checker (
 
   done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chain_done_valid |-> writes_q == count_q && !chain_wr_en);
+      chain_done_valid |-> (writes_q == count_q || cancelled_q) && !chain_wr_en);
+
+  // a cancel comes between the start handshake and the done handshake
+  cancel_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_chain_cancel |-> start || busy_q && !done);
+
+  // after a cancel, no read, no f and no dp word until the next start, and the done in the next cycle
+  no_read_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancelled_q |-> !chain_rd_en);
+
+  no_end_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancelled_q |-> !chain_fin_valid);
+
+  no_write_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancelled_q |-> !chain_wr_en);
+
+  done_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancelled_q && busy_q |-> chain_done_valid);
 
   // f between k and 4,096 k, the predecessor among the 64 anchors before
   f_in_range :

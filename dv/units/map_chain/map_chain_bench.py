@@ -211,3 +211,53 @@ class Bench:
         f, pred, cycles = await self.check_chain(anchors, params, label)
         chains, windows = await self.check_pick(anchors, f, pred, params, label)
         return f, pred, chains, windows, cycles
+
+    async def run_chain_cancel(self, count, params, cancel_at, hold_done=0):
+        """Starts the chainer and pulses its cancel in cycle cancel_at, cycle 0 being that of the start
+        handshake, or never for None. Returns the dp words written, each with the cycle of its write, and the
+        first cycle of chain_done_valid."""
+        dut = self.dut
+        dut.map_chain_count.value = count
+        dut.map_chain_k.value = params.k
+        dut.map_chain_maxdist.value = params.max_dist
+        dut.map_chain_maxgap.value = params.max_gap
+        dut.map_chain_wlin.value = params.wlin
+        dut.map_chain_wlog.value = params.wlog
+        dut.map_chain_start_valid.value = 1
+        limit = self.cycle + 8 * count + 200
+        while not int(dut.chain_start_ready.value):
+            await self.tick()
+            assert self.cycle < limit, "chainer never took its start"
+        dut.map_chain_cancel.value = int(cancel_at == 0)
+        await self.tick()
+        dut.map_chain_start_valid.value = 0
+        dut.map_chain_cancel.value = 0
+        start = self.cycle
+        done = None
+        words = {}
+        reads_after = writes_after = 0
+        while True:
+            now = self.cycle - start + 1
+            # the pulse of cycle now is sampled at the edge that ends it
+            cancelled = cancel_at is not None and now > cancel_at
+            dut.map_chain_cancel.value = int(now == cancel_at)
+            if int(dut.chain_wr_en.value):
+                address = int(dut.chain_wr_addr.value)
+                assert address not in words, f"dp word {address} written twice"
+                words[address] = (int(dut.chain_wr_data.value), now)
+                writes_after += cancelled
+            reads_after += cancelled and int(dut.chain_rd_en.value)
+            if int(dut.chain_done_valid.value):
+                done = now if done is None else done
+                ready = now >= done + hold_done
+                dut.map_chain_done_ready.value = int(ready)
+                if ready:
+                    await self.tick()
+                    dut.map_chain_done_ready.value = 0
+                    dut.map_chain_cancel.value = 0
+                    break
+            await self.tick()
+            assert self.cycle < limit, f"chainer not done after {self.cycle - start} cycles, {len(words)} words"
+        assert not writes_after, f"{writes_after} dp words written after the cancel"
+        assert not reads_after, f"{reads_after} anchor reads after the cancel"
+        return words, done

@@ -281,3 +281,65 @@ async def test_windows(dut):
     }
     missing = [kind for kind, hit in kinds.items() if not hit]
     assert not missing, f"no window of kind {missing}"
+
+
+
+async def check_cancel(bench, anchors, params, cancel_at, label, hold_done=0):
+    """Runs a job with a cancel and checks its dp words against the model. Returns the cycles of the writes
+    by index and the first cycle of the done."""
+    f, pred = mapping.chain_dp(anchors, params.k, params.max_dist, params.max_gap, params.wlin, params.wlog)
+    await bench.load_anchors(anchors)
+    words, done = await bench.run_chain_cancel(len(anchors), params, cancel_at, hold_done)
+    wrong = [(i, mapping.unpack_dp_word(data), (f[i], pred[i])) for i, (data, _) in words.items()
+             if mapping.unpack_dp_word(data) != (f[i], pred[i])]
+    assert not wrong, f"{label}: {len(wrong)} dp words differ, first (index, seen, expected) {wrong[:4]}"
+    return {i: cycle for i, (_, cycle) in words.items()}, done
+
+
+@cocotb.test()
+async def test_cancel(dut):
+    bench = Bench(dut, 110)
+    await bench.start()
+    rng = bench.rng
+    params = Params(k=15, max_dist=5000, max_gap=500, wlin=80, wlog=20, min_anchors=1, min_score=0)
+    anchors = mapping.sort_anchors(random_set(rng, 6, 200))
+    count = len(anchors)
+
+    # the same job without a cancel gives the cycle of every write and of the done
+    times, normal = await check_cancel(bench, anchors, params, None, "no cancel")
+    assert sorted(times) == list(range(count)) and normal == 4 * count + 16, f"done in cycle {normal}"
+
+    def check(label, cancel_at, seen, done):
+        # the writes up to the cycle of the pulse happen, none after, and the done follows in the next cycle
+        expected = sorted(i for i, cycle in times.items() if cycle <= cancel_at)
+        assert sorted(seen) == expected, f"{label}: words {sorted(seen)[-3:]} expected {expected[-3:]}"
+        assert done == min(cancel_at + 1, normal), f"{label}: done in cycle {done}"
+
+    # in the start cycle, twice in a row, the second with the done held
+    for hold_done in (0, 3):
+        seen, done = await check_cancel(bench, anchors, params, 0, "start cycle", hold_done)
+        check("start cycle", 0, seen, done)
+
+    # in mid-run, at every phase, around the first write and in the drain
+    for cancel_at in (1, 2, 3, 4, 5, 6, 7, 8, min(times.values()) - 1, min(times.values()),
+                      2 * count + 1, 2 * count + 2, 2 * count + 3, 2 * count + 4, 4 * count, 4 * count + 8):
+        seen, done = await check_cancel(bench, anchors, params, cancel_at, f"cancel in cycle {cancel_at}")
+        check(f"cancel in cycle {cancel_at}", cancel_at, seen, done)
+
+    # right before the done, and while the done waits for its ready
+    for cancel_at in (normal - 3, normal - 2, normal - 1):
+        seen, done = await check_cancel(bench, anchors, params, cancel_at, f"cancel in cycle {cancel_at}")
+        check(f"cancel in cycle {cancel_at}", cancel_at, seen, done)
+    seen, done = await check_cancel(bench, anchors, params, normal + 2, "cancel while the done waits", hold_done=5)
+    assert len(seen) == count and done == normal, f"done waiting: {len(seen)} words, done in cycle {done}"
+
+    # a job without anchors, cancelled in its start cycle
+    seen, done = await check_cancel(bench, [], params, 0, "no anchor")
+    assert not seen and done == 1, f"no anchor: done in cycle {done}"
+
+    # normal jobs after a cancel match the model
+    await bench.check_both(anchors, params, "after a cancel")
+    await check_cancel(bench, anchors, params, 2 * count, "cancel in mid-run again")
+    full = mapping.sort_anchors(random_set(rng, 10, 400))
+    await bench.check_both(full, Params(k=19, max_gap=50, wlin=30, wlog=9, min_anchors=2, min_score=20),
+                           "second job after a cancel")
