@@ -22,17 +22,10 @@ module cln_map_chain_max4 #(
   wire [NODE_W-1:0] max_node_2 = max_nodes[2*NODE_W+:NODE_W];
   wire [NODE_W-1:0] max_node_3 = max_nodes[3*NODE_W+:NODE_W];
 
-  // all six compares in parallel
-  wire max_beats_01 = beats(max_node_0, max_node_1);
-  wire max_beats_02 = beats(max_node_0, max_node_2);
-  wire max_beats_03 = beats(max_node_0, max_node_3);
-  wire max_beats_12 = beats(max_node_1, max_node_2);
-  wire max_beats_13 = beats(max_node_1, max_node_3);
-  wire max_beats_23 = beats(max_node_2, max_node_3);
+  // pairs, then the pair winners
+  wire [NODE_W-1:0] max_low = beats(max_node_0, max_node_1) ? max_node_1 : max_node_0;
+  wire [NODE_W-1:0] max_high = beats(max_node_2, max_node_3) ? max_node_3 : max_node_2;
 
-  assign max_node = ({NODE_W{!max_beats_01 && !max_beats_02 && !max_beats_03}} & max_node_0) |
-      ({NODE_W{max_beats_01 && !max_beats_12 && !max_beats_13}} & max_node_1) |
-      ({NODE_W{max_beats_02 && max_beats_12 && !max_beats_23}} & max_node_2) |
-      ({NODE_W{max_beats_03 && max_beats_13 && max_beats_23}} & max_node_3);
+  assign max_node = beats(max_low, max_high) ? max_high : max_low;
 
 endmodule
