@@ -3382,7 +3382,8 @@ stage, and the stage finally asks the writer for the map job's completion entry.
      - ``rtl/map/cln_map_sort.v``
      - natural merge sort between two banks, one anchor per cycle per pass
    * - ``cln_map_chain``
-     - ``rtl/map/cln_map_chain.v``, ``rtl/map/cln_map_chain_lane.v``
+     - ``rtl/map/cln_map_chain.v``, ``rtl/map/cln_map_chain_ctrl.v``, ``rtl/map/cln_map_chain_score.v``,
+       ``rtl/map/cln_map_chain_lane.v``, ``rtl/map/cln_map_chain_max4.v``
      - chaining DP over 64 predecessors, scores and predecessors into a third bank
    * - ``cln_map_pick``
      - ``rtl/map/cln_map_pick.v``, ``rtl/map/cln_map_pick_window.v``
@@ -3820,6 +3821,9 @@ its done handshake with the error flags it has seen.
        ``map_chain_wlin[7:0]``, ``map_chain_wlog[7:0]``
      - in
      - chaining parameters
+   * - ``map_chain_cancel``
+     - in
+     - stop the current job
    * - ``chain_rd_en``, ``chain_rd_addr[11:0]``, ``map_chain_rd_data[63:0]``
      - out, out, in
      - anchor reads, data one cycle after ``chain_rd_en``
@@ -3933,22 +3937,150 @@ start so that a[j] with j < 0 is never a candidate. In phase p, sixteen instance
 take the candidates d = i − j from 16 (3 − p) + 1 to 16 (3 − p) + 16, so the oldest candidates come first.
 A lane computes in six stages everything that does not depend on f(j): the strand test, dr and dq and their
 limits, g and its limit, min(dq, dr, k), the product Wl · g and the product Wg · bitlen(g), beta(g), and the
-cost min(dq, dr, k) − beta(g), 21 bits signed.
+cost min(dq, dr, k) − beta(g).
+
+The chainer holds f in 17 bits, because every f is below 2^17. A lane drops a candidate whose beta(g) is 2^17
+or more, because its sc is then below zero whatever f(j) is and never beats k. The cost therefore fits 18 bits
+signed and sc 19 bits signed, and the DP word carries f with zeros in bits [19:17]. The lane tests whether dr
+fits 16 bits from a 16-bit difference and the borrow into the high halves of r, instead of a 33-bit
+difference.
 
 The scores sc(j) = f(j) + cost of one phase are formed in the next stage from a history of the last 62
 values of f, and a tree of two stages of four-input maxima picks the best of the sixteen, the lower lane
-winning ties. A running maximum over the four phases keeps a later phase on ties, because it holds the larger
-j. The candidate d = 1 is left out of this tree. Its cost is held until f(i − 1) is known, and the last two
-stages add f(i − 1) and then compare it with the best of d = 2 to 64 and both with k in parallel, so the loop
-from f(i − 1) to f(i) is an add and a compare with a register between them. d = 1 wins a tie. The history
-entry d − 2 holds f(i − d) in phases 1 to 3, and entry d − 3 in phase 0, which is added before f(i − 2) is
-known.
+winning ties. Each four-input maximum compares two pairs and then their winners within its stage. A running
+maximum over the four phases keeps a later phase on ties, because it holds the larger j. The candidate d = 1
+is left out of this tree. Its cost is held until f(i − 1) is known, and the last two stages add f(i − 1) and
+then compare it with the best of d = 2 to 64 and both with k in parallel, so the loop from f(i − 1) to f(i)
+is an add and a compare with a register between them. d = 1 wins a tie. The history entry d − 2 holds
+f(i − d) in phases 1 to 3, and entry d − 3 in phase 0, which is added before f(i − 2) is known.
 
 The DP word of anchor i is written one cycle after its f. A DP word without a predecessor holds k in
 [19:0] and zero in [32:20]. The chainer reads anchor i + 1 in the phases of anchor i and never stalls, so
 ``chain_done_valid`` rises 4N + 16 cycles after the start handshake of a job of N anchors, and one cycle
-after it for a job without anchors. ``chain_done_valid`` is held until it is taken. The chainer has no
-cancel, so ``cln_map`` waits for its done when the job is stopped.
+after it for a job without anchors. ``chain_done_valid`` is held until it is taken.
+
+A ``map_chain_cancel`` pulse stops the job at the clock edge that samples it. From the next cycle until its
+next start the chainer reads no anchor, finishes no f and writes no DP word, and ``chain_done_valid`` is high
+from the cycle after the pulse. A DP write presented in the cycle of the pulse still takes place, so a
+cancelled job has written words 0 to w − 1 for some w, each with the value of the full job. A cancel in the
+cycle of the start handshake stops the job being started before its first read. A cancel while
+``chain_done_valid`` is already high changes nothing.
+
+The chainer is built from three parts so that each can be laid out on its own, and ``cln_map_chain`` holds
+only their wiring. ``cln_map_chain_ctrl`` holds the job control, the anchor window with its candidate
+selection, the f history, the last tree stage, the running maximum, the last two stages and the DP writes.
+Two instances of ``cln_map_chain_score`` hold eight lanes each with their add stage and first tree stage,
+lanes 0 to 7 in ``u_score_low`` and lanes 8 to 15 in ``u_score_high``. ``cln_map_chain_max4`` is the
+combinational four-input maximum of both tree stages. The generic cell counts below were taken with
+``yosys -p "read_slang --top <module> -D CLN_ASAP7_MACROS -f rtl/cln_common.f -f rtl/cln_map.f; synth
+-flatten -top <module>; stat"``. The chainer counted 50,754 cells in one module before the split, and the
+parts have not been laid out yet.
+
+.. list-table:: Generic cell counts of the chainer
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - module
+     - cells
+     - instances in ``cln_map_chain``
+   * - ``cln_map_chain``
+     - 45,930
+     - the whole chainer
+   * - ``cln_map_chain_ctrl``
+     - 12,250
+     - 1
+   * - ``cln_map_chain_score``
+     - 16,855
+     - 2
+   * - ``cln_map_chain_lane``
+     - 1,874
+     - 8 in each ``cln_map_chain_score``
+   * - ``cln_map_chain_max4``
+     - 371
+     - 2 in each ``cln_map_chain_score``, 1 in ``cln_map_chain_ctrl``
+
+.. list-table:: ``cln_map_chain_ctrl``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous reset
+   * - ``map_chain_*``, ``chain_start_ready``, ``chain_rd_*``, ``chain_wr_*``, ``chain_done_valid``
+     - in, out
+     - the ports of the same names at ``cln_map_chain``, except ``map_chain_rd_data``
+   * - ``chain_rd_anchor[48:0]``
+     - in
+     - bits [48:0] of ``map_chain_rd_data``
+   * - ``chain_cur_q[48:0]``
+     - out
+     - anchor i
+   * - ``chain_cand[783:0]``, ``chain_cand_valid[15:0]``
+     - out
+     - the candidate of lane l in bits [49 l + 48 : 49 l] and bit l, for the phase in this cycle
+   * - ``chain_k_q[4:0]``, ``chain_maxdist_q[15:0]``, ``chain_maxgap_q[15:0]``, ``chain_wlin_q[7:0]``,
+       ``chain_wlog_q[7:0]``
+     - out
+     - chaining parameters of the job
+   * - ``chain_add_valid``, ``chain_add_phase[1:0]``, ``chain_add_f[271:0]``
+     - out
+     - the add stage holds costs of this phase, and f(j) of lane l in bits [17 l + 16 : 17 l]
+   * - ``score_first_ok``, ``score_first_cost[17:0]``
+     - in
+     - the output of lane 0, taken as the cost of d = 1 in phase 3
+   * - ``score_mid_q[95:0]``
+     - in
+     - the best node of lanes 4 g to 4 g + 3 in bits [24 g + 23 : 24 g], as valid, lane and sc from the top
+
+.. list-table:: ``cln_map_chain_score``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``FIRST_LANE``
+     - parameter
+     - lane number of the first of its eight lanes, 0 or 8
+   * - ``clk``
+     - in
+     - clock, the part holds no control state
+   * - ``chain_cur_q[48:0]``, ``chain_cand[391:0]``, ``chain_cand_valid[7:0]``
+     - in
+     - anchor i and the candidates of its eight lanes
+   * - ``chain_k_q``, ``chain_maxdist_q``, ``chain_maxgap_q``, ``chain_wlin_q``, ``chain_wlog_q``
+     - in
+     - chaining parameters, as at ``cln_map_chain_ctrl``
+   * - ``chain_add_valid``, ``chain_add_phase[1:0]``, ``chain_add_f[135:0]``
+     - in
+     - the add stage and f(j) of its eight lanes
+   * - ``score_first_ok``, ``score_first_cost[17:0]``
+     - out
+     - the output of its first lane
+   * - ``score_mid_q[47:0]``
+     - out
+     - the best node of its lanes 0 to 3 in [23:0] and of lanes 4 to 7 in [47:24], one cycle after the add
+       stage
+
+.. list-table:: ``cln_map_chain_max4``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - signal
+     - dir
+     - meaning
+   * - ``SC_W``, ``NODE_W``
+     - parameter
+     - width of sc and of a node
+   * - ``max_nodes[4 NODE_W − 1:0]``
+     - in
+     - four nodes, node 0 in the low bits, each as valid, lane and sc from the top
+   * - ``max_node[NODE_W − 1:0]``
+     - out
+     - the valid node with the largest sc, the lowest one on ties
 
 .. list-table:: ``cln_map_chain_lane``
    :header-rows: 1
@@ -3970,9 +4102,10 @@ cancel, so ``cln_map`` waits for its done when the job is stopped.
        ``chain_wlog[7:0]``
      - in
      - chaining parameters of the job
-   * - ``lane_ok_q``, ``lane_cost_q[20:0]``
+   * - ``lane_ok_q``, ``lane_cost_q[17:0]``
      - out
-     - six cycles later, the candidate passed every test, and min(dq, dr, k) − beta(g), signed
+     - six cycles later, the candidate passed every test and beta(g) is below 2^17, and
+       min(dq, dr, k) − beta(g), signed
 
 Chain picker
 ^^^^^^^^^^^^
