@@ -5,7 +5,7 @@ PNR_CORES ?= 4
 PNR_UNITS := cln_unpack cln_band cln_array cln_term cln_ckpt cln_tb
 # the parts of the map stage, each laid out as the design's top (make pnr-map)
 PNR_MAP_UNITS := cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort \
-  cln_map_chain cln_map_pick
+  cln_map_chain_ctrl cln_map_chain_score cln_map_pick
 UNIT ?= cln_engine
 # the flow for one unit: $(call PNR_FLOW,unit) target
 PNR_FLOW = mkdir -p $(PNR_DIR) && cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \

@@ -11,7 +11,7 @@ CLN_UNIT ?= cln_engine
 CLN_UNITS := cln_unpack cln_band cln_array cln_term cln_ckpt cln_tb
 # the map stage is laid out part by part, each part as the design's top (it has no size parameter)
 CLN_MAP_UNITS := cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort \
-  cln_map_chain cln_map_pick
+  cln_map_chain_ctrl cln_map_chain_score cln_map_pick
 
 # the size each unit is laid out at by default: 16 cells, except where a unit at 16 cells does not fit about two
 # hours of flow or the memory left to a layout run (see the README's layout results)

@@ -23,8 +23,8 @@ set neighbour_latencies {
 }
 # The parts of the map stage have not been measured yet. They take a common first value, the middle of the
 # engine units' values, and a hold guard band of 0.
-foreach unit {cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort cln_map_chain
-    cln_map_pick} {
+foreach unit {cln_map_table cln_map_ctx cln_map_route cln_map_seed cln_map_lookup cln_map_sort cln_map_chain_ctrl
+    cln_map_chain_score cln_map_pick} {
   dict set neighbour_latencies $unit 150
 }
 
