@@ -284,6 +284,27 @@ async def test_windows(dut):
 
 
 
+
+@cocotb.test()
+async def test_gap_cost_range(dut):
+    bench = Bench(dut, 111)
+    await bench.start()
+    # with both weights at 255, beta(g) passes 2^17 near g = 32,385 and 2^18 near g = 65,281, and a chain of
+    # 40 anchors before the gap gives f(j) = 600, so a cost taken modulo 2^17 would link across the gap
+    gaps = list(range(32_370, 32_520, 10)) + list(range(65_270, 65_420, 25)) + [1, 1000, 20_000, 40_000, 65_500]
+    anchors = []
+    for index, gap in enumerate(gaps):
+        strand, r, q = index % 2, 200_000 * (index + 1), 100 + index
+        anchors += [mapping.Anchor(strand, r + 20 * step, q + 20 * step) for step in range(40)]
+        anchors.append(mapping.Anchor(strand, r + 800 + gap, q + 800))
+        # a second candidate at a small gap
+        anchors.append(mapping.Anchor(strand, r + 802 + gap, q + 803))
+    for wlin, wlog in ((255, 255), (255, 0), (200, 100), (1, 1)):
+        params = Params(k=15, max_dist=65535, max_gap=65535, wlin=wlin, wlog=wlog, min_anchors=1,
+                        min_score=-32768)
+        await bench.check_both(anchors, params, f"wide gaps, weights {wlin}, {wlog}")
+
+
 async def check_cancel(bench, anchors, params, cancel_at, label, hold_done=0):
     """Runs a job with a cancel and checks its dp words against the model. Returns the cycles of the writes
     by index and the first cycle of the done."""
