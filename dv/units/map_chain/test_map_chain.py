@@ -305,6 +305,28 @@ async def test_gap_cost_range(dut):
         await bench.check_both(anchors, params, f"wide gaps, weights {wlin}, {wlog}")
 
 
+
+@cocotb.test()
+async def test_reference_halves(dut):
+    bench = Bench(dut, 112)
+    await bench.start()
+    # pairs whose r straddle a multiple of 2^16, at distances around 2^16, and near 2^32
+    pairs = []
+    for base in (1 << 16, 5 << 16, 0xFFFF << 16):
+        for before, after in ((6, 4), (1, 0), (1, 65534), (1, 65535), (2, 65534), (40_000, 25_535),
+                              (40_000, 25_536), (65_535, 0), (65_535, 1), (65_536, 0), (3, 65_536)):
+            if base + after < 1 << 32:
+                pairs.append((base - before, base + after))
+    anchors = []
+    for index, (r_before, r_after) in enumerate(pairs):
+        strand, q = index % 2, 10 * index
+        anchors += [mapping.Anchor(strand, r_before, q), mapping.Anchor(strand, r_after, q + 5)]
+    params = Params(k=12, max_dist=65535, max_gap=65535, wlin=0, wlog=0, min_anchors=1, min_score=-32768,
+                    ref_len=(1 << 32) - 1)
+    f, pred, _, _, _ = await bench.check_both(anchors, params, "reference halves")
+    assert sum(p >= 0 for p in pred) >= 10, f"only {sum(p >= 0 for p in pred)} links"
+
+
 async def check_cancel(bench, anchors, params, cancel_at, label, hold_done=0):
     """Runs a job with a cancel and checks its dp words against the model. Returns the cycles of the writes
     by index and the first cycle of the done."""
