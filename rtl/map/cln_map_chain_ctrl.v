@@ -27,7 +27,7 @@ module cln_map_chain_ctrl (
     output wire chain_done_valid,
     input  wire map_chain_done_ready,
 
-    // anchor i and the candidates of this phase, lane l in bits l
+    // anchor i and the candidates of this phase, one slice per lane
     output reg  [ 48:0] chain_cur_q,
     output wire [783:0] chain_cand,
     output wire [ 15:0] chain_cand_valid,
@@ -111,8 +111,8 @@ module cln_map_chain_ctrl (
     end
   end
 
-  // A cancel goes to the done state from any state but idle, and from idle with a start, so the done follows
-  // one cycle after it.
+  // a cancel ends the job at this edge, also in the cycle of its start
+  // handshake, and the done follows in the next cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_state_q   <= ST_IDLE;

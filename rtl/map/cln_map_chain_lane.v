@@ -116,8 +116,8 @@ module cln_map_chain_lane (
   end
 
   // s6 candidate cost without f(j)
-  // A beta of 2^17 or more is dropped and the cost kept to 18 bits, because f(j) stays below 4,096 k < 2^17,
-  // so such a candidate scores below zero and never beats k.
+  // drop a beta of 2^17 or more and keep the cost in 18 bits, because f(j) < 4,096 k < 2^17 and such a
+  // candidate scores below zero
   wire lane_s5_beta_fit = lane_s5_beta_q[BETA_W-1:COST_W-1] == 2'b00;
 
   always @(posedge clk) begin

@@ -4,7 +4,7 @@ module cln_map_chain_score #(
 ) (
     input wire clk,
 
-    // anchor i and the candidates of this phase, lane l in bits l
+    // anchor i and the candidates of this phase, one slice per lane
     input wire [ 48:0] chain_cur_q,
     input wire [391:0] chain_cand,
     input wire [  7:0] chain_cand_valid,
