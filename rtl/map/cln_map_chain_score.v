@@ -41,6 +41,21 @@ module cln_map_chain_score #(
   localparam SC_W = COST_W + 1;
   localparam NODE_W = 1 + LANE_W + SC_W;
 
+  // parameters copied next to the lanes, to keep the products off the port
+  reg [ 4:0] score_k_q;
+  reg [15:0] score_maxdist_q;
+  reg [15:0] score_maxgap_q;
+  reg [ 7:0] score_wlin_q;
+  reg [ 7:0] score_wlog_q;
+
+  always @(posedge clk) begin
+    score_k_q       <= chain_k_q;
+    score_maxdist_q <= chain_maxdist_q;
+    score_maxgap_q  <= chain_maxgap_q;
+    score_wlin_q    <= chain_wlin_q;
+    score_wlog_q    <= chain_wlog_q;
+  end
+
   // candidate costs
   wire [       LANES-1:0] lane_ok;
   wire [COST_W*LANES-1:0] lane_cost;
@@ -59,11 +74,11 @@ module cln_map_chain_score #(
           .chain_cand_r     (cand[CLN_MAP_ANC_R_LSB+:32]),
           .chain_cand_q     (cand[CLN_MAP_ANC_Q_LSB+:16]),
           .chain_cand_strand(cand[CLN_MAP_ANC_STRAND]),
-          .chain_k          (chain_k_q),
-          .chain_maxdist    (chain_maxdist_q),
-          .chain_maxgap     (chain_maxgap_q),
-          .chain_wlin       (chain_wlin_q),
-          .chain_wlog       (chain_wlog_q),
+          .chain_k          (score_k_q),
+          .chain_maxdist    (score_maxdist_q),
+          .chain_maxgap     (score_maxgap_q),
+          .chain_wlin       (score_wlin_q),
+          .chain_wlog       (score_wlog_q),
           .lane_ok_q        (lane_ok[lane]),
           .lane_cost_q      (lane_cost[COST_W*lane+:COST_W])
       );
