@@ -3970,11 +3970,18 @@ The chainer is built from three parts so that each can be laid out on its own, a
 only their wiring. ``cln_map_chain_ctrl`` holds the job control, the anchor window with its candidate
 selection, the f history, the last tree stage, the running maximum, the last two stages and the DP writes.
 Two instances of ``cln_map_chain_score`` hold eight lanes each with their add stage and first tree stage,
-lanes 0 to 7 in ``u_score_low`` and lanes 8 to 15 in ``u_score_high``. ``cln_map_chain_max4`` is the
-combinational four-input maximum of both tree stages. The generic cell counts below were taken with
-``yosys -p "read_slang --top <module> -D CLN_ASAP7_MACROS -f rtl/cln_common.f -f rtl/cln_map.f; synth
--flatten -top <module>; stat"``. The chainer counted 50,754 cells in one module before the split, and the
-parts have not been laid out yet.
+lanes 0 to 7 in ``u_score_low`` and lanes 8 to 15 in ``u_score_high``. Each copies the chaining parameters
+into registers of its own, so the products of its lanes start from a local register rather than a port. The
+copies follow the control part's registers by one cycle, which is before the first lane uses them.
+``cln_map_chain_max4`` is the combinational four-input maximum of both tree stages.
+
+The generic cell counts below were taken with ``yosys -p "read_slang --top <module> -D CLN_ASAP7_MACROS -f
+rtl/cln_common.f -f rtl/cln_map.f; synth -flatten -top <module>; stat"``. The chainer counted 50,754 cells
+in one module before the split. Synthesized on their own in the ASAP7 flow (``synth`` of
+``syn/pnr/config.mk``) and timed at WC before placement with 30% of the period on every input and output,
+``cln_map_chain_ctrl`` has 23,094 cells and 663 ps of slack, and ``cln_map_chain_score`` has 14,938 cells
+and 274 ps of slack, its worst path running from the candidate port to the test of whether dr fits 16 bits.
+The parts have not been placed and routed.
 
 .. list-table:: Generic cell counts of the chainer
    :header-rows: 1
@@ -3984,13 +3991,13 @@ parts have not been laid out yet.
      - cells
      - instances in ``cln_map_chain``
    * - ``cln_map_chain``
-     - 45,930
+     - 45,949
      - the whole chainer
    * - ``cln_map_chain_ctrl``
      - 12,250
      - 1
    * - ``cln_map_chain_score``
-     - 16,855
+     - 16,844
      - 2
    * - ``cln_map_chain_lane``
      - 1,874
