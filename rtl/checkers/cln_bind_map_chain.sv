@@ -1,1 +1,4 @@
-bind cln_map_chain cln_map_chain_checker u_checker (.*);
+bind cln_map_chain cln_map_chain_checker u_checker (
+    .*,
+    .chain_fin_valid(u_ctrl.fin_valid_q)
+);

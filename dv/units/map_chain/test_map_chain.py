@@ -281,3 +281,108 @@ async def test_windows(dut):
     }
     missing = [kind for kind, hit in kinds.items() if not hit]
     assert not missing, f"no window of kind {missing}"
+
+
+
+
+@cocotb.test()
+async def test_gap_cost_range(dut):
+    bench = Bench(dut, 111)
+    await bench.start()
+    # with both weights at 255, beta(g) passes 2^17 near g = 32,385 and 2^18 near g = 65,281, and a chain of
+    # 40 anchors before the gap gives f(j) = 600, so a cost taken modulo 2^17 would link across the gap
+    gaps = list(range(32_370, 32_520, 10)) + list(range(65_270, 65_420, 25)) + [1, 1000, 20_000, 40_000, 65_500]
+    anchors = []
+    for index, gap in enumerate(gaps):
+        strand, r, q = index % 2, 200_000 * (index + 1), 100 + index
+        anchors += [mapping.Anchor(strand, r + 20 * step, q + 20 * step) for step in range(40)]
+        anchors.append(mapping.Anchor(strand, r + 800 + gap, q + 800))
+        # a second candidate at a small gap
+        anchors.append(mapping.Anchor(strand, r + 802 + gap, q + 803))
+    for wlin, wlog in ((255, 255), (255, 0), (200, 100), (1, 1)):
+        params = Params(k=15, max_dist=65535, max_gap=65535, wlin=wlin, wlog=wlog, min_anchors=1,
+                        min_score=-32768)
+        await bench.check_both(anchors, params, f"wide gaps, weights {wlin}, {wlog}")
+
+
+
+@cocotb.test()
+async def test_reference_halves(dut):
+    bench = Bench(dut, 112)
+    await bench.start()
+    # pairs whose r straddle a multiple of 2^16, at distances around 2^16, and near 2^32
+    pairs = []
+    for base in (1 << 16, 5 << 16, 0xFFFF << 16):
+        for before, after in ((6, 4), (1, 0), (1, 65534), (1, 65535), (2, 65534), (40_000, 25_535),
+                              (40_000, 25_536), (65_535, 0), (65_535, 1), (65_536, 0), (3, 65_536)):
+            if base + after < 1 << 32:
+                pairs.append((base - before, base + after))
+    anchors = []
+    for index, (r_before, r_after) in enumerate(pairs):
+        strand, q = index % 2, 10 * index
+        anchors += [mapping.Anchor(strand, r_before, q), mapping.Anchor(strand, r_after, q + 5)]
+    params = Params(k=12, max_dist=65535, max_gap=65535, wlin=0, wlog=0, min_anchors=1, min_score=-32768,
+                    ref_len=(1 << 32) - 1)
+    f, pred, _, _, _ = await bench.check_both(anchors, params, "reference halves")
+    assert sum(p >= 0 for p in pred) >= 10, f"only {sum(p >= 0 for p in pred)} links"
+
+
+async def check_cancel(bench, anchors, params, cancel_at, label, hold_done=0):
+    """Runs a job with a cancel and checks its dp words against the model. Returns the cycles of the writes
+    by index and the first cycle of the done."""
+    f, pred = mapping.chain_dp(anchors, params.k, params.max_dist, params.max_gap, params.wlin, params.wlog)
+    await bench.load_anchors(anchors)
+    words, done = await bench.run_chain_cancel(len(anchors), params, cancel_at, hold_done)
+    wrong = [(i, mapping.unpack_dp_word(data), (f[i], pred[i])) for i, (data, _) in words.items()
+             if mapping.unpack_dp_word(data) != (f[i], pred[i])]
+    assert not wrong, f"{label}: {len(wrong)} dp words differ, first (index, seen, expected) {wrong[:4]}"
+    return {i: cycle for i, (_, cycle) in words.items()}, done
+
+
+@cocotb.test()
+async def test_cancel(dut):
+    bench = Bench(dut, 110)
+    await bench.start()
+    rng = bench.rng
+    params = Params(k=15, max_dist=5000, max_gap=500, wlin=80, wlog=20, min_anchors=1, min_score=0)
+    anchors = mapping.sort_anchors(random_set(rng, 6, 200))
+    count = len(anchors)
+
+    # the same job without a cancel gives the cycle of every write and of the done
+    times, normal = await check_cancel(bench, anchors, params, None, "no cancel")
+    assert sorted(times) == list(range(count)) and normal == 4 * count + 16, f"done in cycle {normal}"
+
+    def check(label, cancel_at, seen, done):
+        # the writes up to the cycle of the pulse happen, none after, and the done follows in the next cycle
+        expected = sorted(i for i, cycle in times.items() if cycle <= cancel_at)
+        assert sorted(seen) == expected, f"{label}: words {sorted(seen)[-3:]} expected {expected[-3:]}"
+        assert done == min(cancel_at + 1, normal), f"{label}: done in cycle {done}"
+
+    # in the start cycle, twice in a row, the second with the done held
+    for hold_done in (0, 3):
+        seen, done = await check_cancel(bench, anchors, params, 0, "start cycle", hold_done)
+        check("start cycle", 0, seen, done)
+
+    # in mid-run, at every phase, around the first write and in the drain
+    for cancel_at in (1, 2, 3, 4, 5, 6, 7, 8, min(times.values()) - 1, min(times.values()),
+                      2 * count + 1, 2 * count + 2, 2 * count + 3, 2 * count + 4, 4 * count, 4 * count + 8):
+        seen, done = await check_cancel(bench, anchors, params, cancel_at, f"cancel in cycle {cancel_at}")
+        check(f"cancel in cycle {cancel_at}", cancel_at, seen, done)
+
+    # right before the done, and while the done waits for its ready
+    for cancel_at in (normal - 3, normal - 2, normal - 1):
+        seen, done = await check_cancel(bench, anchors, params, cancel_at, f"cancel in cycle {cancel_at}")
+        check(f"cancel in cycle {cancel_at}", cancel_at, seen, done)
+    seen, done = await check_cancel(bench, anchors, params, normal + 2, "cancel while the done waits", hold_done=5)
+    assert len(seen) == count and done == normal, f"done waiting: {len(seen)} words, done in cycle {done}"
+
+    # a job without anchors, cancelled in its start cycle
+    seen, done = await check_cancel(bench, [], params, 0, "no anchor")
+    assert not seen and done == 1, f"no anchor: done in cycle {done}"
+
+    # normal jobs after a cancel match the model
+    await bench.check_both(anchors, params, "after a cancel")
+    await check_cancel(bench, anchors, params, 2 * count, "cancel in mid-run again")
+    full = mapping.sort_anchors(random_set(rng, 10, 400))
+    await bench.check_both(full, Params(k=19, max_gap=50, wlin=30, wlog=9, min_anchors=2, min_score=20),
+                           "second job after a cancel")
