@@ -225,10 +225,7 @@ module cln_map (
   wire [               15:0] map_chain_maxgap;
   wire [                7:0] map_chain_wlin;
   wire [                7:0] map_chain_wlog;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the chainer takes this through its cancel port
   wire                       map_chain_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       map_pick_cancel;
   wire                       chain_rd_en;
   wire [               11:0] chain_rd_addr;
@@ -672,7 +669,7 @@ module cln_map (
       .map_chain_maxgap     (map_chain_maxgap),
       .map_chain_wlin       (map_chain_wlin),
       .map_chain_wlog       (map_chain_wlog),
-      .map_chain_cancel     (1'b0),
+      .map_chain_cancel     (map_chain_cancel),
       .chain_rd_en          (chain_rd_en),
       .chain_rd_addr        (chain_rd_addr),
       .map_chain_rd_data    (map_chain_rd_data),
