@@ -25,6 +25,9 @@ set neighbour_latencies {
   cln_map_lookup 75
   cln_map_sort 67
   cln_map_pick 79
+  cln_map_seed_fetch 67
+  cln_map_seed_hash 60
+  cln_map_seed_window 91
 }
 
 # hold guard band
@@ -50,6 +53,11 @@ set hold_guard_bands {
   cln_map_lookup 30
   cln_map_sort 30
   cln_map_pick 30
+  cln_map_seed_fetch 30
+  cln_map_seed_hash 30
+  cln_map_seed_window 30
+  cln_map_chain_ctrl 30
+  cln_map_chain_score 30
 }
 set neighbour_name clk_neighbour
 set neighbour_latency [dict get $neighbour_latencies $::env(DESIGN_NAME)]
