@@ -28,6 +28,8 @@ set neighbour_latencies {
   cln_map_seed_fetch 67
   cln_map_seed_hash 60
   cln_map_seed_window 91
+  cln_map_chain_ctrl 76
+  cln_map_chain_score 68
 }
 
 # hold guard band
