@@ -2230,8 +2230,10 @@ combinational cells of the path, buffers and inverters included. The unit table 
 cell loop, because the worst path to every cell register starts at the lane stream or the array's control
 copies.
 
-The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the two-piece RTL with the kept
-tile, after ``make synth`` took 23 minutes 50 seconds and 10.7 GB at most.
+The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the RTL with the map stage and the
+writer's completion queue, before the seeder, chainer and lookup changes that followed it (the split of the
+seeder and the chainer into parts, the narrowed chainer widths, the cancels of the sort, chainer and picker
+and the lookup's shared burst count). ``make synth`` took 20 minutes 7 seconds and 11.6 GB at most.
 
 .. list-table::
    :header-rows: 1
@@ -2240,15 +2242,24 @@ tile, after ``make synth`` took 23 minutes 50 seconds and 10.7 GB at most.
    * - figure
      - value
    * - instances, macros
-     - 2,872,559, 221
+     - 3,122,134, 319
    * - area before placement
-     - 484,213 µm²
+     - 545,535 µm²
    * - worst setup slack at WC, reset release left out
-     - +84.1 ps, none of 325,709 endpoints failing
+     - +165.9 ps, none of 368,285 endpoints failing
+   * - worst setup slack of a path that ends in the map stage
+     - +491.8 ps, inside the chainer, from ``u_map.u_chain/chain_wlin_q[5]`` to ``g_lane[0].u_lane/lane_s4_lin_q[21]``
    * - worst setup slack of the reset release paths
-     - -69,702.2 ps, through one unbuffered net of 12,823 loads
+     - -116,305.2 ps, through one unbuffered net of 21,211 loads
    * - worst setup slack of the cell loop
-     - +804.2 ps, 24 cells, from ``g_cell[59].u_pe/pe_h_q[2]`` to ``g_cell[60].u_pe/pe_h_q[1]``
+     - +854.3 ps, 26 cells, from ``g_cell[59].u_pe/pe_h_q[1]`` to ``g_cell[58].u_pe/pe_h_q[7]``
+
+The run before it, on the map stage without the writer's completion queue, missed by 53.7 ps at 19
+endpoints. Its worst path ran from the dispatcher's job table through ``disp_cpl_valid``, the writer's
+intake arbiter and ``wr_cpl_ready`` back into the dispatcher and on to the pin counters of the profile
+store (``prof_pins``), and the worst path into the map stage (+78.0 ps) took the same loop to
+``map_minimizers_q`` of the map table. The writer now queues the dispatcher's completions in two entries and
+drives ``wr_cpl_ready`` from the queue's count alone.
 
 An earlier run on the two-piece RTL failed by 48.3 ps at 640 move bits of the traceback store
 (``store_move_q``), reached from ``tb_row_two`` of the band step. The model bit selected the word index of
@@ -2271,126 +2282,126 @@ met or not. The four engines share one netlist, and paths inside an engine are n
      - start point
      - end point
      - slack (ps)
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table
-     - 256
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tail.tail_array[10][6]``
-     - +84.1
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_lead/u_qstart/u_win
+     - 196
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_lead/u_qstart/u_win/rd_chunk_q[8]``
+     - +165.9
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_ctx
      - 288
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
      - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[0][15]``
-     - +160.3
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_park
-     - 32
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_park/disp_tag_back_q[31]``
-     - +228.8
+     - +211.1
    * - u_engine/u_unpack/u_stream
      - u_engine/u_array/u_pe
-     - 148,612
+     - 146,844
+     - ``g_engine[0].u_engine.u_unpack.u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[0].u_pe/pe_diag_q[8]``
+     - +219.7
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream/u_qwin
+     - 248
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[8]``
-     - +261.6
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_tag_table/u_regfile
-     - 210
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_tag_table/g_macro.g_tile[0].g_64.u_regfile/waddr_in[3]``
-     - +317.0
+     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qwin/rd_chunk_q[7]``
+     - +220.9
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_lead/u_qstart/u_win/u_ram
+     - 1,028
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_lead/u_qstart/u_win/u_ram/rd_data[100]``
+     - +254.7
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream/u_qwin/u_ram
+     - 4
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qwin/u_ram/g_macro.g_tail.tail_rd_data``
+     - +327.3
    * - u_engine/u_term/u_tree
      - u_engine/u_band/u_step
      - 340
      - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
-     - ``g_engine[0].u_engine.u_band/u_step/cj_next_j0_q[13]``
-     - +357.5
-   * - u_disp/u_bind/u_job_fifo
-     - u_wr
-     - 154
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_wr/wr_spans_s1[27]``
-     - +418.4
+     - ``g_engine[0].u_engine.u_band/u_step/cj_next_hi_q[17]``
+     - +339.5
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream/u_qwin/u_ram/u_regfile
+     - 16
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qwin/u_ram/g_macro.g_tile[0].g_64.u_regfile/ren_in``
+     - +415.4
+   * - u_regs
+     - u_regs
+     - 2,262
+     - ``u_regs/regs_w_full_q``
+     - ``u_regs/regs_w_data_q[22]``
+     - +446.7
+   * - u_map/u_chain
+     - u_map/u_chain/u_lane
+     - 1,376
+     - ``u_map.u_chain/chain_wlin_q[5]``
+     - ``u_map.u_chain/g_lane[0].u_lane/lane_s4_lin_q[21]``
+     - +491.8
    * - u_engine/u_unpack/u_ctx
      - u_engine/u_band
      - 856
      - ``g_engine[0].u_engine.u_unpack.u_ctx/present_ptr_q``
-     - ``g_engine[0].u_engine.u_band/nj_bound_q[21]``
-     - +420.3
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_bad_fifo
-     - 22
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_bad_fifo.fifo_wr_ptr``
-     - +459.9
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_table/u_regfile
-     - 423
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_table/g_macro.g_tile[0].g_64.u_regfile/ren_in``
-     - +468.8
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind
-     - 4
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/disp_chk_valid_q``
-     - +471.9
-   * - u_disp/u_bind/u_job_fifo
-     - u_disp/u_bind/u_job_fifo
-     - 3
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``u_disp.u_bind/u_job_fifo.count[1]``
-     - +522.6
+     - ``g_engine[0].u_engine.u_band/nj_bound_q[22]``
+     - +510.8
+   * - u_disp/u_alloc
+     - u_wr
+     - 581
+     - ``u_disp.u_alloc/disp_tag_abort_q[21]``
+     - ``u_wr/wr_pend_q[12]``
+     - +584.4
+   * - u_engine/u_tb/u_walk/u_cig_fifo
+     - u_wr
+     - 156
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/u_cig_fifo.fifo_rd_ptr[0]``
+     - ``u_wr/wr_status_s1[0]``
+     - +610.4
+   * - u_prof
+     - u_disp/u_arb
+     - 224
+     - ``u_prof/commit_state_q[1]``
+     - ``u_disp.u_arb/g_queue[6].disp_inflight[5]``
+     - +611.1
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_array
+     - 4,260
+     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_copy[0].gap_k_eo_q[3]``
+     - +626.7
+   * - u_engine/u_array
+     - u_engine/u_array/u_pe
+     - 13,156
+     - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[10].u_pe/pe_h_q[1]``
+     - +628.8
+   * - u_wr
+     - u_map/u_table/u_records
+     - 5
+     - ``u_wr/wr_valid_s1``
+     - ``u_map.u_table/u_records/g_macro.g_tail.tail_rd_data[2]``
+     - +629.9
    * - u_engine/u_unpack/u_stream
      - u_engine/u_ckpt
      - 25,576
      - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[1206]``
-     - +583.0
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_band/u_step
-     - 1,424
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_band/u_step/arr_live[13]``
-     - +583.4
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_term/u_decision/u_info_fifo
-     - 1,876
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_term/u_decision/u_info_fifo.fifo_array[0][100]``
-     - +598.5
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_unpack/u_stream/u_qout
-     - 20
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qout/count[0]``
-     - +614.3
-   * - u_disp/u_bind/u_job_fifo
-     - u_engine/u_unpack/u_ctx
-     - 1,548
-     - ``u_disp.u_bind/u_job_fifo.fifo_rd_ptr``
-     - ``g_engine[1].u_engine.u_unpack.u_ctx/ctx_stop_q[0]``
-     - +616.4
-   * - u_prof
-     - u_disp/u_arb
-     - 120
-     - ``u_prof/commit_state_q[1]``
-     - ``u_disp.u_arb/disp_sq_head[14]``
-     - +624.5
-   * - u_engine/u_array/u_pe
-     - u_engine/u_term/u_tree
-     - 1,532
-     - ``g_engine[0].u_engine.u_array/g_cell[52].u_pe/pe_h_q[0]``
-     - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[377]``
-     - +639.2
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_band/u_backward
-     - 392
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_band/u_backward/bwd_tile_q[8]``
-     - +648.8
+     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[3106]``
+     - +635.0
+   * - u_map/u_table
+     - u_map/u_seed
+     - 474
+     - ``u_map.u_table/map_entry_kill_q[1]``
+     - ``u_map.u_seed/dec_pos_q[14]``
+     - +656.6
+   * - u_rdma/u_seq/u_queue
+     - u_rdma
+     - 135
+     - ``u_rdma/u_seq/g_client[7].g_shallow.u_queue.fifo_rd_ptr[0]``
+     - ``u_rdma/rdma_free_q[4]``
+     - +661.7
 
 Measured figures
 ----------------
@@ -2635,6 +2646,12 @@ Earlier runs of the whole engine and of the full top:
    * - full top (four engines of 64 cells), two-piece RTL with the kept tile
      - 2,872,559 instances, 484,213 µm² before placement with 221 macros, setup +84.1 ps (WC) with none of 325,709 endpoints failing when the reset release is left out, the cell loop +804.2 ps over 24 cells, and −69,702.2 ps on the reset release paths, one unbuffered net of 12,823 loads (known issue). An earlier run failed by 48.3 ps from the band to the traceback store, which now counts its rows in words
      - ``make synth`` (timing by ``make synth-timing``)
+   * - full top (four engines of 64 cells), RTL with the map stage
+     - 3,245,710 instances, 557,698 µm² before placement with 318 macros, setup −53.7 ps (WC) with 19 of 372,161 endpoints failing, on the loop from the dispatcher's completion handshake through the writer's intake arbiter into the pin counters
+     - ``make synth``
+   * - full top (four engines of 64 cells), RTL with the map stage and the writer's completion queue
+     - 3,122,134 instances, 545,535 µm² before placement with 319 macros, setup +165.9 ps (WC) with none of 368,285 endpoints failing when the reset release is left out, +491.8 ps on the worst path that ends in the map stage, the cell loop +854.3 ps over 26 cells, and −116,305.2 ps on the reset release paths, one unbuffered net of 21,211 loads (known issue)
+     - ``make synth`` (timing by ``make synth-timing``)
 
 
 The layout flow and the worst path between each pair of units of the synthesized top are described in the
@@ -2690,7 +2707,7 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.
 - The synthesized full top is timed only before placement (``make synth``), with an ideal clock and no wire
-  parasitics, and the synchronized reset is one net of about 12,800 loads there, so its release paths are
+  parasitics, and the synchronized reset is one net of about 21,200 loads there, so its release paths are
   reported apart and fail until placement buffers them. Whether the full top meets 480 MHz is open until it
   is placed.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes 1 to 36 cycles after the

@@ -101,7 +101,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 19 proved, 2 waived (m55, m61 and m62 proved by `dv/mutants/run.py m55 m61 m62`, the other rows in the last full run) | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
 | wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 23 min 23 s, 151.0 min | `make ci` |
-| synthesized full top before the map stage, worst setup slack at WC before placement, reset release left out | 0 ps or more | +84.1 ps | `make synth` |
+| synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +165.9 ps; +491.8 ps (before the seeder and chainer were split, see doc/verification.rst) | `make synth` |
 | map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 521, 15.1%, 32 of 32 reads | `make test` (`test_map_measure`) |
 | cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,381, 252, 1,152, 212 | `make test` (`test_map_measure`) |
 | host jobs' share of engine steps beside a queue of map jobs | no target | 55.0% | `make test` (`test_map_measure`) |
@@ -134,7 +134,6 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
 - The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
-- The chainer and picker of the map stage are not yet connected to their cancels, so an aborted map job waits for the part it is in, up to a chaining of 4,096 anchors (16,400 cycles).
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
@@ -154,4 +153,4 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The engine proof is bounded at 22 steps on one engine of four cells, and no proof states that every job ends.
 - Proofs and the model's `test_speed` have wall-clock limits that a heavily loaded machine can miss.
 - Nine simulation twins of proof properties, and the twins added with the map paths of the proofs, have not been seen to fail on a planted fault.
-- The full top is timed only before placement, where its reset release is one unbuffered net of about 12,800 loads.
+- The full top is timed only before placement, where its reset release is one unbuffered net of about 21,200 loads.
