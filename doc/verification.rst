@@ -2173,18 +2173,20 @@ virtual environment in ``build/venv`` from ``dv/requirements.txt`` and calls ``m
 compiler cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor
 time (user and system) must stay below 200 minutes.
 
-The last full run of ``.ci/run`` started from a clean clone of the main line at 2e7db73, with an empty home
-directory, on a machine of 8 cores on which two layout runs went on at the same time. It passed in 23
-minutes 23 seconds of wall-clock time and used 151.0 minutes of processor time (8,541 s user and 518 s
-system, from ``/usr/bin/time -v bash .ci/run``). The model's self-tests passed (87), the 22 tasks of ``make
-formal`` passed, the three reduced builds passed, and ``make coverage`` passed with 117 top-level tests (116
-passing and ``test_job_switch_after_stop`` failing as listed) and 110 unit tests in 22.8 minutes, at 99.6%
-of lines and 99.6% of branches with 16 of 16 cover points hit. ``make lint`` and ``make elab`` passed.
-``make mutants`` passed with every row of the table (61 rows: 40 killed, 16 proved equivalent, 2 waived, 3
-open, 0 failed, 18 of 18 proofs proved). The proof ``cln_disp_maps`` and the checker assertions of map
-completions were merged after that run. Their two tasks, ``make lint``, ``make elab`` and the 17 map tests
-of the top-level suite were run again on the main line after the merge, and the rest of ``.ci/run`` was
-not.
+The last full run of ``.ci/run`` started from a clean clone of the main line at 805d109, with an empty home
+directory, on a machine of 8 cores on which up to three layout runs went on at the same time, and for about
+ten minutes of it the layout runs were stopped to free the processors. It passed in 1 hour 2 minutes 44
+seconds of wall-clock time and used 193.6 minutes of processor time (10,816 s user and 801 s system, from
+``/usr/bin/time -v bash .ci/run``). The model's self-tests passed, the 24 tasks of ``make formal`` passed,
+the three reduced builds passed, and ``make coverage`` passed with 122 top-level tests (121 passing and
+``test_job_switch_after_stop`` failing as listed) and the unit testbenches, at 99.6% of lines and 99.7% of
+branches with 17 of 17 cover points hit. ``make lint`` and ``make elab`` passed. ``make mutants`` passed
+with every row of the table (61 rows: 40 killed, 19 proved equivalent, 2 waived, 0 open, 0 failed, 21 of 21
+proofs proved). The run before it, on 2e7db73 before the seeder and chainer were split and the cancels and
+the writer's completion queue were added, took 23 minutes 23 seconds and 151.0 minutes with two layout runs
+beside it. A run that shares the machine with layout runs uses more processor time than one alone, as the
+run of 248.7 minutes beside a synthesis showed, so 193.6 minutes is an upper figure. Only the documents and
+the layout constraint file changed on the main line after 805d109.
 
 Synthesis and layout
 --------------------
@@ -2507,19 +2509,19 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - ``make test`` (``test_park_handback_reads_in_flight``)
    * - RTL lines and branches hit, cover points hit
      - 90%, every point
-     - 99.4% (lines 99.6%, branches 99.4%), 12 of 12, in the last CI run
+     - lines 99.6%, branches 99.7%, 17 of 17, in the last CI run
      - ``make coverage``
    * - wall-clock time of ``.ci/run`` from a clean clone with an empty home directory, 8 cores
      - about 30 minutes
-     - 27 minutes 40 seconds
+     - 1 hour 2 minutes 44 seconds beside layout runs (23 minutes 23 seconds in the run before)
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - processor time (user and system) of the same run
      - under 200 minutes
-     - 188.4 minutes
+     - 193.6 minutes beside layout runs (151.0 minutes in the run before)
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
-   * - rows of the mutant table (52), each on the top or testbench of its suite
+   * - rows of the mutant table (61), each on the top or testbench of its suite
      - killed, proved equivalent or waived (two at most)
-     - 36 killed, 14 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38, m40, m43, m45, m48 and m51, each proof run by the target and the row not simulated), 2 waived (m31 and m41, each with its check or proof run by the target)
+     - 40 killed, 19 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38, m40, m43, m45, m48, m51, m55, m56, m59, m61 and m62, each proof run by the target and the row not simulated), 2 waived (m31 and m41, each with its check or proof run by the target)
      - ``make mutants``
    * - tasks of ``make formal``, the proof and the cover task of each of the 11 harnesses
      - every task passes
@@ -2703,8 +2705,8 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 - Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
   out shorter. With the routed value, the array misses hold at WC by 5.47 ps and the band by 0.90 ps (see
   Layout runs), so the hold margin of their input ports rests on the CTS estimate.
-- ``.ci/run`` used 188.4 minutes of processor time in the last run (``make ci``), close to its limit of 200
-  minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
+- ``.ci/run`` used 193.6 minutes of processor time in the last run (``make ci``), which shared the machine
+  with layout runs, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.
 - The synthesized full top is timed only before placement (``make synth``), with an ideal clock and no wire
   parasitics, and the synchronized reset is one net of about 21,200 loads there, so its release paths are

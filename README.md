@@ -97,10 +97,10 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | 200 profile commits and 50 park cycles under full traffic | no job lost, duplicated or misscored, park within bound | met, 1,543 jobs, longest park 1,851 of 2,420 cycles | `make test` (`test_reconfiguration`) |
 | queue abort of a running job, request to its result | 64 cycles | 10 to 14 cycles | `make test` (`test_abort_running`) |
 | traceback walker rate | close to 2 moves per cycle | 1.94 to 1.97 | `make test` (`tb.test_walker_rate`) |
-| RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.6%, 16 of 16 | `make coverage` |
-| mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 19 proved, 2 waived (m55, m61 and m62 proved by `dv/mutants/run.py m55 m61 m62`, the other rows in the last full run) | `make mutants` |
+| RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.7%, 17 of 17 | `make coverage` |
+| mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 19 proved, 2 waived | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
-| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 23 min 23 s, 151.0 min | `make ci` |
+| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 1 h 2 min 44 s, 193.6 min, in a run that shared the machine with layout runs (the run before the map stage's later changes took 23 min 23 s and 151.0 min on its own) | `make ci` |
 | synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +165.9 ps; +491.8 ps (before the seeder and chainer were split, see doc/verification.rst) | `make synth` |
 | map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 521, 15.1%, 32 of 32 reads | `make test` (`test_map_measure`) |
 | cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,381, 252, 1,152, 212 | `make test` (`test_map_measure`) |
