@@ -78,7 +78,8 @@ on the PATH, and a Python 3.11 virtual environment in `build/venv` made from `dv
 | `make gls` | synthesis of `cln_top` at one engine and a netlist simulation of the reset and `test_latency` |
 | `make synth` | synthesis of the full `cln_top` on ASAP7 and its timing before placement |
 | `make pnr` | layout of the engine's units on ASAP7, each as the design's top, then `make pnr-report` |
-| `make pnr-unit UNIT=cln_tb` | layout of one unit, then its report |
+| `make pnr-map` | layout of the map stage's parts on ASAP7, each as the design's top, then their reports |
+| `make pnr-unit UNIT=cln_tb` | layout of one unit or part, then its report |
 
 `build/venv/bin/python dv/run.py --list` lists the simulation suites, and
 `build/venv/bin/python dv/run.py tests --testcase test_latency -j 2` runs one test.
