@@ -41,8 +41,8 @@ set neighbour_latencies {
 # store (twice) and of the unpacker than the flow's repair may insert (RSZ-0060 at clock tree synthesis), so
 # these two units get half of it. On the parts of the map stage routing made the tree longer than at clock
 # tree synthesis (sort and lookup by 14 and 26 ps), which delays their own capture against the neighbours, so
-# each part takes 30 ps. The contexts take none, because 30 and 10 ps need more hold buffers on their many
-# inputs than the repair may insert (RSZ-0060).
+# each part takes 30 ps. The contexts and the lookup take none, because 30 ps (and 10 ps on the
+# contexts) needs more hold buffers on their many inputs than the repair may insert (RSZ-0060).
 set hold_guard_bands {
   cln_engine 0
   cln_unpack 101
@@ -53,7 +53,7 @@ set hold_guard_bands {
   cln_tb 35
   cln_map_table 30
   cln_map_ctx 0
-  cln_map_lookup 30
+  cln_map_lookup 0
   cln_map_sort 30
   cln_map_pick 30
   cln_map_seed_fetch 30

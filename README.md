@@ -124,6 +124,23 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 | `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) in three runs (hold margin 30 ps with an early latency, 15 ps with guard bands of 58 and 29 ps); on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
 | `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band of 203 ps, and with half of it detailed placement failed after 4,632 hold buffers (DPL-0036) | | | | |
 
+`make pnr-map` lays out the parts of the map stage the same way, each part as the design's top. Each part's
+neighbour latency is the shortest BC insertion delay of its tree at clock tree synthesis, and its inputs
+take a hold guard band of 30 ps (none on the contexts), because routing made the trees of the sort and the
+lookup 14 and 26 ps longer than clock tree synthesis had. The seeder and the chainer are laid out part by
+part, and the chainer's scoring part once for its two instances. The bank multiplexer `cln_map_route` (1,016
+ports, one register), the banks (register file macros) and the stage's own wiring are not laid out.
+
+| part | size | setup WC, BC | hold WC, BC | DRC, unrouted | hold buffers, BC insertion delay |
+| --- | --- | --- | --- | --- | --- |
+| `cln_map_seed_fetch` | 15,670 cells, 2,129 µm² | +580.83, +1,022.75 ps | +37.09, +26.17 ps | 0, 0 | 1,987, 86.1 to 101.5 ps |
+| `cln_map_seed_hash` | 4,876 cells, 748 µm² | +1,034.60, +1,219.17 ps | +18.74, +22.66 ps | 0, 0 | 78, 67.5 to 86.2 ps |
+| `cln_map_sort` | 8,215 cells, 1,416 µm² | +748.85, +1,147.49 ps | +27.52, +2.54 ps | 0, 0 | 375, 80.4 to 96.6 ps |
+| `cln_map_chain_ctrl` | 25,340 cells, 3,641 µm² | +343.91, +940.53 ps | +55.07, +23.06 ps | 0, 0 | 1,548, 100.6 to 129.1 ps |
+| `cln_map_pick` | 11,119 cells, 1,862 µm² | +920.33, +1,183.41 ps | +20.02, +23.88 ps | 0, 0 | 1,039, 96.9 to 116.0 ps |
+| `cln_map_table` | 41,575 cells after synthesis, not routed: detailed routing was stopped by the machine's memory at 14.8 GB, 80% through with 6,288 violations, while a CI run shared the machine | | | | |
+| `cln_map_ctx` | not routed: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) with guard bands of 30, 10 and 0 ps | | | | |
+
 ## Known issues
 
 Each line is a missed target, a failing test, an unmet check or a known weakness, with its reason. The
