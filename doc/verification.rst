@@ -2656,6 +2656,42 @@ Earlier runs of the whole engine and of the full top:
      - ``make synth`` (timing by ``make synth-timing``)
 
 
+Map stage parts
+~~~~~~~~~~~~~~~
+
+``make pnr-map`` lays out the parts of the map stage with the same config and constraint file. The stage as
+a whole is far past 40,000 cells, and so were the seeder and the chainer at 34,412 and 50,754 generic Yosys
+cells, because the flow's synthesis gives 1.6 to 2.0 times the generic count of a part. Both were split into parts that are laid out on their own: the seeder into
+``cln_map_seed_fetch``, ``cln_map_seed_hash`` and ``cln_map_seed_window``, the chainer into
+``cln_map_chain_ctrl`` and two instances of ``cln_map_chain_score`` (laid out once, with lanes 0 to 7). The
+picker shrank from 49,271 to 7,904 generic cells when its mark array moved into a register file and is laid
+out whole. The map table
+counts 41,575 cells after synthesis and is laid out whole. ``cln_map_route`` is left out, because its 1,016
+ports do not fit the die's edge at 40% utilization, and it holds a single register.
+
+Each part's neighbour latency is the shortest BC insertion delay of its own tree at clock tree synthesis,
+measured by a run of the flow up to that stage (``make ... cts`` in the unit's run folder and a
+``report_clock_latency`` of ``4_cts.odb``): table 107, contexts 59, lookup 75, sort 67, picker 79, seeder
+parts 67, 60 and 91, chainer parts 76 and 68 ps. The first layouts of the lookup and the sort used a common
+value of 150 ps. The sort then missed hold at BC by 17.34 ps on its outputs (``sort_wr_data``), because its
+routed tree (81.4 ps at BC) was far shorter than 150 ps, and the lookup met every figure (25,604 cells,
+3,705 µm², setup +439.69 and +653.13 ps, hold +49.53 and +2.16 ps). Unlike the engine's units, the routed
+trees of both came out longer than at clock tree synthesis (81.4 against 67.7 ps and 101.4 against 75.3
+ps), which delays the unit's own capture against a neighbour on the virtual clock, so the inputs of the
+parts take a hold guard band of 30 ps. On the contexts (guard bands 30, 10 and 0 ps) and the lookup (30 ps)
+the hold repair at clock tree synthesis stopped at the flow's buffer limit (RSZ-0060), so they take none.
+
+The detailed routing of the map table was stopped by the machine's memory at 14.8 GB, 80% through with
+6,288 violations and their count rising, and the first detailed routing of ``cln_map_seed_window`` at 10.1
+GB, while a run of ``.ci/run`` shared the machine. The seeder window's routing was run again from its
+global route. The table's was not run again.
+
+The seeder window's second routing finished with no violation and met every figure (29,566 cells, setup
++318.15 and +596.78 ps, hold +62.79 and +25.58 ps). The lookup's layout with no guard band and the chainer's
+scoring part were still running when these figures were written, so neither has a figure here, and the
+lookup's only routed figure is that of its first layout with 150 ps, on the RTL before its shared burst
+count. The README's layout table gives the figures of every part that finished.
+
 The layout flow and the worst path between each pair of units of the synthesized top are described in the
 Synthesis and layout section of doc/verification.rst.
 

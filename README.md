@@ -126,7 +126,7 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 
 `make pnr-map` lays out the parts of the map stage the same way, each part as the design's top. Each part's
 neighbour latency is the shortest BC insertion delay of its tree at clock tree synthesis, and its inputs
-take a hold guard band of 30 ps (none on the contexts), because routing made the trees of the sort and the
+take a hold guard band of 30 ps (none on the contexts and the lookup), because routing made the trees of the sort and the
 lookup 14 and 26 ps longer than clock tree synthesis had. The seeder and the chainer are laid out part by
 part, and the chainer's scoring part once for its two instances. The bank multiplexer `cln_map_route` (1,016
 ports, one register), the banks (register file macros) and the stage's own wiring are not laid out.
@@ -134,6 +134,7 @@ ports, one register), the banks (register file macros) and the stage's own wirin
 | part | size | setup WC, BC | hold WC, BC | DRC, unrouted | hold buffers, BC insertion delay |
 | --- | --- | --- | --- | --- | --- |
 | `cln_map_seed_fetch` | 15,670 cells, 2,129 µm² | +580.83, +1,022.75 ps | +37.09, +26.17 ps | 0, 0 | 1,987, 86.1 to 101.5 ps |
+| `cln_map_seed_window` | 29,566 cells, 4,543 µm² | +318.15, +596.78 ps | +62.79, +25.58 ps | 0, 0 | 692, 121.4 to 140.4 ps |
 | `cln_map_seed_hash` | 4,876 cells, 748 µm² | +1,034.60, +1,219.17 ps | +18.74, +22.66 ps | 0, 0 | 78, 67.5 to 86.2 ps |
 | `cln_map_sort` | 8,215 cells, 1,416 µm² | +748.85, +1,147.49 ps | +27.52, +2.54 ps | 0, 0 | 375, 80.4 to 96.6 ps |
 | `cln_map_chain_ctrl` | 25,340 cells, 3,641 µm² | +343.91, +940.53 ps | +55.07, +23.06 ps | 0, 0 | 1,548, 100.6 to 129.1 ps |
@@ -151,7 +152,8 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
-- The map stage has not been synthesized with the full top (`make synth`) nor laid out (`make pnr` has no map unit yet).
+- `make pnr-map` misses on `cln_map_table` (detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layouts of `cln_map_lookup` (after its burst change) and `cln_map_chain_score` had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
+- The full top's synthesis with the map stage (+165.9 ps, `make synth`) ran before the seeder and chainer were split, the chainer's widths were narrowed and the cancels and the lookup's shared burst count were added. Those parts were timed only in their own layouts.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
