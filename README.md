@@ -138,6 +138,7 @@ ports, one register), the banks (register file macros) and the stage's own wirin
 | `cln_map_seed_hash` | 4,876 cells, 748 µm² | +1,034.60, +1,219.17 ps | +18.74, +22.66 ps | 0, 0 | 78, 67.5 to 86.2 ps |
 | `cln_map_sort` | 8,215 cells, 1,416 µm² | +748.85, +1,147.49 ps | +27.52, +2.54 ps | 0, 0 | 375, 80.4 to 96.6 ps |
 | `cln_map_chain_ctrl` | 25,340 cells, 3,641 µm² | +343.91, +940.53 ps | +55.07, +23.06 ps | 0, 0 | 1,548, 100.6 to 129.1 ps |
+| `cln_map_chain_score` | 18,124 cells, 2,419 µm² | +82.41, +792.04 ps | +40.29, +24.25 ps | 0, 0 | 2,841, 88.3 to 106.5 ps |
 | `cln_map_pick` | 11,119 cells, 1,862 µm² | +920.33, +1,183.41 ps | +20.02, +23.88 ps | 0, 0 | 1,039, 96.9 to 116.0 ps |
 | `cln_map_table` | 41,575 cells after synthesis, not routed: detailed routing was stopped by the machine's memory at 14.8 GB, 80% through with 6,288 violations, while a CI run shared the machine | | | | |
 | `cln_map_ctx` | not routed: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) with guard bands of 30, 10 and 0 ps | | | | |
@@ -152,7 +153,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
-- `make pnr-map` misses on `cln_map_table` (detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layouts of `cln_map_lookup` (after its burst change) and `cln_map_chain_score` had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
+- `make pnr-map` misses on `cln_map_table` (detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layout of `cln_map_lookup` after its burst change had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
 - The full top's synthesis with the map stage (+165.9 ps, `make synth`) ran before the seeder and chainer were split, the chainer's widths were narrowed and the cancels and the lookup's shared burst count were added. Those parts were timed only in their own layouts.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
