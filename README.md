@@ -153,7 +153,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
-- `make pnr-map` misses on `cln_map_table` (detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layout of `cln_map_lookup` after its burst change had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
+- `make pnr-map` misses on `cln_map_table` (41,575 cells, past the 40,000 at which a part is split, and its detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layout of `cln_map_lookup` after its burst change had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
 - The full top's synthesis with the map stage (+165.9 ps, `make synth`) ran before the seeder and chainer were split, the chainer's widths were narrowed and the cancels and the lookup's shared burst count were added. Those parts were timed only in their own layouts.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
