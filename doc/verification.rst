@@ -2688,8 +2688,8 @@ global route. The table's was not run again.
 
 The seeder window's second routing finished with no violation and met every figure (29,566 cells, setup
 +318.15 and +596.78 ps, hold +62.79 and +25.58 ps). The chainer's scoring part met every figure as well. The lookup's
-layout with no guard band was still running when these figures were written, so the lookup's only routed
-figure is that of its first layout with 150 ps, on the RTL before its shared burst
+layout with no guard band was stopped before it finished, to leave the machine to CI, so the lookup's only
+routed figure is that of its first layout with 150 ps, on the RTL before its shared burst
 count. The README's layout table gives the figures of every part that finished.
 
 The layout flow and the worst path between each pair of units of the synthesized top are described in the
