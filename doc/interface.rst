@@ -128,7 +128,7 @@ write that are accepted in the same cycle are ordered read first. Fields not lis
    * - 0x040 + 4s
      - ``PROF_SLOT[s]``
      - RO
-     - [15:0] generation of the active copy (0 while the slot is empty), [16] active copy index,
+     - [15:0] generation of the active copy (0 while the slot is empty), [16] active copy index, 0 after reset,
        [17] commit in progress on this slot
    * - 0x060 + 4s
      - ``PROF_PINS[s]``
@@ -230,7 +230,8 @@ all queues add up to at most 19 plus the jobs that the park handed back.
 
 Eligible queues are served in weighted round robin. A pointer visits the queues in index order. The queue
 under the pointer gets up to its weight of descriptor fetches in a row while it stays eligible, then the
-pointer moves on. An ineligible queue is skipped at once.
+pointer moves on. An ineligible queue is skipped at once. A free tag is not part of eligibility: while no
+tag is free the pointer stays, and the queue under it continues its run.
 
 Completions of one queue may be written in any order. Each descriptor that has been fetched gets exactly one
 completion entry unless its queue is reset first.
@@ -415,7 +416,9 @@ Completion entry
 A job that ends with any status other than ``OK`` has CIGAR words 0, and its score and spans are 0, with
 two exceptions. ``BELOW_MIN`` reached without early rejection reports the score and spans it found, and
 ``CIGAR_OVERFLOW`` reports the score, the spans and the number of words the CIGAR needs. Score-only
-local jobs report query start and target start as 0 because no traceback locates the start.
+local jobs report query start and target start as 0 because no traceback locates the start. The flags are
+0 for every status but ``OK``, ``BELOW_MIN`` and ``CIGAR_OVERFLOW``, and bits that the table does not list
+are 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -596,16 +599,20 @@ Queue controls
    * - abort
      - nothing more is fetched until the abort is done. Jobs that are fetched but not started, and jobs
        that are running, end with ``ABORTED``, each with exactly one completion. A running job is stopped
-       on its engine as described below. ``STATUS[2]`` clears when none of the queue's jobs remain
+       on its engine as described below. ``STATUS[2]`` clears once the completion entry of every such job
+       has its write response
    * - reset
      - enable and drain clear, nothing more is fetched, and every job of the queue is squashed at whatever
        stage it is in, without a completion, releasing its pin, tag and credit. Reads for squashed jobs are
        discarded when they return. ``STATUS[3]`` clears once no squashed job, read or write remains. From
        then on no write is made for those jobs, and ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD``, ``CQ_TAIL``
-       and the phase are back at their reset values. The weight is kept. A running job is stopped on its
-       engine as described below
+       and the phase are back at their reset values. The weight is kept. ``COUNT``, ``COAL`` and the
+       coalescing count and timer are kept. A running job is stopped on its engine as described below
    * - weight
      - fetches per visit of the round-robin pointer
+
+A ``CTRL`` write reaches the dispatcher as an ``SQ_TAIL`` write does, two cycles after the later of its AW
+and W handshakes. Descriptors reserved before then are still read, and their jobs count as in flight.
 
 An abort or a queue reset stops every running job of the queue on its engine, whether it is in its
 forward pass, its backward pass or its traceback walk. Within 64 cycles of the AXI4-Lite write that requests it, the job
@@ -640,7 +647,10 @@ Interrupts
 
 A queue counts the completion entries it writes. Its cause bit sets when the count reaches the threshold in
 ``COAL[7:0]`` (0 counts as 1), or when ``COAL[31:8]`` cycles have passed since the first completion that
-has not yet been signalled. Either event restarts the count and stops the timer. The commit and fatal causes
+has not yet been signalled. Either event restarts the count and stops the timer. An entry is counted in the
+cycle after ``CQ_TAIL`` moves past it, and an entry counted in the cycle in which the timer expires is
+signalled with that batch. A completion entry whose write response returns after a reset of its queue was
+requested is not counted in ``COUNT`` or for coalescing. The commit and fatal causes
 set as described above. Writing 1 to a bit of ``IRQ_STATUS`` clears it. A cause that sets in the same cycle
 as its clear stays set.
 
@@ -894,7 +904,7 @@ Map completion
      - field
    * - 8
      - 95:64
-     - best score among the chains whose extension ended with ``OK``, 0 if none
+     - best extension score among the chains whose extension ended with ``OK``, 0 if none
    * - 12
      - 127:96
      - 0
@@ -964,7 +974,7 @@ flight is dropped in the same way, and the queue is fetched from again, starting
 map job releases its tag. Other queues are not held. A map job that waits for the stage never holds back a
 host job. A descriptor with mode 3 counts as a map descriptor for the drop whatever its checks would give,
 and one whose read returned an error does not. A map job whose descriptor has arrived and waits for its
-checks counts among the eight.
+checks counts among the eight until its checks fail.
 
 An extension job is bound to an engine like a host job, under the map job's tag, with priority over jobs
 that have not been bound yet and behind jobs that a park handed back. It takes no tag, credit or pin of its
