@@ -110,8 +110,7 @@ Semi-global extension
 The edges carry gap costs and the alignment starts at the origin. The end is the best cell on the last
 query row, with the target end free. The engine tracks the best cell over all matrix cells (largest H, the
 earliest step, then the lowest k) and, separately, the best cell on row N − 1 (largest H, then the
-earliest step). The last row counts as
-reached from the first step whose band maximum lies on it.
+earliest step). The last row counts as reached from the first step whose band maximum lies on it.
 
 The job stops at the first step at which Z-drop holds, or after step N + M − 2. When it stops by Z-drop
 before the last row is reached, the result is the best cell seen so far, flagged clipped. Otherwise the
