@@ -1660,18 +1660,17 @@ rows`_). m53 to m62 were drawn over the lines that the map stage adds or changes
 cuts) and were committed before any of them ran. All ten fall in ``rtl/map``, and each runs on the
 testbench of its part (``map_seed``, ``map_sort``, ``map_chain``) or of the stage (``map``). m53, m54, m57,
 m58 and m60 are killed, and m55, m56, m59, m61 and m62 are proved equivalent by step proofs (see
-`Map rows`_). m35 left the table, because the lane's size cuts removed its line
-(``rd_addr_q`` of ``cln_unpack_start``). The table holds 61 rows. A row whose line has moved, also into
-another module, follows it. ``make mutants`` applies such a row where its old text now stands, when that text is found only once or
-when one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A
-row whose line was rewritten carries the same fault on the line that now does that line's job, and no row
-leaves the table.
+`Map rows`_). The table holds 62 rows. A row whose line has moved, also into another module, follows it.
+``make mutants`` applies such a row where its old text now stands, when that text is found only once or when
+one copy lies within 20 lines of the drawn line and less than half as far from it as any other copy. A row
+whose line was rewritten carries the same fault on the line that now does that line's job, and no row leaves
+the table.
 
 Table history
 ~~~~~~~~~~~~~
 
 The table below lists every change to a row other than a move of its line, as read from the history of
-``mutants.tsv``. Three rows left the table and came back.
+``mutants.tsv``.
 
 .. list-table::
    :header-rows: 1
@@ -1699,6 +1698,12 @@ The table below lists every change to a row other than a move of its line, as re
    * - m31
      - Drawn on the minimum tree of the profile store in place of m24. It left the table because it does
        not build, and is back unchanged and waived (see below).
+   * - m35
+     - Drawn on the start band's read address as ``rd_req_addr_q <= {rd_addr_q[63:32] + {31'd0,
+       rd_addr_low_q[32]}, rd_addr_low_q[31:0]};`` with the carry subtracted, on the whole lane suite. The
+       start band now takes the high address bits from the context (``read_addr``) instead of its own copy
+       in ``rd_addr_q``, so the row carries the same fault on the line that now forms the address and runs
+       ``test_start_read_across_4g``, where it is killed.
    * - m01, m02, m08, m12, m15, m23
      - The test column changed from ``test_random_global`` (``test_registers`` for m02) to the directed
        tests ``test_idle_queue_reset``, ``test_lite_split_write``, ``test_queue_reset``,
@@ -1743,8 +1748,9 @@ Each row runs on the top or testbench that its suite names.
      - m13, m14, m20, m22 and m26 to m28
    * - ``lane``
      - the lane testbench, for m07 because its build is small and ``test_read_order`` already runs there
-       unchanged for m32
-     - m07 and m32
+       unchanged for m32, and for m35 because ``test_start_read_across_4g`` places reversed queries just
+       below a 4 GB line
+     - m07, m32 and m35
    * - ``array``
      - the array testbench
      - m18, m38, m49, m50 and m52

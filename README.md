@@ -99,7 +99,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | queue abort of a running job, request to its result | 64 cycles | 10 to 14 cycles | `make test` (`test_abort_running`) |
 | traceback walker rate | close to 2 moves per cycle | 1.94 to 1.97 | `make test` (`tb.test_walker_rate`) |
 | RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.7%, 17 of 17 | `make coverage` |
-| mutant rows (61) | killed, proved or waived (two at most) | 40 killed, 19 proved, 2 waived | `make mutants` |
+| mutant rows (62) | killed, proved or waived (two at most) | 41 killed, 19 proved, 2 waived | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
 | wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 1 h 2 min 44 s, 193.6 min, in a run that shared the machine with layout runs (the run before the map stage's later changes took 23 min 23 s and 151.0 min on its own) | `make ci` |
 | synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +165.9 ps; +491.8 ps (before the seeder and chainer were split, see doc/verification.rst) | `make synth` |
