@@ -2525,9 +2525,9 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - under 200 minutes
      - 193.6 minutes beside layout runs (151.0 minutes in the run before)
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
-   * - rows of the mutant table (61), each on the top or testbench of its suite
+   * - rows of the mutant table (62), each on the top or testbench of its suite
      - killed, proved equivalent or waived (two at most)
-     - 40 killed, 19 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38, m40, m43, m45, m48, m51, m55, m56, m59, m61 and m62, each proof run by the target and the row not simulated), 2 waived (m31 and m41, each with its check or proof run by the target)
+     - 41 killed, 19 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38, m40, m43, m45, m48, m51, m55, m56, m59, m61 and m62, each proof run by the target and the row not simulated), 2 waived (m31 and m41, each with its check or proof run by the target)
      - ``make mutants``
    * - tasks of ``make formal``, the proof and the cover task of each of the 11 harnesses
      - every task passes
