@@ -50,7 +50,7 @@ set hold_guard_bands {
   cln_array 58
   cln_term 29
   cln_ckpt 29
-  cln_tb 35
+  cln_tb 44
   cln_map_table 30
   cln_map_ctx 0
   cln_map_lookup 0
