@@ -338,9 +338,11 @@ the writer drops that completion for a squashed tag.
 
 A job handed back by the lane is marked as offered and flushed, and one handed back by the band has its
 lane context flushed, so both streams drop the job's reads as they return, in request order, before they
-move on to the next job. The sequence number of a handed-back next job goes to the job after it. Flushed
-contexts, of handed-back and of stopped jobs, do not count toward ``eng_busy``, so a park completes while
-they drain, and a read of a handed-back job never reaches the band.
+move on to the next job. The band's hand-back flushes the context that the lane recorded when the band took
+the job, because a kill can make the lane hand back its own job in between. The sequence number of a
+handed-back next job goes to the job after it. Flushed contexts, of handed-back and of stopped jobs, do not
+count toward ``eng_busy``, so a park completes while they drain, and a read of a handed-back job never
+reaches the band.
 
 A job is stopped on its engine when the kill bit of its tag is set. ``disp_tag_kill`` is the OR of the
 abort and squash marks of busy tags, registered in the dispatcher and again at each engine. The band

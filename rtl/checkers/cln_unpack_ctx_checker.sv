@@ -21,6 +21,7 @@ module cln_unpack_ctx_checker (
     input logic [ 15:0] band_rewind_tsym,
     input logic [ 15:0] ctx_qlen_q        [0:1],
     input logic [ 15:0] ctx_tlen_q        [0:1],
+    input logic [  1:0] ctx_held_q,
     input logic [  1:0] ctx_presented_q,
     input logic [  1:0] ctx_flush_q,
     input logic         disp_park,
@@ -34,6 +35,7 @@ module cln_unpack_ctx_checker (
 );
 
   logic [6:0] tbl_outstanding;
+  logic       taken_ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,6 +43,15 @@ module cln_unpack_ctx_checker (
     end else begin
       tbl_outstanding <= tbl_outstanding + 7'(eng_tbl_req_valid && prof_tbl_req_ready) -
           7'(prof_tbl_rsp_valid);
+    end
+  end
+
+  // context of the job the band took last
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_ctx <= 1'b0;
+    end else if (lane_job_valid && band_job_ready) begin
+      taken_ctx <= present_ptr_q;
     end
   end
 
@@ -64,17 +75,26 @@ module cln_unpack_ctx_checker (
   lane_back_parked :
   assert property (@(posedge clk) disable iff (!rst_n) lane_back |-> (disp_park || present_kill) && !band_back);
 
+  // the lane may hand back its own job between the band's take and the band's hand-back
   band_back_own_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      band_back_held |-> band_back_tag == ctx_tag_q[!present_ptr_q]);
+      band_back_held |-> band_back_tag == ctx_tag_q[taken_ctx]);
 
   back_ctx_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_back |=> ctx_presented_q[!present_ptr_q] && ctx_flush_q[!present_ptr_q]);
 
   band_back_ctx_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) band_back_held |=> ctx_flush_q[taken_ctx]);
+
+  // the band takes no job while it hands one back, so taken_ctx still holds in the cycle after
+  band_back_without_take :
+  assert property (@(posedge clk) disable iff (!rst_n) band_back |-> !band_job_ready);
+
+  band_back_flushes_held_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      band_back_held |=> ctx_flush_q[!present_ptr_q]);
+      band_back && ctx_held_q[taken_ctx] && ctx_presented_q[taken_ctx] && band_back_tag == ctx_tag_q[taken_ctx]
+      |-> band_back_held);
 
   // rewind and flush
   rewind_in_range :

@@ -205,6 +205,8 @@ module cln_unpack_ctx #(
 
   reg accept_ptr_q;
   reg present_ptr_q;
+  reg band_ptr_q;
+  reg band_held_q;
 
   wire [1:0] ctx_q_width[0:1];
   wire [1:0] ctx_t_width[0:1];
@@ -234,7 +236,7 @@ module cln_unpack_ctx #(
   wire present_kill = ctx_kill_q[present_ptr_q];
   assign lane_back = (disp_park || present_kill) && !band_back && ctx_held_q[present_ptr_q] &&
       !ctx_presented_q[present_ptr_q];
-  assign band_back_held = band_back && ctx_held_q[!present_ptr_q] && ctx_presented_q[!present_ptr_q];
+  assign band_back_held = band_back && band_held_q;
 
   assign eng_handback_valid = band_back || lane_back;
   assign eng_handback_tag = band_back ? band_back_tag : ctx_tag_q[present_ptr_q];
@@ -474,7 +476,7 @@ module cln_unpack_ctx #(
           end
 
           // hand-back, the streams drop what was fetched for the job
-          if ((lane_back && present_ptr_q == THIS_CTX) || (band_back_held && present_ptr_q != THIS_CTX)) begin
+          if ((lane_back && present_ptr_q == THIS_CTX) || (band_back_held && band_ptr_q == THIS_CTX)) begin
             ctx_presented_q[ctx] <= 1'b1;
             ctx_flush_q[ctx]     <= 1'b1;
           end
@@ -503,6 +505,20 @@ module cln_unpack_ctx #(
       if (job_present || lane_back) begin
         present_ptr_q <= !present_ptr_q;
       end
+    end
+  end
+
+  // the band's job keeps the context it was taken from, because a lane hand-back between the take and the
+  // band's hand-back moves present_ptr_q back onto that context
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_ptr_q  <= 1'b0;
+      band_held_q <= 1'b0;
+    end else if (job_present) begin
+      band_ptr_q  <= present_ptr_q;
+      band_held_q <= 1'b1;
+    end else if (head_retire && head_ptr_q == band_ptr_q) begin
+      band_held_q <= 1'b0;
     end
   end
 

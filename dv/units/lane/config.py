@@ -21,4 +21,4 @@ SOURCES = [
 ]
 PARAMETERS = {"ROW_W": 256}
 DEFINES = {}
-TEST_MODULE = "test_lane,test_lane_order"
+TEST_MODULE = "test_lane,test_lane_order,test_lane_back"
