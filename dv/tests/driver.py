@@ -250,19 +250,19 @@ class Host:
     async def queue_status(self, index):
         return await self.read_queue(index, DEFS.QREG_STATUS)
 
-    async def wait_status_clear(self, index, bit):
-        await self.poll(qreg(index, DEFS.QREG_STATUS), lambda value: not value >> bit & 1)
+    async def wait_status_clear(self, index, bit, interval=16):
+        await self.poll(qreg(index, DEFS.QREG_STATUS), lambda value: not value >> bit & 1, interval=interval)
 
     async def abort_queue(self, index, weight=1):
         await self.set_ctrl(index, enable=True, abort=True, weight=weight)
         await self.wait_status_clear(index, DEFS.QSTAT_ABORT_BUSY)
 
-    async def reset_queue(self, index, weight=1):
+    async def reset_queue(self, index, weight=1, interval=16):
         queue = self.queues[index]
         queue.consumer.cancel()
         await self.axil.wait()
         await self.set_ctrl(index, enable=False, reset=True, weight=weight)
-        await self.wait_status_clear(index, DEFS.QSTAT_RESET_BUSY)
+        await self.wait_status_clear(index, DEFS.QSTAT_RESET_BUSY, interval=interval)
 
         squashed = [job for jobs in queue.jobs.values() for job in jobs]
         for job in squashed:
