@@ -2541,17 +2541,20 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
 Layout runs
 -----------
 
-The whole engine of 16 cells (about 209,000 cells after synthesis) never finished detailed routing in the
-runs listed at the end of this section, so ``make pnr`` lays the engine out unit by unit, each unit as the
-design's top with the parameters that ``cln_engine`` gives it at 16 cells, from one config (``syn/pnr/config.mk``)
-and one constraint file (``syn/pnr/constraint.sdc``). Every port of a unit is timed with maximum and minimum
-delays against a virtual clock that stands for the neighbouring registers, whose source latency is the
-unit's own clock insertion delay at the BC corner (given per unit in the constraint file). The clock period
-is 2,080 ps and every slack has a target of 0 ps or more. The figures below are from ``make pnr-unit`` and
-``make pnr-report`` on the RTL of release 1.0 with the checkpoint staging register sized from the checkpoint
-width, before the two-piece gap model and before the lane's start band windows were sized from the cell
-count. The array is laid out at 4 cells. At 8 cells its synthesis took 10 minutes 39 seconds, and its layout
-was not run.
+The whole engine of 16 cells (about 209,000 cells after synthesis) never finished detailed routing, so
+``make pnr`` lays the engine out unit by unit, each unit as the design's top with the parameters that
+``cln_engine`` gives it at 16 cells, from one config (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/constraint.sdc``). The array is laid out at 4 cells. Every port of a unit is timed with maximum
+and minimum delays against a virtual clock that stands for the neighbouring registers. Its source latency is
+the shortest BC insertion delay that clock tree synthesis gives the unit's own registers, and the inputs'
+minimum delay is lowered by a hold guard band, the gap between that value and the shortest BC insertion
+delay of the unit's last routed tree. The clock period is 2,080 ps and every slack has a target of 0 ps or
+more.
+
+The table gives the figures of ``make pnr-unit`` and ``make pnr-report`` on the engine RTL that ships. The
+band, array and termination unit were laid out on the release 1.1 RTL, whose engine units other than the
+lane are unchanged since. The traceback unit was laid out again with the guard band of its release 1.1
+tree (160 against 116.0 ps, so 44 ps). Its new tree has 116.9 ps at BC, within that band.
 
 .. list-table::
    :header-rows: 1
@@ -2561,83 +2564,45 @@ was not run.
      - setup WC, BC
      - hold WC, BC
      - DRC, unrouted
-     - hold buffers, insertion delay
-     - detailed route
+     - hold buffers, BC insertion delay
    * - ``cln_band`` (16)
-     - 8,780 cells, 1,040 µm²
-     - +199.57, +543.90 ps
-     - +15.30, +32.61 ps
+     - 9,587 cells, 1,128 µm²
+     - +99.04, +500.23 ps
+     - +19.41, +19.01 ps
      - 0, 0
-     - 109, 62 to 76 ps (BC), 114 to 133 ps (WC)
-     - 1 h 15 min, 2.8 GB
-   * - ``cln_term`` (16)
-     - 15,134 cells, 2,221 µm²
-     - +285.56, +766.89 ps
-     - +38.04, +21.03 ps
-     - 0, 0
-     - 369, 86 to 104 ps (BC), 151 to 180 ps (WC)
-     - 1 h 57 min, 4.9 GB
-   * - ``cln_ckpt`` (16)
-     - 10,862 cells, 4,165 µm²
-     - +723.93, +1,008.11 ps
-     - +31.74, −3.73 ps
-     - 0, 0
-     - 690
-     - 2 h 20 min, 5.5 GB
-   * - ``cln_ckpt`` (16), second run, hold repaired to a 10 ps margin
-     - 11,217 cells, 4,191 µm²
-     - +703.78, +992.64 ps
-     - +33.35, −0.40 ps
-     - 0, 0
-     - 1,045, 109 to 138 ps (BC), 192 to 229 ps (WC)
-     - 59 min, 6.8 GB
-   * - ``cln_tb`` (16)
-     - 18,926 cells, 4,743 µm²
-     - +90.74, +946.53 ps
-     - +54.86, +9.27 ps
-     - 0, 0
-     - 473, 125 to 175 ps (BC), 200 to 251 ps (WC)
-     - 1 h 35 min, 7.1 GB
+     - 238, 62.8 to 80.5 ps
    * - ``cln_array`` (4)
-     - 23,355 cells, 2,968 µm²
-     - +120.65, +721.91 ps
-     - +27.63, +18.80 ps
+     - 33,902 cells, 4,101 µm²
+     - +1.44, +708.49 ps
+     - +41.52, +7.99 ps
      - 0, 0
-     - 869, 93 to 116 ps (BC), 161 to 197 ps (WC)
-     - 1 h 43 min, 7.7 GB
-   * - ``cln_unpack`` (16)
-     - 63,292 cells after synthesis
-     - 
-     - 
-     - 
-     - 11,505 hold buffers at clock tree synthesis
-     - not reached, clock tree synthesis 23 min, 1.1 GB
-   * - ``cln_unpack`` (16), second run, neighbour latency 269 ps, two-piece RTL
-     - 69,541 cells, 12,645 µm² after global routing
-     - +624.22, +739.77 ps after global routing
-     - +74.23, −85.18 ps after global routing
-     - not routed
-     - 5,282 at clock tree synthesis, 66 to 157 ps (BC), 122 to 305 ps (WC)
-     - stopped in its first iteration (60% done, 5,549 violations) after 17 min at 18.6 GB
+     - 3,651, 104.0 to 144.6 ps
+   * - ``cln_term`` (16)
+     - 15,476 cells, 2,248 µm²
+     - +278.68, +771.41 ps
+     - +38.06, +20.78 ps
+     - 0, 0
+     - 754, 83.1 to 102.2 ps
+   * - ``cln_tb`` (16)
+     - 25,639 cells, 5,394 µm²
+     - +91.70, +937.90 ps
+     - +68.16, +24.78 ps
+     - 0, 0
+     - 2,134, 116.9 to 196.6 ps
 
+The traceback unit's run took 36 minutes on 4 cores, 26 minutes of it in detailed routing at a peak of
+9.5 GB. The guard band of the termination unit (29 ps) is 2.9 ps short of the gap of its routed tree (115
+against 83.1 ps), which its BC hold slack of 20.78 ps covers. The array keeps the band of its release 1.0
+tree (58 ps), wider than the gap of its release 1.1 tree (47 ps).
 
-``cln_unpack`` does not shrink with the cell count (63,301 cells after synthesis at 16 cells and 63,422 at 8),
-because its size lies in its 256-bit beat windows and row buffers, so it is laid out at 16 cells. Its
-first run, at a neighbour latency of 100 ps, inserted 11,505 hold buffers. The second, at 269 ps, inserted
-5,282, but its clock tree came out at 66 to 157 ps, so it missed hold at BC by 85.18 ps after global
-routing, and its detailed routing needed 18.6 GB within 17 minutes, so it was stopped to keep the machine's
-memory for other runs. Every other stage of these runs took under 25 minutes and 2.0 GB. The unit clock trees have insertion delays
-of 62 to 251 ps, against 455 to 917 ps on the whole engine, and the routed units needed 109 to 869 hold
-buffers, against about 15,000 on the whole engine.
+``cln_ckpt`` and ``cln_unpack`` are not routed on this RTL. On the checkpoint store, clock tree synthesis
+stopped at the flow's hold buffer limit (RSZ-0060) in three runs, with a hold repair margin of 30 ps and an
+early neighbour latency, and with a margin of 15 ps and guard bands of 58 and 29 ps. The unpacker counts
+29,557 cells after synthesis (63,301 before the lane's start band windows were sized from the cell count).
+With the full guard band of 203 ps its clock tree synthesis stopped at the same limit, and with half of it
+detailed placement failed after 4,632 hold buffers (DPL-0036).
 
-Each unit's neighbour latency in the constraint file is the shortest insertion delay that the CTS stage
-gave. After routing, the shortest delay is lower on most units. Timed again with the routed value as the
-neighbour latency, the array (92.9 ps) misses hold at WC by 5.47 ps and the band (61.8 ps) by 0.90 ps, and
-the termination unit (86.2 ps) and traceback unit (124.9 ps) still meet every slack. These four figures come
-from a one-off timing run of the routed databases with only that latency changed, which is not part of
-``make pnr-report``.
-
-Earlier runs of the whole engine and of the full top:
+Earlier runs of the units, the whole engine and the full top:
 
 .. list-table::
    :header-rows: 1
@@ -2645,10 +2610,21 @@ Earlier runs of the whole engine and of the full top:
    * - run
      - result
      - by
-   * - whole engine of 16 cells, release RTL, neighbour latency 455 ps
+   * - units on the release 1.0 RTL, before the two-piece gap model and the lane's cuts
+     - ``cln_band`` 8,780 cells, setup +199.57 and +543.90 ps, hold +15.30 and +32.61 ps. ``cln_term``
+       15,134 cells, setup +285.56 and +766.89 ps, hold +38.04 and +21.03 ps. ``cln_tb`` 18,926 cells, setup
+       +90.74 and +946.53 ps, hold +54.86 and +9.27 ps. ``cln_array`` (4 cells) 23,355 cells, setup +120.65
+       and +721.91 ps, hold +27.63 and +18.80 ps. ``cln_ckpt`` 10,862 cells, hold at BC −3.73 ps, and
+       −0.40 ps (its best figure) with hold repaired to a 10 ps margin, failing on two write data inputs of
+       its RAM macro, which has a 50 ps hold time. ``cln_unpack`` 63,292 cells, stopped after clock tree
+       synthesis with 11,505 hold buffers at a neighbour latency of 100 ps, and at 269 ps missed BC hold by
+       85.18 ps after global routing, its detailed routing stopped at 18.6 GB. Every routed unit had 0 DRC
+       and 0 unrouted nets
+     - ``make pnr-unit``
+   * - whole engine of 16 cells, release 1.0 RTL, neighbour latency 455 ps
      - setup +29.89 ps (WC) after detailed placement and +9.73 ps after clock tree synthesis (minimum period 2,070.27 ps), no hold violation (BC and WC) after 14,897 hold buffers, setup +0.87 ps after global routing (minimum period 2,079.13 ps) with one hold violation counted, detailed routing not finished in two runs
      - ``make pnr-unit UNIT=cln_engine``, placement, CTS and global route stages
-   * - full top (four engines of 64 cells), release RTL
+   * - full top (four engines of 64 cells), release 1.0 RTL
      - 2,332,292 instances, 410,482 µm² before placement with 217 macros, setup +88.5 ps (WC) with none of 310,942 endpoints failing when the reset release is left out, and -65,059.6 ps on the reset release paths, one unbuffered net of 11,999 loads (known issue)
      - ``make synth``
    * - full top (four engines of 64 cells), two-piece RTL with the kept tile
@@ -2714,17 +2690,6 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   chaining or the selection follows from the cycle counts that :doc:`design` gives for the sort and the
   chainer and from the span measured before the rounds, so a change of those counts can move a strike into
   a neighbouring part without failing the test.
-- The units that the two-piece gap model and the kept tile change (cell, array, band, termination,
-  checkpoint store and traceback unit) have not been laid out with them, so their routed figures are those
-  of the release RTL. Only the unpacker's second run is on the two-piece RTL. A second run of the flow on
-  the two-piece RTL, with the neighbour latencies now in ``syn/pnr/constraint.sdc``, reached global routing
-  and was stopped there, before detailed routing: worst setup slack at WC after global routing +33.50 ps on
-  ``cln_array`` (4 cells, 1,620 hold buffers at clock tree synthesis), +73.83 ps on ``cln_band`` (116),
-  +681.21 ps on ``cln_ckpt`` (993) and +229.35 ps on ``cln_term`` (307), read from the global route reports of
-  the flow that ``make pnr-unit`` runs; their hold slacks were not read. ``cln_tb`` did not get past its
-  floorplan. So the cell loop meets setup at 480 MHz after placement and global routing of the array at 4
-  cells, and no routed figure of the two-piece RTL exists; before placement the loop has +804.2 ps
-  (``make synth``).
 - A semi-global job keeps the tile in which its last query row enters the band, where its result cell
   most often lies. A result in a later tile is recomputed from its own tile, as before, so such jobs gain
   nothing from the kept tile.
@@ -2734,19 +2699,16 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   read error in a kept tile's walk and no stop during a recompute.
 - The equivalence proof of m18 takes 1,035 to 1,504 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
-- ``make pnr`` misses on two units after two runs each. ``cln_band``, ``cln_term``, ``cln_tb`` and ``cln_array`` (at
-  4 cells) are routed with every figure met. ``cln_ckpt`` is routed with no violation and every setup slack
-  met, but misses hold at BC by 3.73 ps, and by 0.40 ps (its best figure) when hold is repaired to a 10 ps
-  margin. The second run fails on two write data inputs of its RAM macro, which has a 50 ps hold time.
-  ``cln_unpack`` is not routed. Its first run stopped after clock tree synthesis with 11,505 hold buffers at
-  a neighbour latency of 100 ps. Its second, at 269 ps, missed hold at BC by 85.18 ps after global routing
-  (its best figure, with setup met at both corners), because its tree came out at 66 to 157 ps, and its
-  detailed routing reached 18.6 GB in 17 minutes and was stopped. The unit does not shrink with the cell
-  count, so no reduced size helps. The whole engine, laid out twice on the release RTL, never finished
-  detailed routing.
-- Each unit's neighbour latency is the shortest insertion delay of its CTS stage, and the routed trees come
-  out shorter. With the routed value, the array misses hold at WC by 5.47 ps and the band by 0.90 ps (see
-  Layout runs), so the hold margin of their input ports rests on the CTS estimate.
+- ``make pnr`` misses on two units. ``cln_band``, ``cln_term``, ``cln_tb`` and ``cln_array`` (at 4 cells) are
+  routed with every figure met. On this RTL the checkpoint store's clock tree synthesis stopped at the
+  flow's hold buffer limit in three runs, and its best routed figure is BC hold −0.40 ps on the release 1.0
+  RTL, failing on two write data inputs of its RAM macro (50 ps hold time). ``cln_unpack`` has never been
+  routed. Its hold repair reaches the same limit with the full guard band and fails detailed placement with
+  half of it (see Layout runs). The unit does not shrink with the cell count, so no reduced size helps.
+  The whole engine, laid out twice on the release 1.0 RTL, never finished detailed routing.
+- Each unit's hold guard band is taken from its last routed tree, so a layout whose new tree comes out
+  shorter again is not covered by its own band. The termination unit's band is 2.9 ps short of its tree's
+  gap, within its BC hold slack, and the bands of ``cln_ckpt`` and ``cln_unpack`` are half their gaps.
 - ``.ci/run`` used 193.6 minutes of processor time in the last run (``make ci``), which shared the machine
   with layout runs, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.

@@ -39,7 +39,8 @@ set neighbour_latencies {
 # routing), so hold repair buffers the inputs for the tree that routing gives. The whole engine has no
 # routed tree and keeps no guard band. The full gap needs more hold buffers on the wide inputs of the checkpoint
 # store (twice) and of the unpacker than the flow's repair may insert (RSZ-0060 at clock tree synthesis), so
-# these two units get half of it. On the parts of the map stage routing made the tree longer than at clock
+# these two units get half of it. The array keeps the 58 ps of its release 1.0 tree, wider than the 47 ps
+# of its last one. On the parts of the map stage routing made the tree longer than at clock
 # tree synthesis (sort and lookup by 14 and 26 ps), which delays their own capture against the neighbours, so
 # each part takes 30 ps. The contexts and the lookup take none, because 30 ps (and 10 ps on the
 # contexts) needs more hold buffers on their many inputs than the repair may insert (RSZ-0060).

@@ -120,7 +120,7 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 | `cln_band` (16) | 9,587 cells, 1,128 µm² | +99.04, +500.23 ps | +19.41, +19.01 ps | 0, 0 | 238, 62.8 to 80.5 ps |
 | `cln_array` (4) | 33,902 cells, 4,101 µm² | +1.44, +708.49 ps | +41.52, +7.99 ps | 0, 0 | 3,651, 104.0 to 144.6 ps |
 | `cln_term` (16) | 15,476 cells, 2,248 µm² | +278.68, +771.41 ps | +38.06, +20.78 ps | 0, 0 | 754, 83.1 to 102.2 ps |
-| `cln_tb` (16) | 25,484 cells, 5,383 µm² | +85.94, +945.43 ps | +74.97, +25.30 ps | 0, 0 | 1,979, 116.0 to 199.9 ps |
+| `cln_tb` (16) | 25,639 cells, 5,394 µm² | +91.70, +937.90 ps | +68.16, +24.78 ps | 0, 0 | 2,134, 116.9 to 196.6 ps |
 | `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) in three runs (hold margin 30 ps with an early latency, 15 ps with guard bands of 58 and 29 ps); on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
 | `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band of 203 ps, and with half of it detailed placement failed after 4,632 hold buffers (DPL-0036) | | | | |
 
