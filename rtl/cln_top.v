@@ -184,6 +184,7 @@ module cln_top #(
   wire [   NUM_ENGINES-1:0] eng_handback_valid;
   wire [ 5*NUM_ENGINES-1:0] eng_handback_tag;
   wire [   NUM_ENGINES-1:0] eng_busy;
+  wire [32*NUM_ENGINES-1:0] eng_tag_reads;
   wire [ 7*NUM_ENGINES-1:0] eng_cells;
 
   // results and completions
@@ -221,6 +222,7 @@ module cln_top #(
   wire [              31:0] disp_tag_kill;
   wire                      wr_release_valid;
   wire [               4:0] wr_release_tag;
+  wire [              31:0] wr_tag_reads;
   wire [              31:0] disp_tag_map;
 
   // map jobs and their extensions
@@ -417,6 +419,7 @@ module cln_top #(
       .disp_tag_map       (disp_tag_map),
       .wr_release_valid   (wr_release_valid),
       .wr_release_tag     (wr_release_tag),
+      .wr_tag_reads       (wr_tag_reads),
       .disp_map_valid     (disp_map_valid),
       .map_ready          (map_ready),
       .disp_map_tag       (disp_map_tag),
@@ -472,6 +475,7 @@ module cln_top #(
       .eng_cig_tag       (eng_cig_tag),
       .eng_cig_first     (eng_cig_first),
       .eng_cig_word      (eng_cig_word),
+      .eng_tag_reads     (eng_tag_reads),
       .disp_cpl_valid    (disp_cpl_valid),
       .wr_cpl_ready      (wr_cpl_ready),
       .disp_cpl_tag      (disp_cpl_tag),
@@ -506,6 +510,7 @@ module cln_top #(
       .wr_ext_done_score (wr_ext_done_score),
       .wr_release_valid  (wr_release_valid),
       .wr_release_tag    (wr_release_tag),
+      .wr_tag_reads      (wr_tag_reads),
       .wr_cq_tail        (wr_cq_tail),
       .wr_cq_phase       (wr_cq_phase),
       .wr_cpl_done       (wr_cpl_done),
@@ -729,6 +734,7 @@ module cln_top #(
           .eng_handback_valid(eng_handback_valid[engine]),
           .eng_handback_tag  (eng_handback_tag[5*engine+:5]),
           .eng_busy          (eng_busy[engine]),
+          .eng_tag_reads     (eng_tag_reads[32*engine+:32]),
           .eng_cells         (eng_cells[7*engine+:7]),
           .eng_tbl_req_valid (eng_tbl_req_valid[engine]),
           .prof_tbl_req_ready(prof_tbl_req_ready[engine]),

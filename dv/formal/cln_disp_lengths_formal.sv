@@ -28,6 +28,7 @@ module cln_disp_lengths_formal (
     input logic [  4:0] wr_tag_rd_tag,
     input logic         wr_release_valid,
     input logic [  4:0] wr_release_tag,
+    input logic [ 31:0] wr_tag_reads,
     input logic         map_ready,
     input logic         map_ext_valid,
     input logic [  4:0] map_ext_tag,
@@ -213,7 +214,8 @@ module cln_disp_lengths_formal (
       .map_ext_raddr      (map_ext_raddr),
       .map_ext_rsize      (map_ext_rsize),
       .wr_release_valid   (wr_release_valid),
-      .wr_release_tag     (wr_release_tag)
+      .wr_release_tag     (wr_release_tag),
+      .wr_tag_reads       (wr_tag_reads)
   );
 
   // one reset at the start

@@ -39,6 +39,7 @@ module cln_engine_formal (
   logic        eng_handback_valid;
   logic [ 4:0] eng_handback_tag;
   logic        eng_busy;
+  logic [31:0] eng_tag_reads;
   logic [ 6:0] eng_cells;
   logic        eng_tbl_req_valid;
   logic [ 2:0] eng_tbl_req_slot;
@@ -90,6 +91,7 @@ module cln_engine_formal (
       .eng_handback_valid(eng_handback_valid),
       .eng_handback_tag  (eng_handback_tag),
       .eng_busy          (eng_busy),
+      .eng_tag_reads     (eng_tag_reads),
       .eng_cells         (eng_cells),
       .eng_tbl_req_valid (eng_tbl_req_valid),
       .prof_tbl_req_ready(prof_tbl_req_ready),

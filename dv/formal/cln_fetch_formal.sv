@@ -52,6 +52,7 @@ module cln_fetch_formal (
   logic         ts_req_take;
   logic         fetch_qs_wr_valid;
   logic         fetch_ts_wr_valid;
+  logic [  1:0] ctx_reads_q;
 
   always_comb begin
     if (rst_n) begin
@@ -106,6 +107,9 @@ module cln_fetch_formal (
       .ts_req_len        (7'd0),
       .ts_win_slot       (1'b0),
       .ts_req_take       (ts_req_take),
+      .qr_ptr_q          (1'b0),
+      .tr_ptr_q          (1'b0),
+      .ctx_reads_q       (ctx_reads_q),
       .fetch_q_wr_valid  (fetch_q_wr_valid),
       .fetch_t_wr_valid  (fetch_t_wr_valid),
       .fetch_qs_wr_valid (fetch_qs_wr_valid),
@@ -321,6 +325,25 @@ module cln_fetch_formal (
     end
   end
 
+  // each context counts the book entries marked with it
+  logic [4:0] booked[2];
+
+  always_comb begin
+    booked[0] = '0;
+    booked[1] = '0;
+    for (int entry = 0; entry < 12; entry++) begin
+      if (5'((entry >= u_fetch.u_book.fifo_rd_ptr) ? entry - u_fetch.u_book.fifo_rd_ptr :
+              entry + 12 - u_fetch.u_book.fifo_rd_ptr) < 5'(u_fetch.book_count)) begin
+        booked[u_fetch.u_book.fifo_array[entry][4]] += 5'd1;
+      end
+    end
+    if (rst_n) begin
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        assert (5'(u_fetch.reads_q[ctx]) == booked[ctx] && ctx_reads_q[ctx] == (booked[ctx] != 5'd0));
+      end
+    end
+  end
+
   // reads of both kinds and of a job behind the running one
   always_comb begin
     if (rst_n) begin
@@ -328,6 +351,7 @@ module cln_fetch_formal (
       cover (fetch_t_wr_valid && fetch_wr_last);
       cover (issue && index == 2'd0 && reverse_q[0] && count_q[0] == 9'd1);
       cover (issue && index[1] != run_ctx && count_q[index] == 9'd1);
+      cover (ctx_reads_q == 2'b11);
     end
   end
 

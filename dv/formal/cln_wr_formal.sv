@@ -18,6 +18,7 @@ module cln_wr_formal (
     input logic [  9:0] eng_cig_tag,
     input logic [  1:0] eng_cig_first,
     input logic [ 63:0] eng_cig_word,
+    input logic [ 63:0] eng_tag_reads,
     input logic         disp_cpl_valid,
     input logic [  4:0] disp_cpl_tag,
     input logic [  7:0] disp_cpl_status,
@@ -58,6 +59,7 @@ module cln_wr_formal (
   logic [        4:0] wr_tag_rd_tag;
   logic               wr_release_valid;
   logic [        4:0] wr_release_tag;
+  logic [       31:0] wr_tag_reads;
   logic [      127:0] wr_cq_tail;
   logic [        7:0] wr_cq_phase;
   logic [        7:0] wr_cpl_done;
@@ -107,6 +109,7 @@ module cln_wr_formal (
       .eng_cig_tag       (eng_cig_tag),
       .eng_cig_first     (eng_cig_first),
       .eng_cig_word      (eng_cig_word),
+      .eng_tag_reads     (eng_tag_reads),
       .disp_cpl_valid    (disp_cpl_valid),
       .wr_cpl_ready      (wr_cpl_ready),
       .disp_cpl_tag      (disp_cpl_tag),
@@ -141,6 +144,7 @@ module cln_wr_formal (
       .wr_ext_done_score (wr_ext_done_score),
       .wr_release_valid  (wr_release_valid),
       .wr_release_tag    (wr_release_tag),
+      .wr_tag_reads      (wr_tag_reads),
       .wr_cq_tail        (wr_cq_tail),
       .wr_cq_phase       (wr_cq_phase),
       .wr_cpl_done       (wr_cpl_done),
@@ -477,6 +481,7 @@ module cln_wr_formal (
       cover (ext_done_watch && !ext_skipped_q);
       cover (intake && offer_watch[MAP_SOURCE] && extended_q);
       cover (release_watch && map_now && entry_written_q);
+      cover (u_wr.wr_defer_go && u_wr.wr_defer_tag == watch_q);
     end
   end
 
@@ -611,6 +616,7 @@ module cln_wr_formal (
   logic in_s2;
   logic in_s3;
   logic in_release;
+  logic in_defer;
   logic in_ext_done;
 
   assign in_s1 = u_wr.wr_valid_s1 && u_wr.wr_tag_s1 == watch_q;
@@ -618,6 +624,7 @@ module cln_wr_formal (
   assign in_s3 = u_wr.wr_valid_s3 && u_wr.wr_tag_s3 == watch_q;
   assign in_release = u_wr.wr_release_valid_q && u_wr.wr_release_tag_q == watch_q;
   assign in_ext_done = u_wr.wr_ext_done_valid_q && u_wr.wr_ext_done_tag_q == watch_q;
+  assign in_defer = u_wr.wr_defer_q[watch_q];
 
   // dispatcher completions of the watched tag waiting for the intake
   logic [2:0] in_cpl;
@@ -669,8 +676,10 @@ module cln_wr_formal (
         if (in_s3) assert (u_wr.wr_ext_s3 == (life_q == TAG_EXT));
         if (!(in_s3 && life_q == TAG_EXT && !u_wr.wr_chain_s3)) assert (b_chain_hits == 6'd0);
       end
+      if (life_q != TAG_ENDED) assert (!in_defer);
       if (life_q == TAG_ENDED) begin
-        assert (!in_s1 && !in_s2 && !in_s3 && in_cpl == 3'd0 && !in_ext_done && 6'(in_release) + b_hits == 6'd1);
+        assert (!in_s1 && !in_s2 && !in_s3 && in_cpl == 3'd0 && !in_ext_done &&
+                6'(in_release) + 6'(in_defer) + b_hits == 6'd1);
         assert (b_chain_hits == 6'd0 && b_record_hits == 6'd0);
       end
       if (life_q == TAG_EXT_ENDED) begin

@@ -102,7 +102,8 @@ bind cln_top cln_tag_checker #(
     .disp_tag_back_q   (u_disp.disp_tag_back_q),
     .disp_ret_load     (u_disp.disp_ret_load),
     .disp_back_tag     (u_disp.disp_back_tag),
-    .disp_ret_valid_q  (u_disp.u_bind.disp_ret_valid_q)
+    .disp_ret_valid_q  (u_disp.u_bind.disp_ret_valid_q),
+    .eng_tag_reads     (eng_tag_reads)
 );
 
 bind cln_top cln_map_host_checker u_map_host_checker (

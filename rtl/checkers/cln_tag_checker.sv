@@ -65,7 +65,10 @@ module cln_tag_checker #(
     input logic [             31:0] disp_tag_back_q,
     input logic                     disp_ret_load,
     input logic [              4:0] disp_back_tag,
-    input logic                     disp_ret_valid_q
+    input logic                     disp_ret_valid_q,
+
+    // tags whose reads are in flight, per engine
+    input logic [32*NUM_ENGINES-1:0] eng_tag_reads
 );
 
   `include "cln_defs.vh"
@@ -353,6 +356,33 @@ module cln_tag_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) disp_unpin_valid |-> $past(
       wr_release_valid
   ));
+
+  // no lane reads for a tag once a queue reset has released it, or once it is handed out again
+  logic [TAGS-1:0] lane_reads;
+
+  always_comb begin
+    lane_reads = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      lane_reads |= eng_tag_reads[32*engine+:32];
+    end
+  end
+
+  logic [TAGS-1:0] squash_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      squash_last_q <= '0;
+    end else begin
+      squash_last_q <= disp_tag_squash_q;
+    end
+  end
+
+  squash_release_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_release_valid && squash_last_q[wr_release_tag] |-> !lane_reads[wr_release_tag]);
+
+  issue_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_decide |-> !lane_reads[disp_free_tag_q]);
 
   // test plan covers
   park_bound_job :

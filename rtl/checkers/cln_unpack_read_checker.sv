@@ -18,7 +18,12 @@ module cln_unpack_read_checker (
     input logic       qr_ctx,
     input logic       ts_req_take,
     input logic       tr_ctx,
-    input logic [9:0] ctx_tags
+    input logic [9:0] ctx_tags,
+    input logic [1:0] ctx_held_q,
+    input logic [1:0] ctx_reads_q,
+
+    // tags that the lane reports to the writer
+    input logic [31:0] lane_tag_reads
 );
 
   // tags whose job the engine has handed back or whose result it has handed over, until the next binding
@@ -85,6 +90,40 @@ module cln_unpack_read_checker (
   context_drained_at_binding :
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_job_valid && eng_job_ready |-> outstanding_q[accept_ctx_q] == 5'd0);
+
+  // every read in flight is reported under its job's tag, one cycle later, and nothing else is
+  logic [1:0] reads_last_q;
+  logic [9:0] tags_last_q;
+  int         reported;
+  int         reading;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_last_q <= '0;
+      tags_last_q  <= '0;
+    end else begin
+      reads_last_q <= ctx_reads_q;
+      tags_last_q  <= ctx_tags;
+    end
+  end
+
+  always_comb begin
+    reported = $countones(lane_tag_reads);
+    reading  = $countones(reads_last_q);
+  end
+
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_ctx
+    reads_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_reads_q[ctx] == (outstanding_q[ctx] != 5'd0) && (!ctx_reads_q[ctx] || ctx_held_q[ctx]));
+
+    reads_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reads_last_q[ctx] |-> lane_tag_reads[tags_last_q[5*ctx+:5]]);
+  end
+
+  reads_only_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) reported <= reading);
 
   // no read of a job after the engine has reported it gone
   main_read_live :

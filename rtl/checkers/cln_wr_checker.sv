@@ -60,7 +60,12 @@ module cln_wr_checker #(
     input logic [                     31:0] wr_pend_q,
     input logic [                 6*32-1:0] wr_pend_count_q,
     input logic [$clog2(NUM_ENGINES+2)-1:0] wr_arb_ptr_q,
-    input logic [$clog2(NUM_ENGINES+1)-1:0] wr_issue_ptr_q
+    input logic [$clog2(NUM_ENGINES+1)-1:0] wr_issue_ptr_q,
+    input logic [                     31:0] wr_reads_q,
+    input logic [                     31:0] wr_defer_q,
+    input logic                             wr_end,
+    input logic [                      4:0] wr_end_tag,
+    input logic                             wr_end_wait
 );
 
   localparam int NUM_TAGS = 32;
@@ -274,6 +279,31 @@ module cln_wr_checker #(
   release_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_skip && wr_b_entry_take));
 
+  // a squashed tag is released only once the lanes report no read of it, and waits at most once
+  logic [NUM_TAGS-1:0] squash_last_q;
+  logic [NUM_TAGS-1:0] reads_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      squash_last_q <= '0;
+      reads_last_q  <= '0;
+    end else begin
+      squash_last_q <= disp_tag_squash;
+      reads_last_q  <= wr_reads_q;
+    end
+  end
+
+  squash_release_without_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_release_valid |-> !(squash_last_q[wr_release_tag] && reads_last_q[wr_release_tag]));
+
+  defer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_end |-> !wr_defer_q[wr_end_tag]);
+
+  defer_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_defer_q & ~disp_tag_squash) == '0 && !(wr_release_valid && wr_defer_q[wr_release_tag]));
+
   done_with_release :
   assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_done != 0 |-> $onehot(
       wr_cpl_done
@@ -288,6 +318,9 @@ module cln_wr_checker #(
 
   two_engines_write :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(eng_cig_valid & wr_cig_ready) > 1);
+
+  release_waits_for_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_end && wr_end_wait);
 
   completion_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) disp_cpl_valid && !wr_cpl_ready && wr_cpl_valid);

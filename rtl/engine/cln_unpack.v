@@ -70,6 +70,7 @@ module cln_unpack #(
     output wire             lane_tstart_error,
     input  wire             band_flush,
     output wire             lane_busy,
+    output wire [     31:0] lane_tag_reads,
     input  wire             disp_park,
     input  wire [     31:0] eng_tag_kill,
     input  wire             band_back,
@@ -154,6 +155,8 @@ module cln_unpack #(
   wire [13:0] ctx_ts_counts;
   wire [13:0] ctx_qs_totals;
   wire [13:0] ctx_ts_totals;
+  wire [9:0] ctx_tags;
+  wire [1:0] ctx_reads_q;
   wire q_ptr_q;
   wire t_ptr_q;
   wire q_run_q;
@@ -224,10 +227,9 @@ module cln_unpack #(
   wire [4:0] qs_sym_data;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  // the hand-back events and the tags are read by the checkers only, and the row index by its low bits
+  // the hand-back events are read by the checkers only, and the row index by its low bits
   wire lane_back;
   wire band_back_held;
-  wire [9:0] ctx_tags;
   wire [5:0] tbl_rsp_index_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -630,6 +632,9 @@ module cln_unpack #(
       .ts_req_len        (ts_req_len),
       .ts_win_slot       (ts_win_slot),
       .ts_req_take       (ts_req_take),
+      .qr_ptr_q          (qr_ptr_q),
+      .tr_ptr_q          (tr_ptr_q),
+      .ctx_reads_q       (ctx_reads_q),
       .fetch_q_wr_valid  (fetch_q_wr_valid),
       .fetch_t_wr_valid  (fetch_t_wr_valid),
       .fetch_qs_wr_valid (fetch_qs_wr_valid),
@@ -650,6 +655,20 @@ module cln_unpack #(
       .rdma_rsp_last     (rdma_rsp_last),
       .rdma_rsp_error    (rdma_rsp_error)
   );
+
+  // tags with a read in flight, so the writer holds their release
+  reg [31:0] lane_tag_reads_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_tag_reads_q <= 32'd0;
+    end else begin
+      lane_tag_reads_q <= (ctx_reads_q[0] ? 32'd1 << ctx_tags[4:0] : 32'd0) |
+          (ctx_reads_q[1] ? 32'd1 << ctx_tags[9:5] : 32'd0);
+    end
+  end
+
+  assign lane_tag_reads = lane_tag_reads_q;
 
   // local table, both contexts
   wire [TBL_ROW_AW-1:0] tbl_rsp_row_index = tbl_rsp_index_q[TBL_ROW_AW-1:0] - 1'b1;

@@ -39,6 +39,9 @@ module cln_unpack_fetch #(
     input  wire [           6:0] ts_req_len,
     input  wire                  ts_win_slot,
     output wire                  ts_req_take,
+    input  wire                  qr_ptr_q,
+    input  wire                  tr_ptr_q,
+    output wire [           1:0] ctx_reads_q,
     output wire                  fetch_q_wr_valid,
     output wire                  fetch_t_wr_valid,
     output wire                  fetch_qs_wr_valid,
@@ -66,7 +69,7 @@ module cln_unpack_fetch #(
   localparam STREAMS = 4;
   localparam HI_W = 56;
   localparam CHUNK_W = 9;
-  localparam BOOK_W = SLOT_W + 2;
+  localparam BOOK_W = SLOT_W + 3;
   localparam BOOK_DEPTH = 2 * SLOTS + 4;
   localparam [19:0] CHUNK_BYTES = 20'd256;
   localparam [CHUNK_W-1:0] START_CHUNKS = 2;
@@ -192,13 +195,15 @@ module cln_unpack_fetch #(
     end
   end
 
-  // request bookkeeping, one entry per read in flight, marked as start band read and target
+  // request bookkeeping, one entry per read in flight, marked with its context, start band and target
   wire [SLOT_W-1:0] start_slot = {{(SLOT_W - 1) {1'b0}}, pick_ts ? ts_win_slot : qs_win_slot};
-  wire [BOOK_W-1:0] book_in = pick_start ? {1'b1, pick_ts, start_slot} :
-      pick_t ? {2'b01, t_win_slot} : {2'b00, q_win_slot};
+  wire issue_ctx = pick_start ? (pick_ts ? tr_ptr_q : qr_ptr_q) : issue_index[1];
+  wire [BOOK_W-1:0] book_in = pick_start ? {issue_ctx, 1'b1, pick_ts, start_slot} :
+      {issue_ctx, 1'b0, pick_t, pick_t ? t_win_slot : q_win_slot};
   wire book_valid;
   wire [BOOK_W-1:0] book_head;
   wire rsp_take = rdma_rsp_valid && eng_rdma_rsp_ready;
+  wire rsp_end = rsp_take && rdma_rsp_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // occupancy is read by the checker only
   wire [$clog2(BOOK_DEPTH+1)-1:0] book_count;
@@ -214,10 +219,37 @@ module cln_unpack_fetch #(
       .in_ready (book_ready),
       .in_data  (book_in),
       .out_valid(book_valid),
-      .out_ready(rsp_take && rdma_rsp_last),
+      .out_ready(rsp_end),
       .out_data (book_head),
       .count    (book_count)
   );
+
+  // reads in flight per context, from the issue to the last response beat
+  reg [3:0] reads_q[0:1];
+  reg [1:0] reads_any_q;
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin : g_ctx
+      localparam [0:0] THIS_CTX = ctx;
+      wire up = (issue || start_issue) && issue_ctx == THIS_CTX;
+      wire down = rsp_end && book_head[BOOK_W-1] == THIS_CTX;
+      wire [3:0] reads_next = up && !down ? reads_q[ctx] + 1'b1 :
+          down && !up ? reads_q[ctx] - 1'b1 : reads_q[ctx];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          reads_q[ctx]     <= 4'd0;
+          reads_any_q[ctx] <= 1'b0;
+        end else begin
+          reads_q[ctx]     <= reads_next;
+          reads_any_q[ctx] <= reads_next != 4'd0;
+        end
+      end
+    end
+  endgenerate
+
+  assign ctx_reads_q = reads_any_q;
 
   // responses into the windows, written in the cycle they arrive because each window's ram registers them
   wire rsp_write = rsp_take && book_valid;

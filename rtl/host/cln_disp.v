@@ -89,6 +89,7 @@ module cln_disp #(
     output wire [31:0] disp_tag_map,
     input  wire        wr_release_valid,
     input  wire [ 4:0] wr_release_tag,
+    input  wire [31:0] wr_tag_reads,
 
     // map jobs to the map stage
     output wire        disp_map_valid,
@@ -324,6 +325,7 @@ module cln_disp #(
       .disp_drop_tag    (disp_meta_tag),
       .wr_release_valid (wr_release_valid),
       .wr_release_tag   (wr_release_tag),
+      .wr_tag_reads     (wr_tag_reads),
       .disp_rel_queue   (disp_rel_queue),
       .disp_unpin_valid (disp_unpin_valid),
       .disp_unpin_slot  (disp_unpin_slot),

@@ -29,6 +29,9 @@ module cln_disp_alloc (
     input  wire        disp_drop,
     input  wire [ 4:0] disp_drop_tag,
 
+    // tags whose reads are in flight
+    input wire [31:0] wr_tag_reads,
+
     // release and unpin
     input  wire       wr_release_valid,
     input  wire [4:0] wr_release_tag,
@@ -53,6 +56,10 @@ module cln_disp_alloc (
   reg [NUM_TAGS-1:0] disp_tag_copy_q;
   reg [TAG_W-1:0] disp_free_tag;
 
+  // a released tag whose reads are still in flight is not handed out, so a read marked with a tag always
+  // belongs to the tag's current job
+  wire [NUM_TAGS-1:0] disp_tag_taken = disp_tag_busy_q | wr_tag_reads;
+
   assign disp_rel_queue = disp_tag_queue_q[3*wr_release_tag+:3];
 
   // tag allocation, pins and release
@@ -64,7 +71,7 @@ module cln_disp_alloc (
   always @* begin
     disp_free_tag = {TAG_W{1'b0}};
     for (candidate = NUM_TAGS - 1; candidate >= 0; candidate = candidate - 1) begin
-      if (!disp_tag_busy_q[candidate]) begin
+      if (!disp_tag_taken[candidate]) begin
         disp_free_tag = candidate[TAG_W-1:0];
       end
     end
@@ -92,7 +99,7 @@ module cln_disp_alloc (
       disp_map_count_q <= 4'd0;
     end else begin
       disp_free_tag_q <= disp_free_tag;
-      disp_tag_free_q <= !(&disp_tag_busy_q);
+      disp_tag_free_q <= !(&disp_tag_taken);
 
       for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
         if (disp_decide && disp_free_tag_q == tag[TAG_W-1:0]) begin

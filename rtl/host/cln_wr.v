@@ -28,6 +28,9 @@ module cln_wr #(
     input  wire [   NUM_ENGINES-1:0] eng_cig_first,
     input  wire [32*NUM_ENGINES-1:0] eng_cig_word,
 
+    // tags with a lane read in flight
+    input wire [32*NUM_ENGINES-1:0] eng_tag_reads,
+
     // completions from the dispatcher
     input  wire       disp_cpl_valid,
     output wire       wr_cpl_ready,
@@ -73,6 +76,7 @@ module cln_wr #(
     // release and ring state
     output wire         wr_release_valid,
     output wire [  4:0] wr_release_tag,
+    output wire [ 31:0] wr_tag_reads,
     output wire [127:0] wr_cq_tail,
     output wire [  7:0] wr_cq_phase,
     output wire [  7:0] wr_cpl_done,
@@ -759,17 +763,69 @@ module cln_wr #(
     end
   endgenerate
 
+  // tags with a lane read in flight, over every engine
+  reg [NUM_TAGS-1:0] wr_reads;
+  reg [NUM_TAGS-1:0] wr_reads_q;
+
+  integer reporter;
+  always @* begin
+    wr_reads = {NUM_TAGS{1'b0}};
+    for (reporter = 0; reporter < NUM_ENGINES; reporter = reporter + 1) begin
+      wr_reads = wr_reads | eng_tag_reads[32*reporter+:32];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_reads_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      wr_reads_q <= wr_reads;
+    end
+  end
+
+  // a squashed tag whose job still has reads in flight is released only once they have returned, so the
+  // queue reset does not end before them. Every other release goes ahead, and the dispatcher allocates
+  // no tag while a read of its last job is in flight
+  reg     [NUM_TAGS-1:0] wr_defer_q;
+  reg     [   TAG_W-1:0] wr_defer_tag;
+  wire                   wr_end = wr_b_entry_take || (wr_skip && !wr_ext_s2);
+  wire    [   TAG_W-1:0] wr_end_tag = wr_b_entry_take ? wr_b_tag : wr_tag_s2;
+  wire                   wr_end_wait = disp_tag_squash[wr_end_tag] && wr_reads_q[wr_end_tag];
+  wire                   wr_end_free = wr_end && !wr_end_wait;
+  wire    [NUM_TAGS-1:0] wr_defer_done = wr_defer_q & ~wr_reads_q;
+  wire    [NUM_TAGS-1:0] wr_defer_first = wr_defer_done & (~wr_defer_done + 1'b1);
+  wire                   wr_defer_go = !wr_end_free && |wr_defer_done;
+
+  integer                deferred;
+  always @* begin
+    wr_defer_tag = {TAG_W{1'b0}};
+    for (deferred = 0; deferred < NUM_TAGS; deferred = deferred + 1) begin
+      if (wr_defer_first[deferred]) begin
+        wr_defer_tag = deferred[TAG_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_defer_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      wr_defer_q <= (wr_defer_q & ~(wr_defer_go ? wr_defer_first : {NUM_TAGS{1'b0}})) |
+          (wr_end && wr_end_wait ? {{(NUM_TAGS - 1) {1'b0}}, 1'b1} << wr_end_tag : {NUM_TAGS{1'b0}});
+    end
+  end
+
   // release, together with the tail so the credit count never dips
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_release_valid_q <= 1'b0;
       wr_release_tag_q   <= {TAG_W{1'b0}};
     end else begin
-      wr_release_valid_q <= wr_b_entry_take || (wr_skip && !wr_ext_s2);
-      if (wr_b_entry_take) begin
-        wr_release_tag_q <= wr_b_tag;
-      end else if (wr_skip) begin
-        wr_release_tag_q <= wr_tag_s2;
+      wr_release_valid_q <= wr_end_free || wr_defer_go;
+      if (wr_end_free) begin
+        wr_release_tag_q <= wr_end_tag;
+      end else if (wr_defer_go) begin
+        wr_release_tag_q <= wr_defer_tag;
       end
     end
   end
@@ -837,6 +893,7 @@ module cln_wr #(
 
   assign wr_release_valid = wr_release_valid_q;
   assign wr_release_tag = wr_release_tag_q;
+  assign wr_tag_reads = wr_reads_q;
   assign wr_cq_tail = wr_tail_q;
   assign wr_cq_phase = wr_phase_q;
   assign wr_cpl_done = wr_cpl_done_q;

@@ -100,6 +100,41 @@ async def test_squash_and_abort(dut):
 
 
 @cocotb.test()
+async def test_squash_waits_for_reads(dut):
+    bench = Bench(dut, 58)
+    await bench.start()
+    rng = bench.rng
+    bench.slave.latency = lambda: rng.choice((0, 20, 60))
+    bench.read_span = lambda: rng.choice((0, 5, 40, rng.randint(0, 600)))
+    for round_number in range(6):
+        for _ in range(30):
+            engine = rng.randrange(NUM_ENGINES)
+            queue = rng.randrange(NUM_QUEUES)
+            roll = rng.random()
+            if roll < 0.6:
+                bench.cigar_job(engine, rng.randint(1, 40), queue=queue)
+            elif roll < 0.9:
+                bench.plain_job(engine, queue=queue)
+            else:
+                bench.dispatcher_job(queue=queue)
+        await bench.run(lambda: False if rng.random() < 0.99 else True, 20000)
+        victim = rng.randrange(NUM_QUEUES)
+        bench.squash_queue(victim)
+        for job in bench.tags:
+            if job is not None and job.queue != victim and rng.random() < 0.3:
+                bench.abort_job(job)
+        await bench.run(lambda: not bench.resetting, 50000)
+    await bench.drain()
+    squashed = [job for job in bench.jobs if job.squash_cycle is not None and job.release_cycle is not None]
+    held = [job for job in squashed if job.reads_end > job.squash_cycle + 10]
+    early = [job for job in bench.jobs if job.squash_cycle is None and job.release_cycle is not None
+             and job.release_cycle <= job.reads_end]
+    assert held and early, f"{len(held)} squashed jobs waited for their reads, {len(early)} others released before"
+    dut._log.info(f"{len(squashed)} squashed, {len(held)} of them held by their reads, {len(early)} others released "
+                  "with reads in flight")
+
+
+@cocotb.test()
 async def test_stalled_engine(dut):
     bench = Bench(dut, 66)
     await bench.start()

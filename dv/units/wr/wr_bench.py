@@ -85,6 +85,9 @@ class Job:
         self.error_beats = set()
         self.open_at_squash = 0
         self.words_after_error = 0
+        # last cycle in which a lane reports a read of the job in flight
+        self.reads_end = -1
+        self.release_cycle = None
         bench.jobs.append(self)
 
     @property
@@ -311,6 +314,9 @@ class Bench:
         self.next_buffer = 0x20_0000_0000
         self.completed = 0
         self.resetting = set()
+        # cycles for which a bound job's reads stay in flight, none unless a test sets it
+        self.read_span = None
+        self.tag_reads_end = [-1] * NUM_TAGS
         dut._log.info(f"seed {seed}")
 
     # checks
@@ -382,7 +388,8 @@ class Bench:
     def bind(self, job):
         """Take a free tag and a completion credit, and fill the tag table entry."""
         limit = (1 << self.cq_log2[job.queue]) - 1
-        free = [tag for tag in range(NUM_TAGS) if self.tags[tag] is None]
+        # as in the dispatcher, a tag is not handed out while reads of its last job are in flight
+        free = [tag for tag in range(NUM_TAGS) if self.tags[tag] is None and self.tag_reads_end[tag] < self.cycle]
         if not free or self.in_flight[job.queue] >= limit or job.queue in self.resetting:
             return False
         tag = self.rng.choice(free)
@@ -392,6 +399,9 @@ class Bench:
         self.abort &= ~(1 << tag)
         self.squash &= ~(1 << tag)
         self.table[tag] = job
+        if self.read_span is not None:
+            job.reads_end = self.cycle + self.read_span()
+            self.tag_reads_end[tag] = job.reads_end
         return True
 
     def abort_job(self, job):
@@ -509,7 +519,11 @@ class Bench:
         self.expect(job.open_writes == 0, f"job {job.number} tag {tag} released with {job.open_writes} payload "
                     "writes open")
         self.expect(all(w.b_cycle is not None for w in job.writes), f"job {job.number} released early")
+        if job.squash_cycle is not None:
+            self.expect(self.cycle > job.reads_end, f"squashed job {job.number} tag {tag} released in cycle "
+                        f"{self.cycle} with its reads in flight until {job.reads_end}")
         job.released = True
+        job.release_cycle = self.cycle
         self.tags[tag] = None
         self.in_flight[job.queue] -= 1
         self.completed += 1
@@ -548,6 +562,15 @@ class Bench:
                 fields["eng_res_words"] |= len(job.words) << (32 * n)
         for name, value in fields.items():
             self.write_signal(name, value)
+
+        # each job's reads are reported by one engine, any one for a job without an engine
+        reads = 0
+        if live:
+            for tag, job in self.table.items():
+                if job.reads_end >= self.cycle:
+                    engine = job.engine if job.engine is not None else tag % NUM_ENGINES
+                    reads |= 1 << (32 * engine + tag)
+        self.write_signal("eng_tag_reads", reads)
 
         job = self.cpl_job
         self.write_signal("disp_cpl_valid", int(live and job is not None))
@@ -640,6 +663,9 @@ class Bench:
         self.memory = {}
         self.abort = self.squash = self.reset_done = 0
         self.resetting = set()
+        for job in self.table.values():
+            job.reads_end = -1
+        self.tag_reads_end = [-1] * NUM_TAGS
         self.cq_written = [0] * NUM_QUEUES
         self.in_flight = [0] * NUM_QUEUES
         self.apply()
