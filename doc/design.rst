@@ -340,7 +340,8 @@ A job handed back by the lane is marked as offered and flushed, and one handed b
 lane context flushed, so both streams drop the job's reads as they return, in request order, before they
 move on to the next job. The sequence number of a handed-back next job goes to the job after it. Flushed
 contexts, of handed-back and of stopped jobs, do not count toward ``eng_busy``, so a park completes while
-they drain, and a read of a handed-back job never reaches the band.
+they drain, and a read of a handed-back job never reaches the band. They still report their reads in flight
+on ``eng_tag_reads``, as described under Results and completions.
 
 A job is stopped on its engine when the kill bit of its tag is set. ``disp_tag_kill`` is the OR of the
 abort and squash marks of busy tags, registered in the dispatcher and again at each engine. The band
@@ -440,6 +441,9 @@ The ports of ``cln_disp`` are those of its parts that leave the dispatcher.
    * - ``wr_release_valid``, ``wr_release_tag``
      - in
      - release of a tag
+   * - ``wr_tag_reads[31:0]``
+     - in
+     - tags whose last job still has a lane read in flight, as in the table of results and completions
    * - ``disp_map_*``, ``map_ready``
      - out, in
      - map jobs to the map stage, as at ``cln_map``
@@ -598,7 +602,8 @@ register and 2 in the job queue.
      - the lowest free tag is allocated to queue ``disp_sel``
    * - ``disp_free_tag_q[4:0]``, ``disp_tag_free_q``
      - out
-     - the lowest free tag and whether any tag is free, one cycle behind the busy bits
+     - the lowest free tag and whether any tag is free, one cycle behind the busy bits and
+       ``wr_tag_reads``
    * - ``regs_q_abort``, ``regs_q_reset``
      - in
      - abort and reset requests of the queues
@@ -620,6 +625,9 @@ register and 2 in the job queue.
    * - ``wr_release_valid``, ``wr_release_tag[4:0]``
      - in
      - release of a tag
+   * - ``wr_tag_reads[31:0]``
+     - in
+     - tags whose last job still has a lane read in flight, which are not free while the bit is set
    * - ``disp_rel_queue[2:0]``
      - out
      - queue of the released tag
@@ -805,10 +813,18 @@ reads the dispatcher's tag table. Directions in this table are at the writer.
    * - ``disp_q_reset_done[q]``
      - in
      - the queue reset is complete, so the writer clears the ring tail, phase and fatal bit
+   * - ``eng_tag_reads[32n +: 32]``
+     - in
+     - per tag, the lane of engine n has a read of the tag's job in flight, from the second cycle after its
+       issue until the second cycle after its last response beat
    * - ``wr_release_valid``, ``wr_release_tag[4:0]``
      - out
-     - the completion entry's write response returned. The dispatcher frees the tag and the credit
-       and releases the pin
+     - the completion entry's write response returned, or a squashed job ended and no lane reports a read
+       of it. The dispatcher frees the tag and the credit and releases the pin
+   * - ``wr_tag_reads[31:0]``
+     - out
+     - ``eng_tag_reads`` of all engines ORed and registered, so the dispatcher hands out no tag whose last
+       job still has a read in flight
    * - ``wr_cq_tail[16q +: 16]``, ``wr_cq_phase[q]``
      - out
      - completion ring state for ``CQ_TAIL`` and the credit check
@@ -865,6 +881,9 @@ the signals between units.
    * - ``eng_handback_valid``, ``eng_handback_tag[4:0]``, ``eng_busy``, ``eng_cells[6:0]``
      - out
      - hand-back, busy and cell updates, as in the table of the dispatcher and engines
+   * - ``eng_tag_reads[31:0]``
+     - out
+     - tags with a lane read in flight, as in the table of results and completions
    * - ``eng_tbl_req_*``, ``prof_tbl_*``
      - out, in
      - table row reads, as at ``cln_prof``
@@ -1603,6 +1622,13 @@ only when its window has released every chunk issued for that job. A context is 
 streams have passed its job, so a context is bound again only once every read of its previous job has
 returned. Tags route no data in the lane.
 
+The fetch marks every entry of its request book with the context of the read and counts the reads of each
+context from issue to last response beat. A read counts as soon as it is issued, so one that is presented
+on the read client but not yet accepted, or queued in the read DMA, or waiting on AR, counts as well. The
+lane registers the tags of the contexts that have reads in flight as ``lane_tag_reads``, whether the job
+runs, waits, was handed back or was stopped. A job behind a running one can hold its context long after its
+reads have returned, because its chunks wait in the windows, and such a job is not reported.
+
 Size of the lane
 ^^^^^^^^^^^^^^^^
 
@@ -1722,6 +1748,9 @@ vectors such as ``ctx_held_q`` hold context n in bit n.
    * - ``lane_busy``
      - out
      - a context holds a job that is not flushed, for ``eng_busy``
+   * - ``lane_tag_reads[31:0]``
+     - out
+     - per tag, a context of the tag's job has a read in flight, for ``eng_tag_reads``
    * - ``eng_res_valid``, ``wr_res_ready``, ``eng_res_tag[4:0]``
      - in
      - the engine's result handshake, which stops the reads of the result's job
@@ -1979,6 +2008,13 @@ the start band requests unless the read's bursts fit among the 8 of the lane's r
    * - ``qs_req_take``, ``ts_req_take``
      - out
      - the start band read is issued
+   * - ``qr_ptr_q``, ``tr_ptr_q``
+     - in
+     - context of the start band read of each stream
+   * - ``ctx_reads_q[1:0]``
+     - out
+     - the context has a read in flight, from the cycle after its issue until the cycle after its last
+       response beat
    * - ``fetch_q_wr_valid``, ``fetch_t_wr_valid``, ``fetch_qs_wr_valid``, ``fetch_ts_wr_valid``
      - out
      - a response beat for the window of that stream or start band unit, in the cycle of the beat
@@ -3247,6 +3283,23 @@ released. A squashed result is released from stage 2 without a write. Because th
 for the job's payload responses, the dispatcher never sees the release, and with it the end of a queue reset,
 while a payload write of that job is in flight. An entry that was issued before its tag was squashed releases
 the tag on its own response, as before.
+
+A squashed tag is released only while no lane reports a read of it. The writer ORs ``eng_tag_reads`` of the
+engines into a register, and a squashed release (stage 2 or an entry response) whose tag is set there is
+deferred. The deferred tags are kept in a vector, and the lowest one whose reads have returned is released in
+a cycle without another release. The queue keeps the job in flight meanwhile, so ``STATUS[3]`` clears only
+after every read of its squashed jobs, including those of jobs handed back by the kill and of stopped jobs,
+has returned. Other queues and other tags are not held back.
+
+Every other release, that of an aborted job included, goes ahead with the entry response. Its tag may
+still have reads in flight, so the dispatcher does not hand a tag out again while ``wr_tag_reads`` shows it.
+A tag set in ``eng_tag_reads`` therefore always belongs to its current job, and a reset never waits for reads
+of another queue's job. An aborted job gets its completion and frees its tag before its reads have returned,
+as the abort rules allow, so ``STATUS[2]`` can clear while they are still in flight.
+
+A read issued in cycle t shows in the writer's register from cycle t + 3. The lane issues no read of a job
+after the cycle in which the writer takes its result, and a squashed result reaches stage 2 three cycles
+after that at the earliest, so the register has seen every read of the job when the release is decided.
 
 Common blocks
 -------------

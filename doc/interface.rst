@@ -600,10 +600,12 @@ Queue controls
    * - reset
      - enable and drain clear, nothing more is fetched, and every job of the queue is squashed at whatever
        stage it is in, without a completion, releasing its pin, tag and credit. Reads for squashed jobs are
-       discarded when they return. ``STATUS[3]`` clears once no squashed job, read or write remains. From
-       then on no write is made for those jobs, and ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD``, ``CQ_TAIL``
-       and the phase are back at their reset values. The weight is kept. A running job is stopped on its
-       engine as described below
+       discarded when they return. A read that the block has asked for remains until it has been accepted
+       on AR and all its data has returned, whether it still waits in the block, is presented on AR or is
+       in flight. ``STATUS[3]`` clears once no squashed job, read or write remains. From then on no read or
+       write is made for those jobs, and ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD``, ``CQ_TAIL`` and the phase
+       are back at their reset values. The weight is kept. A running job is stopped on its engine as
+       described below
    * - weight
      - fetches per visit of the round-robin pointer
 
