@@ -326,15 +326,30 @@ register file.
 ``eng_job_ready`` is high while the lane has room for a job. The dispatcher binds to the lowest-numbered
 ready engine that is not parked.
 
+Jobs that passed their checks wait for an engine in the job queue, in fetch order. While the job queue
+is full and its head cannot be bound, the head is written into a job table of 32 entries, one per tag,
+and its tag is marked as waiting. Once a job waits there, every later job follows it, so the job queue,
+the check register and the descriptors behind them in the read DMA never stall behind a job that waits
+for an engine. For each waiting tag the dispatcher keeps the set of tags that were already waiting when it
+arrived, so the oldest waiting job of a live queue is found without a search. That job is read from the
+job table into the return register and stands at the head in place of the job queue's own head, so
+binding stays in fetch order.
+
 At its first binding a job pins the active copy of its slot, and the dispatcher writes the job with that
-copy and its generation into a job table of 32 entries, one per tag. A parked engine hands back the job in
-its band's next-job slot and then, one per cycle in binding order, the jobs its lane holds that it has not
-offered to the band. The dispatcher marks each tag it takes back, reads the lowest marked tag from the job
-table into a return register, and binds that job ahead of the job queue to the next engine that is ready
-and not parked. The rebinding takes no pin and keeps the copy and generation, and the tag table entry
-is rewritten with the new engine. A handed-back job whose tag is aborted or squashed is not bound again.
-It completes from the return register with ``ABORTED`` through the completion path without an engine, and
-the writer drops that completion for a squashed tag.
+copy and its generation into the job table. A parked engine hands back the job in its band's next-job slot
+and then, one per cycle in binding order, the jobs its lane holds that it has not offered to the band. The
+dispatcher marks each tag it takes back, reads the lowest marked tag of a live queue from the job table into
+the return register, and binds that job ahead of the waiting and queued jobs to the next engine that is
+ready and not parked. A waiting job that sits in the return register and cannot be bound gives way to a
+handed-back job and is marked as waiting again. The rebinding takes no pin and keeps the copy and
+generation, and the tag table entry is rewritten with the new engine.
+
+A job whose tag is aborted or squashed is never bound again and does not wait behind another job.
+Handed-back and waiting jobs of a stopped queue complete from their marks. A stop register takes the lowest
+such tag, offers ``ABORTED`` through the completion path without an engine, and clears the mark when the
+completion is taken. Their tag table entries are complete already, because a job's own fields are written
+when it enters the job table. A job of a stopped queue at the head of the job queue, or in the return
+register, completes from there in the same way, and the writer drops the completion for a squashed tag.
 
 A job handed back by the lane is marked as offered and flushed, and one handed back by the band has its
 lane context flushed, so both streams drop the job's reads as they return, in request order, before they
@@ -388,12 +403,12 @@ boundary of its own.
        fetch address, request queue (4 deep), order queue of outstanding fetches (16 deep)
    * - ``cln_disp_bind``
      - descriptor beats and checks, drops, map dispatch, job queue (2 deep), failed-descriptor queue (2 deep),
-       engine binding of jobs and extensions, return register and job table, completions without an engine,
-       tag table
+       count of fetched jobs, waiting marks and their age, engine binding of jobs and extensions, return
+       register and job table, stop register, completions without an engine, tag table
    * - ``cln_disp_alloc``
      - tag allocation, per-tag queue, abort, squash and map marks, map tag count, pin records, unpin
    * - ``cln_disp_park``
-     - hand-back marks and their lowest tag, park outputs, kill vector
+     - hand-back marks and their lowest tag of a live queue, park outputs, kill vector
 
 The ports of ``cln_disp`` are those of its parts that leave the dispatcher.
 
@@ -449,9 +464,10 @@ The ports of ``cln_disp`` are those of its parts that leave the dispatcher.
 
 A fetch holds its entry in the order queue until the last beat of its response is taken, so at most 16
 descriptor reads are outstanding. A response is taken only while the check register is free, and the check
-register empties into the job queue or the failed-descriptor queue. While no engine takes jobs, the
-dispatcher therefore holds at most 19 jobs that wait for an engine: 16 in the order queue, 1 in the check
-register and 2 in the job queue.
+register empties into the job queue, the failed-descriptor queue or the map stage. Because the job table
+takes any job that cannot be bound, ``cln_disp_bind`` counts the jobs that are fetched and have not yet been
+bound for the first time, dispatched, dropped or completed, and a fetch is made only while the count is
+below 19 (``disp_fetch_room_q``, which ``cln_disp`` ANDs into ``disp_tag_free_q`` at ``cln_disp_arb``).
 
 .. list-table:: ``cln_disp_arb``
    :header-rows: 1
@@ -491,7 +507,7 @@ register and 2 in the job queue.
      - eight tags carry the map bit, so a held queue stays held
    * - ``disp_tag_free_q``, ``disp_free_tag_q[4:0]``
      - in
-     - a tag is free, and the lowest free tag
+     - a tag is free and the dispatcher has room for a fetch, and the lowest free tag
    * - ``disp_decide``, ``disp_sel[2:0]``
      - out
      - a descriptor of queue ``disp_sel`` is fetched in this cycle under ``disp_free_tag_q``
@@ -524,6 +540,9 @@ register and 2 in the job queue.
    * - ``disp_meta_queue``, ``disp_meta_sqidx``, ``disp_meta_tag``
      - in
      - queue, ring index and tag of the response
+   * - ``disp_decide``, ``disp_fetch_room_q``
+     - in, out
+     - a fetch is made, and fewer than 19 jobs are fetched and not yet bound or ended
    * - ``disp_q_held[7:0]``, ``disp_map_count_q[3:0]``
      - in
      - held queues, and the tags that carry the map bit
@@ -566,13 +585,17 @@ register and 2 in the job queue.
      - per tag, the queue was aborted or reset, so the job or extension completes without an engine
    * - ``disp_new_bind``, ``disp_head_tag[4:0]``, ``disp_head_slot[2:0]``
      - out
-     - the job at the head of the job queue is bound for the first time, with its tag and slot
+     - the job at the head, the oldest waiting job or else the job queue's head, is bound for the first
+       time, with its tag and slot
    * - ``disp_tag_back_q[31:0]``, ``disp_back_tag[4:0]``
      - in
-     - handed-back tags, and the lowest of them
+     - handed-back tags, and the lowest of them whose queue is neither aborted nor reset
    * - ``disp_ret_load``
      - out
      - the job of ``disp_back_tag`` is read from the job table into the return register
+   * - ``disp_stop_take``, ``disp_stop_tag[4:0]``
+     - out
+     - the completion of a marked job of a stopped queue is taken, and its tag
    * - ``disp_cpl_*``, ``wr_cpl_ready``
      - out, in
      - completions without an engine, as in the table of results and completions
@@ -646,10 +669,13 @@ register and 2 in the job queue.
      - hand-backs, each marked in the cycle it is offered
    * - ``disp_ret_load``
      - in
-     - the lowest marked tag is taken into the return register and its mark cleared
+     - ``disp_back_tag`` is taken into the return register and its mark cleared
+   * - ``disp_stop_take``, ``disp_stop_tag[4:0]``
+     - in
+     - a marked job of a stopped queue has completed, so its mark is cleared
    * - ``disp_tag_back_q[31:0]``, ``disp_back_tag[4:0]``
      - out
-     - handed-back tags, and the lowest of them
+     - handed-back tags, and the lowest of them whose queue is neither aborted nor reset
    * - ``disp_tag_busy_q``, ``disp_tag_abort_q``, ``disp_tag_squash_q``
      - in
      - tag state for the kill vector

@@ -631,7 +631,8 @@ Setting ``ENG_PARK[n]`` stops engine n from taking new jobs. Every job bound to 
 reached its step 0 is handed back to the dispatcher and is bound again to an engine that is not parked
 (the same engine, once it is unparked), with the tag, pin, copy and generation of its first binding, and
 reads its sequences again there. Its completion entry names the
-engine that ran it. A handed-back job waits while every engine is parked. ``ENG_STATUS[n]`` sets when the
+engine that ran it. A handed-back job waits while every engine is parked, unless its queue is aborted or
+reset. ``ENG_STATUS[n]`` sets when the
 engine holds no job, within the remaining cycles of its running job plus 32. Clearing the bit unparks the
 engine.
 

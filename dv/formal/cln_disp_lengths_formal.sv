@@ -298,6 +298,19 @@ module cln_disp_lengths_formal (
           ));
         end
         if (u_disp.disp_tag_back_q[tag]) assert (bound_q[tag]);
+        if (u_disp.u_bind.disp_tag_wait_q[tag]) begin
+          assert (u_disp.u_bind.u_job_table.ram_array[tag][CLN_TAG_W-1:0] == CLN_TAG_W'(tag));
+          assert (lengths_ok(
+              u_disp.u_bind.u_job_table.ram_array[tag][QLEN_LSB+:CLN_LEN_W],
+              u_disp.u_bind.u_job_table.ram_array[tag][TLEN_LSB+:CLN_LEN_W]
+          ));
+        end
+      end
+      if (u_disp.u_bind.disp_wait_valid_q) begin
+        assert (lengths_ok(
+            u_disp.u_bind.disp_ret_entry[QLEN_LSB+:CLN_LEN_W],
+            u_disp.u_bind.disp_ret_entry[TLEN_LSB+:CLN_LEN_W]
+        ));
       end
       if (u_disp.u_bind.disp_ret_valid_q) begin
         assert (bound_q[u_disp.u_bind.disp_ret_entry[CLN_TAG_W-1:0]]);

@@ -276,6 +276,12 @@ module cln_disp_slots_formal (
       assert (count == {1'b0, write_ptr ^ read_ptr} || (count == 2'd2 && write_ptr == read_ptr));
       if (count != 2'd0) assert (loaded(head_slot[read_ptr]));
       if (count == 2'd2) assert (loaded(head_slot[!read_ptr]));
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (u_disp.u_bind.disp_tag_wait_q[tag]) begin
+          assert (loaded(u_disp.u_bind.u_job_table.ram_array[tag][SLOT_LSB+:3]));
+        end
+      end
+      if (u_disp.u_bind.disp_wait_valid_q) assert (loaded(u_disp.u_bind.disp_ret_entry[SLOT_LSB+:3]));
     end
   end
 

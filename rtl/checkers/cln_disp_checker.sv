@@ -63,7 +63,12 @@ module cln_disp_checker #(
     input logic [             31:0] disp_tag_map_q,
     input logic [              3:0] disp_map_count_q,
     input logic [             31:0] disp_tag_pinned_q,
-    input logic [              7:0] disp_q_held
+    input logic [              7:0] disp_q_held,
+    input logic [             31:0] disp_tag_abort_q,
+    input logic [             31:0] disp_tag_squash_q,
+    input logic                     disp_stop_take,
+    input logic [              4:0] disp_stop_tag,
+    input logic                     disp_fetch_room_q
 );
 
   logic       rsp_take;
@@ -113,6 +118,9 @@ module cln_disp_checker #(
 
   decide_paced :
   assert property (@(posedge clk) disable iff (!rst_n) disp_decide |=> !disp_decide);
+
+  decide_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_decide |-> disp_fetch_room_q);
 
   decide_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,6 +253,16 @@ module cln_disp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {disp_head_pop, disp_bad_push, disp_ret_bind, disp_ext_bind, disp_map_go}
   ));
+
+  // a handed-back job of a stopped queue is offered at once, whatever waits for an engine
+  stopped_back_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (disp_tag_back_q & (disp_tag_abort_q | disp_tag_squash_q)) != '0 |-> ##[0:1] disp_cpl_valid);
+
+  stop_take_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_stop_take |->
+      disp_cpl_valid && wr_cpl_ready && disp_cpl_tag == disp_stop_tag &&
+      (disp_tag_abort_q[disp_stop_tag] || disp_tag_squash_q[disp_stop_tag]));
 
   // tags and credits
   release_busy_tag :

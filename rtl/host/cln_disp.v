@@ -137,6 +137,7 @@ module cln_disp #(
   wire [15:0] disp_meta_sqidx;
   wire [ 4:0] disp_meta_tag;
   wire        disp_rsp_done;
+  wire        disp_fetch_room_q;
 
   // tag state
   wire [ 4:0] disp_free_tag_q;
@@ -165,6 +166,8 @@ module cln_disp #(
   wire [31:0] disp_tag_back_q;
   wire [ 4:0] disp_back_tag;
   wire        disp_ret_load;
+  wire        disp_stop_take;
+  wire [ 4:0] disp_stop_tag;
 
   cln_disp_arb u_arb (
       .clk                (clk),
@@ -195,7 +198,7 @@ module cln_disp #(
       .disp_drop          (disp_drop),
       .disp_q_held        (disp_q_held),
       .disp_map_full      (disp_map_full),
-      .disp_tag_free_q    (disp_tag_free_q),
+      .disp_tag_free_q    (disp_tag_free_q && disp_fetch_room_q),
       .disp_free_tag_q    (disp_free_tag_q),
       .disp_decide        (disp_decide),
       .disp_sel           (disp_sel),
@@ -220,6 +223,8 @@ module cln_disp #(
       .disp_meta_queue    (disp_meta_queue),
       .disp_meta_sqidx    (disp_meta_sqidx),
       .disp_meta_tag      (disp_meta_tag),
+      .disp_decide        (disp_decide),
+      .disp_fetch_room_q  (disp_fetch_room_q),
       .disp_q_held        (disp_q_held),
       .disp_map_count_q   (disp_map_count_q),
       .disp_drop          (disp_drop),
@@ -285,6 +290,8 @@ module cln_disp #(
       .disp_tag_back_q    (disp_tag_back_q),
       .disp_back_tag      (disp_back_tag),
       .disp_ret_load      (disp_ret_load),
+      .disp_stop_take     (disp_stop_take),
+      .disp_stop_tag      (disp_stop_tag),
       .disp_cpl_valid     (disp_cpl_valid),
       .wr_cpl_ready       (wr_cpl_ready),
       .disp_cpl_tag       (disp_cpl_tag),
@@ -340,6 +347,8 @@ module cln_disp #(
       .eng_handback_valid(eng_handback_valid),
       .eng_handback_tag  (eng_handback_tag),
       .disp_ret_load     (disp_ret_load),
+      .disp_stop_take    (disp_stop_take),
+      .disp_stop_tag     (disp_stop_tag),
       .disp_tag_back_q   (disp_tag_back_q),
       .disp_back_tag     (disp_back_tag),
       .disp_tag_busy_q   (disp_tag_busy_q),

@@ -15,6 +15,10 @@ module cln_disp_bind #(
     input  wire [ 15:0] disp_meta_sqidx,
     input  wire [  4:0] disp_meta_tag,
 
+    // fetches and their room
+    input  wire disp_decide,
+    output reg  disp_fetch_room_q,
+
     // dropped map descriptors
     input  wire [7:0] disp_q_held,
     input  wire [3:0] disp_map_count_q,
@@ -93,6 +97,8 @@ module cln_disp_bind #(
     input  wire [31:0] disp_tag_back_q,
     input  wire [ 4:0] disp_back_tag,
     output wire        disp_ret_load,
+    output wire        disp_stop_take,
+    output wire [ 4:0] disp_stop_tag,
 
     // completions and tag table
     output wire        disp_cpl_valid,
@@ -291,8 +297,11 @@ module cln_disp_bind #(
     disp_chk_tag_q
   };
 
-  // good jobs wait for an engine
+  // good jobs wait for an engine in the job queue
   wire disp_good_in_ready;
+  wire disp_fifo_valid;
+  wire [JOB_W-1:0] disp_fifo_job;
+  wire disp_fifo_pop;
   wire disp_head_valid;
   wire [JOB_W-1:0] disp_head;
   wire disp_head_pop;
@@ -308,9 +317,9 @@ module cln_disp_bind #(
       .in_valid (disp_chk_valid_q && !disp_chk_bad && !disp_chk_map),
       .in_ready (disp_good_in_ready),
       .in_data  (disp_chk_job),
-      .out_valid(disp_head_valid),
-      .out_ready(disp_head_pop),
-      .out_data (disp_head),
+      .out_valid(disp_fifo_valid),
+      .out_ready(disp_fifo_pop),
+      .out_data (disp_fifo_job),
       .count    (disp_job_count)
   );
 
@@ -354,34 +363,73 @@ module cln_disp_bind #(
 
   assign disp_chk_push = disp_good_push || disp_bad_push || disp_map_go;
 
-  // binding, a handed-back job goes ahead of the queued ones and is not pinned again
+  // job table read port, shared by handed-back jobs and jobs that wait unbound
   reg disp_ret_valid_q;
+  reg disp_wait_valid_q;
   wire [JT_W-1:0] disp_ret_entry;
   wire [JOB_W-1:0] disp_ret_job = disp_ret_entry[JOB_W-1:0];
   wire disp_ret_copy = disp_ret_entry[JOB_W];
   wire [CLN_GEN_W-1:0] disp_ret_gen = disp_ret_entry[JOB_W+1+:CLN_GEN_W];
+  wire [TAG_W-1:0] disp_ret_tag = disp_ret_job[JOB_TAG_LSB+:TAG_W];
 
-  assign disp_head_tag  = disp_head[JOB_TAG_LSB+:TAG_W];
+  // waiting places
+  reg [NUM_TAGS-1:0] disp_tag_wait_q;
+  reg [NUM_TAGS*NUM_TAGS-1:0] disp_wait_older_q;
+  wire [NUM_TAGS-1:0] disp_tag_stop = disp_tag_abort_q | disp_tag_squash_q;
+  wire [NUM_TAGS-1:0] disp_wait_live = disp_tag_wait_q & ~disp_tag_stop;
+  wire [NUM_TAGS-1:0] disp_back_live = disp_tag_back_q & ~disp_tag_stop;
+  wire disp_wait_any = |disp_wait_live;
+  wire disp_back_any = |disp_back_live;
+
+  // oldest waiting job of a live queue
+  reg [TAG_W-1:0] disp_wait_tag;
+
+  integer entry;
+  always @* begin
+    disp_wait_tag = {TAG_W{1'b0}};
+    for (entry = NUM_TAGS - 1; entry >= 0; entry = entry - 1) begin
+      if (disp_wait_live[entry] &&
+          (disp_wait_older_q[NUM_TAGS*entry+:NUM_TAGS] & disp_wait_live) == {NUM_TAGS{1'b0}}) begin
+        disp_wait_tag = entry[TAG_W-1:0];
+      end
+    end
+  end
+
+  // the head is the oldest waiting job once it is read out, and the job queue's own head only while
+  // no job waits in the job table
+  wire disp_fifo_first = !disp_wait_valid_q && !disp_wait_any;
+  assign disp_head_valid = disp_wait_valid_q || (disp_fifo_valid && disp_fifo_first);
+  assign disp_head = disp_wait_valid_q ? disp_ret_job : disp_fifo_job;
+
+  // binding, a handed-back job goes ahead of the queued ones and is not pinned again
+  assign disp_head_tag = disp_head[JOB_TAG_LSB+:TAG_W];
   assign disp_head_slot = disp_head[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3];
-  wire disp_head_abort = disp_tag_abort_q[disp_head_tag] || disp_tag_squash_q[disp_head_tag];
+  wire disp_head_abort = disp_tag_stop[disp_head_tag];
   wire disp_head_cpl = disp_head_valid && disp_head_abort;
   wire disp_head_cpl_offered;
   wire disp_head_cpl_take;
   wire [NUM_ENGINES-1:0] disp_eng_free = eng_job_ready & ~regs_eng_park;
   wire [NUM_ENGINES-1:0] disp_eng_pick = disp_eng_free & (~disp_eng_free + 1'b1);
   // a handed-back job of an aborted or reset queue completes here instead of being bound again
-  wire [TAG_W-1:0] disp_ret_tag = disp_ret_job[JOB_TAG_LSB+:TAG_W];
-  wire disp_ret_cpl = disp_ret_valid_q && (disp_tag_abort_q[disp_ret_tag] || disp_tag_squash_q[disp_ret_tag]);
+  wire disp_ret_cpl = disp_ret_valid_q && disp_tag_stop[disp_ret_tag];
   wire disp_ret_cpl_take;
   wire disp_ret_bind = disp_ret_valid_q && !disp_ret_cpl && |disp_eng_free && !disp_head_cpl_offered;
 
   // the map stage withdraws the offer of an aborted or reset extension, which is never bound
-  wire disp_ext_kill = disp_tag_abort_q[map_ext_tag] || disp_tag_squash_q[map_ext_tag];
+  wire disp_ext_kill = disp_tag_stop[map_ext_tag];
   assign disp_ext_ready = !disp_ext_kill && !disp_ret_valid_q && |disp_eng_free && !disp_head_cpl_offered;
   wire disp_ext_bind = map_ext_valid && disp_ext_ready;
   assign disp_new_bind = disp_head_valid && !disp_head_cpl && |disp_eng_free && !disp_ret_valid_q &&
       !map_ext_valid;
   wire disp_bind = disp_ret_bind || disp_ext_bind || disp_new_bind;
+
+  // a job queue head that cannot be bound moves to the job table when the table ports are free, so
+  // the job queue, the check register and the read DMA behind them never wait for an engine
+  wire [TAG_W-1:0] disp_fifo_tag = disp_fifo_job[JOB_TAG_LSB+:TAG_W];
+  wire disp_fifo_stop = disp_tag_stop[disp_fifo_tag];
+  wire disp_divert = disp_fifo_valid && !disp_head_pop && !disp_ret_bind && !disp_ext_bind &&
+      (!disp_fifo_first || (disp_job_count == 2'd2 && !disp_fifo_stop));
+  assign disp_fifo_pop = (disp_head_pop && !disp_wait_valid_q) || disp_divert;
 
   // extension job record, without cookie or ring position, which stay in the map job's tag table entry
   wire [CTRL_W-1:0] disp_ext_ctrl = {
@@ -451,16 +499,114 @@ module cln_disp_bind #(
   assign disp_pin_slot = disp_map_go ? disp_chk_slot : disp_head_slot;
   assign disp_pin_tag = disp_map_go ? disp_chk_tag_q : disp_head_tag;
 
-  assign disp_ret_load = |disp_tag_back_q && (!disp_ret_valid_q || disp_ret_bind || disp_ret_cpl_take);
+  // job table reads, a handed-back job first, and a waiting job gives way to a handed-back one while
+  // it cannot be bound
+  wire disp_wait_evict = disp_wait_valid_q && disp_back_any && !disp_head_pop && !disp_head_abort;
+  wire disp_wait_leave = disp_wait_valid_q && (disp_head_pop || disp_wait_evict);
+  wire disp_read_free = (!disp_ret_valid_q && !disp_wait_valid_q) || disp_ret_bind || disp_ret_cpl_take ||
+      disp_wait_leave;
+  assign disp_ret_load = disp_back_any && disp_read_free;
+  wire disp_wait_load = !disp_back_any && disp_wait_any && disp_read_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      disp_ret_valid_q <= 1'b0;
+      disp_ret_valid_q  <= 1'b0;
+      disp_wait_valid_q <= 1'b0;
     end else begin
       if (disp_ret_load) begin
         disp_ret_valid_q <= 1'b1;
       end else if (disp_ret_bind || disp_ret_cpl_take) begin
         disp_ret_valid_q <= 1'b0;
+      end
+      if (disp_wait_load) begin
+        disp_wait_valid_q <= 1'b1;
+      end else if (disp_wait_leave) begin
+        disp_wait_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // jobs of stopped queues complete from their marks, which stay set until the completion is taken
+  reg disp_stop_valid_q;
+  reg [TAG_W-1:0] disp_stop_tag_q;
+  wire [NUM_TAGS-1:0] disp_stop_held = {{(NUM_TAGS - 1) {1'b0}}, disp_stop_valid_q} << disp_stop_tag_q;
+  wire [NUM_TAGS-1:0] disp_stop_marks = (disp_tag_back_q | disp_tag_wait_q) & disp_tag_stop & ~disp_stop_held;
+  reg [TAG_W-1:0] disp_stop_next;
+
+  integer stop;
+  always @* begin
+    disp_stop_next = {TAG_W{1'b0}};
+    for (stop = NUM_TAGS - 1; stop >= 0; stop = stop - 1) begin
+      if (disp_stop_marks[stop]) begin
+        disp_stop_next = stop[TAG_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_stop_valid_q <= 1'b0;
+      disp_stop_tag_q   <= {TAG_W{1'b0}};
+    end else if (!disp_stop_valid_q || disp_stop_take) begin
+      disp_stop_valid_q <= |disp_stop_marks;
+      disp_stop_tag_q   <= disp_stop_next;
+    end
+  end
+
+  assign disp_stop_tag = disp_stop_tag_q;
+
+  // a fetch is made only while fewer than WAIT_JOBS jobs are fetched and not yet bound or ended, the
+  // limit that the order queue, check register and job queue once set by stalling
+  localparam [4:0] WAIT_JOBS = 5'd19;
+  reg [4:0] disp_wait_count_q;
+  wire disp_stop_fresh = disp_stop_take && disp_tag_wait_q[disp_stop_tag_q];
+  wire [4:0] disp_wait_ends = {4'd0, disp_new_bind || disp_map_go || disp_bad_push || disp_head_cpl_take} +
+      {4'd0, disp_drop} + {4'd0, disp_stop_fresh};
+  wire [4:0] disp_wait_count = disp_wait_count_q + {4'd0, disp_decide} - disp_wait_ends;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_wait_count_q <= 5'd0;
+      disp_fetch_room_q <= 1'b0;
+    end else begin
+      disp_wait_count_q <= disp_wait_count;
+      disp_fetch_room_q <= disp_wait_count < WAIT_JOBS;
+    end
+  end
+
+  // wait marks, and for each waiting tag the tags that were already waiting when it arrived
+  wire [NUM_TAGS-1:0] disp_wait_held = disp_tag_wait_q |
+      ({{(NUM_TAGS - 1) {1'b0}}, disp_wait_valid_q} << disp_ret_tag);
+
+  integer tag;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_tag_wait_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
+        if ((disp_divert && disp_fifo_tag == tag[TAG_W-1:0]) ||
+            (disp_wait_evict && disp_ret_tag == tag[TAG_W-1:0])) begin
+          disp_tag_wait_q[tag] <= 1'b1;
+        end else if ((disp_wait_load && disp_wait_tag == tag[TAG_W-1:0]) ||
+                     (disp_stop_take && disp_stop_tag_q == tag[TAG_W-1:0])) begin
+          disp_tag_wait_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [NUM_TAGS-1:0] disp_fifo_bit = {{(NUM_TAGS - 1) {1'b0}}, 1'b1} << disp_fifo_tag;
+
+  integer older;
+  always @(posedge clk) begin
+    if (disp_divert) begin
+      for (older = 0; older < NUM_TAGS; older = older + 1) begin
+        if (disp_fifo_bit[older]) begin
+          disp_wait_older_q[NUM_TAGS*older+:NUM_TAGS] <= disp_wait_held;
+        end else begin
+          disp_wait_older_q[NUM_TAGS*older+:NUM_TAGS] <=
+              disp_wait_older_q[NUM_TAGS*older+:NUM_TAGS] & ~disp_fifo_bit;
+        end
       end
     end
   end
@@ -471,12 +617,13 @@ module cln_disp_bind #(
       .ADDR_W(TAG_W)
   ) u_job_table (
       .clk(clk),
-      .wr_en(disp_new_bind || disp_ext_bind),
-      .wr_addr(disp_ext_bind ? map_ext_tag : disp_head_tag),
+      .wr_en(disp_new_bind || disp_ext_bind || disp_divert),
+      .wr_addr(disp_ext_bind ? map_ext_tag : disp_new_bind ? disp_head_tag : disp_fifo_tag),
       .wr_data(disp_ext_bind ? {{CLN_GEN_W{1'b0}}, map_ext_copy, disp_ext_job} :
-                               {prof_slot_gen[16*disp_head_slot+:16], prof_slot_copy[disp_head_slot], disp_head}),
-      .rd_en(disp_ret_load),
-      .rd_addr(disp_back_tag),
+               disp_new_bind ? {prof_slot_gen[16*disp_head_slot+:16], prof_slot_copy[disp_head_slot], disp_head} :
+                               {{CLN_GEN_W{1'b0}}, 1'b0, disp_fifo_job}),
+      .rd_en(disp_ret_load || disp_wait_load),
+      .rd_addr(disp_ret_load ? disp_back_tag : disp_wait_tag),
       .rd_data(disp_ret_entry)
   );
 
@@ -484,16 +631,21 @@ module cln_disp_bind #(
   reg  disp_cpl_hold_q;
   reg  disp_cpl_from_bad_q;
   reg  disp_cpl_from_ret_q;
+  reg  disp_cpl_from_stop_q;
   wire disp_cpl_from_bad = disp_cpl_hold_q ? disp_cpl_from_bad_q : disp_bad_valid;
   wire disp_cpl_from_ret = disp_cpl_hold_q ? disp_cpl_from_ret_q : disp_ret_cpl;
-  wire disp_cpl_from_head = !disp_cpl_from_bad && !disp_cpl_from_ret;
+  wire disp_cpl_from_stop = disp_cpl_hold_q ? disp_cpl_from_stop_q : disp_stop_valid_q;
+  wire disp_cpl_from_head = !disp_cpl_from_bad && !disp_cpl_from_ret && !disp_cpl_from_stop;
   wire disp_cpl_take = disp_cpl_valid && wr_cpl_ready;
 
-  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl : disp_head_cpl;
-  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag : disp_head_tag;
+  assign disp_cpl_valid = disp_cpl_from_bad ? disp_bad_valid : disp_cpl_from_ret ? disp_ret_cpl :
+      disp_cpl_from_stop ? disp_stop_valid_q : disp_head_cpl;
+  assign disp_cpl_tag = disp_cpl_from_bad ? disp_bad[0+:TAG_W] : disp_cpl_from_ret ? disp_ret_tag :
+      disp_cpl_from_stop ? disp_stop_tag_q : disp_head_tag;
   assign disp_cpl_status = disp_cpl_from_bad ? disp_bad[TAG_W+:8] : CLN_ST_ABORTED;
   assign disp_bad_pop = disp_cpl_take && disp_cpl_from_bad;
   assign disp_ret_cpl_take = disp_cpl_take && !disp_cpl_from_bad && disp_cpl_from_ret;
+  assign disp_stop_take = disp_cpl_take && !disp_cpl_from_bad && !disp_cpl_from_ret && disp_cpl_from_stop;
   // a rebinding waits for an offered completion, which takes the tag table port when accepted
   assign disp_head_cpl_offered = disp_head_cpl && disp_cpl_from_head;
   assign disp_head_cpl_take = disp_cpl_take && disp_cpl_from_head;
@@ -504,28 +656,33 @@ module cln_disp_bind #(
       disp_cpl_hold_q <= 1'b0;
       disp_cpl_from_bad_q <= 1'b0;
       disp_cpl_from_ret_q <= 1'b0;
+      disp_cpl_from_stop_q <= 1'b0;
     end else begin
       disp_cpl_hold_q <= disp_cpl_valid && !wr_cpl_ready;
       disp_cpl_from_bad_q <= disp_cpl_from_bad;
       disp_cpl_from_ret_q <= disp_cpl_from_ret;
+      disp_cpl_from_stop_q <= disp_cpl_from_stop;
     end
   end
 
-  // tag table, the job's own fields written when a host job is first bound or leaves without an
-  // engine, a failed descriptor arrives or a map job goes to the stage, and the engine and result buffer
-  // rewritten by every binding, so an extension's binding leaves its map job's fields in place
-  assign disp_tt_job = disp_head_pop || disp_ret_bind || disp_ext_bind;
+  // tag table, the job's own fields written when a host job is first bound, moves to the job table or
+  // leaves without an engine, a failed descriptor arrives or a map job goes to the stage, and the engine
+  // and result buffer rewritten by every binding, so an extension's binding leaves its map job's fields
+  // in place
+  assign disp_tt_job = disp_head_pop || disp_ret_bind || disp_ext_bind || disp_divert;
   wire disp_tt_chk = disp_bad_push || disp_map_go;
+  wire disp_tt_own = disp_head_pop || disp_divert;
   /* verilator lint_off UNUSEDSIGNAL */
   // the sequence fields go to the engine only
-  wire [JOB_W-1:0] disp_tt_job_rec = disp_ret_bind ? disp_ret_job : disp_ext_bind ? disp_ext_job : disp_head;
+  wire [JOB_W-1:0] disp_own_rec = disp_head_pop ? disp_head : disp_fifo_job;
+  wire [JOB_W-1:0] disp_tt_job_rec = disp_ret_bind ? disp_ret_job : disp_ext_bind ? disp_ext_job : disp_own_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [TT_W-1:0] disp_tt_wr_data = disp_head_pop ? {
+  wire [TT_W-1:0] disp_tt_wr_data = disp_tt_own ? {
     disp_new_bind ? disp_bind_gen : 16'd0,
-    disp_head[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3],
-    disp_head[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
-    disp_head[JOB_QUEUE_LSB+:CLN_QUEUE_W],
-    disp_head[JOB_COOKIE_LSB+:64]
+    disp_own_rec[JOB_CTRL_LSB+CLN_CTRL_SLOT_LSB+:3],
+    disp_own_rec[JOB_SQIDX_LSB+:CLN_RING_IDX_W],
+    disp_own_rec[JOB_QUEUE_LSB+:CLN_QUEUE_W],
+    disp_own_rec[JOB_COOKIE_LSB+:64]
   } : {
     disp_map_go ? prof_slot_gen[16*disp_chk_slot+:16] : 16'd0,
     disp_chk_err_q ? 3'd0 : disp_chk_slot,
@@ -551,8 +708,8 @@ module cln_disp_bind #(
       .ADDR_W(TAG_W)
   ) u_tag_table (
       .clk    (clk),
-      .wr_en  (disp_head_pop || disp_tt_chk),
-      .wr_addr(disp_head_pop ? disp_head_tag : disp_chk_tag_q),
+      .wr_en  (disp_tt_own || disp_tt_chk),
+      .wr_addr(disp_tt_own ? disp_own_rec[JOB_TAG_LSB+:TAG_W] : disp_chk_tag_q),
       .wr_data(disp_tt_wr_data),
       .rd_en  (1'b1),
       .rd_addr(wr_tag_rd_tag),

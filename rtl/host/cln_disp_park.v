@@ -10,6 +10,8 @@ module cln_disp_park #(
     input  wire [  NUM_ENGINES-1:0] eng_handback_valid,
     input  wire [5*NUM_ENGINES-1:0] eng_handback_tag,
     input  wire                     disp_ret_load,
+    input  wire                     disp_stop_take,
+    input  wire [              4:0] disp_stop_tag,
     output reg  [             31:0] disp_tag_back_q,
     output reg  [              4:0] disp_back_tag,
 
@@ -31,11 +33,14 @@ module cln_disp_park #(
   // parked engines hand back the jobs they have not started
   assign disp_park = regs_eng_park;
 
+  // a job of an aborted or reset queue completes from its mark and is never read out for binding
+  wire [NUM_TAGS-1:0] disp_back_live = disp_tag_back_q & ~(disp_tag_abort_q | disp_tag_squash_q);
+
   integer back;
   always @* begin
     disp_back_tag = {TAG_W{1'b0}};
     for (back = NUM_TAGS - 1; back >= 0; back = back - 1) begin
-      if (disp_tag_back_q[back]) begin
+      if (disp_back_live[back]) begin
         disp_back_tag = back[TAG_W-1:0];
       end
     end
@@ -50,7 +55,8 @@ module cln_disp_park #(
     end else begin
       // hand-backs of every engine are taken in the cycle they are offered
       for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
-        if (disp_ret_load && disp_back_tag == tag[TAG_W-1:0]) begin
+        if ((disp_ret_load && disp_back_tag == tag[TAG_W-1:0]) ||
+            (disp_stop_take && disp_stop_tag == tag[TAG_W-1:0])) begin
           disp_tag_back_q[tag] <= 1'b0;
         end
         for (source = 0; source < NUM_ENGINES; source = source + 1) begin
