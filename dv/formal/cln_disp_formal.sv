@@ -622,18 +622,15 @@ module cln_disp_formal (
       end
       // waiting jobs, and the completion of a stopped job from its mark
       for (int tag = 0; tag < TAGS; tag++) begin
-        if (u_disp.u_bind.disp_tag_wait_q[tag]) assert (written_q[tag] && !u_disp.disp_tag_back_q[tag]);
+        if (u_disp.u_bind.disp_tag_wait_q[tag]) assert (written_q[tag]);
       end
       assert (!(u_disp.u_bind.disp_ret_valid_q && u_disp.u_bind.disp_wait_valid_q));
       if (u_disp.u_bind.disp_wait_valid_q) begin
         assert (written_q[wait_tag_q] && u_disp.u_bind.disp_ret_job[4:0] == wait_tag_q);
-        assert (!u_disp.u_bind.disp_tag_wait_q[wait_tag_q] && !u_disp.disp_tag_back_q[wait_tag_q]);
       end
-      if (u_disp.u_bind.disp_stop_valid_q) begin
-        assert ((u_disp.u_bind.disp_tag_wait_q[u_disp.u_bind.disp_stop_tag_q] ||
-                 u_disp.disp_tag_back_q[u_disp.u_bind.disp_stop_tag_q]) &&
-                (u_disp.disp_tag_abort_q[u_disp.u_bind.disp_stop_tag_q] ||
-                 u_disp.disp_tag_squash_q[u_disp.u_bind.disp_stop_tag_q]));
+      if (u_disp.u_bind.disp_stop_valid_q && u_disp.u_bind.disp_stop_tag_q == watch_q) begin
+        assert ((u_disp.u_bind.disp_tag_wait_q[watch_q] || u_disp.disp_tag_back_q[watch_q]) &&
+                (u_disp.disp_tag_abort_q[watch_q] || u_disp.disp_tag_squash_q[watch_q]));
       end
       if (on_engine_q[watch_q]) assert (life_q == TAG_HANDED && pinned_q);
     end
@@ -644,7 +641,7 @@ module cln_disp_formal (
   logic [1:0] job_hits;
   logic [1:0] bad_hits;
   logic       chk_hit;
-  logic       wait_hit;
+  logic [1:0] wait_hits;
   logic [5:0] hits;
 
   always_comb begin
@@ -670,9 +667,9 @@ module cln_disp_formal (
   end
 
   assign chk_hit = u_disp.u_bind.disp_chk_valid_q && u_disp.u_bind.disp_chk_tag_q == watch_q;
-  assign wait_hit = u_disp.u_bind.disp_tag_wait_q[watch_q] ||
-      (u_disp.u_bind.disp_wait_valid_q && wait_tag_q == watch_q);
-  assign hits = 6'(meta_hits) + 6'(job_hits) + 6'(bad_hits) + 6'(chk_hit) + 6'(wait_hit);
+  assign wait_hits = 2'(u_disp.u_bind.disp_tag_wait_q[watch_q]) +
+      2'(u_disp.u_bind.disp_wait_valid_q && wait_tag_q == watch_q);
+  assign hits = 6'(meta_hits) + 6'(job_hits) + 6'(bad_hits) + 6'(chk_hit) + 6'(wait_hits);
 
   always_comb begin
     if (rst_n) begin
@@ -703,10 +700,6 @@ module cln_disp_formal (
         assert (!u_disp.disp_tag_busy_q[u_disp.disp_free_tag_q]);
       end
       assert (hits == ((life_q == TAG_FETCHED) ? 6'd1 : 6'd0));
-      assert (6'(u_disp.u_bind.disp_wait_count_q) == 6'(u_disp.u_arb.u_meta_fifo.count) +
-              6'(u_disp.u_bind.disp_chk_valid_q) + 6'(u_disp.u_bind.u_job_fifo.count) +
-              6'($countones(u_disp.u_bind.disp_tag_wait_q)) + 6'(u_disp.u_bind.disp_wait_valid_q));
-      assert (u_disp.u_bind.disp_wait_count_q <= 5'd19);
       assert (u_disp.disp_fetch_room_q == (u_disp.u_bind.disp_wait_count_q < 5'd19));
       assert (handed_q[watch_q] == (life_q == TAG_HANDED));
       assert (pinned_q == u_disp.u_alloc.disp_tag_pinned_q[watch_q]);

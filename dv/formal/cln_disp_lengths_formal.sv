@@ -306,7 +306,14 @@ module cln_disp_lengths_formal (
           ));
         end
       end
+      assert (!(u_disp.u_bind.disp_ret_valid_q && u_disp.u_bind.disp_wait_valid_q));
       if (u_disp.u_bind.disp_wait_valid_q) begin
+        assert (u_disp.u_bind.u_job_table.ram_array[u_disp.u_bind.disp_ret_tag][CLN_TAG_W-1:0] ==
+                u_disp.u_bind.disp_ret_tag);
+        assert (lengths_ok(
+            u_disp.u_bind.u_job_table.ram_array[u_disp.u_bind.disp_ret_tag][QLEN_LSB+:CLN_LEN_W],
+            u_disp.u_bind.u_job_table.ram_array[u_disp.u_bind.disp_ret_tag][TLEN_LSB+:CLN_LEN_W]
+        ));
         assert (lengths_ok(
             u_disp.u_bind.disp_ret_entry[QLEN_LSB+:CLN_LEN_W],
             u_disp.u_bind.disp_ret_entry[TLEN_LSB+:CLN_LEN_W]

@@ -278,10 +278,20 @@ module cln_disp_slots_formal (
       if (count == 2'd2) assert (loaded(head_slot[!read_ptr]));
       for (int tag = 0; tag < TAGS; tag++) begin
         if (u_disp.u_bind.disp_tag_wait_q[tag]) begin
+          assert (u_disp.u_bind.u_job_table.ram_array[tag][4:0] == 5'(tag));
           assert (loaded(u_disp.u_bind.u_job_table.ram_array[tag][SLOT_LSB+:3]));
         end
       end
-      if (u_disp.u_bind.disp_wait_valid_q) assert (loaded(u_disp.u_bind.disp_ret_entry[SLOT_LSB+:3]));
+      assert (!(u_disp.u_bind.disp_ret_valid_q && u_disp.u_bind.disp_wait_valid_q));
+      if (u_disp.u_bind.disp_wait_valid_q) begin
+        assert (loaded(u_disp.u_bind.disp_ret_entry[SLOT_LSB+:3]));
+        for (int tag = 0; tag < TAGS; tag++) begin
+          if (u_disp.u_bind.disp_ret_tag == 5'(tag)) begin
+            assert (u_disp.u_bind.u_job_table.ram_array[tag][4:0] == 5'(tag));
+            assert (loaded(u_disp.u_bind.u_job_table.ram_array[tag][SLOT_LSB+:3]));
+          end
+        end
+      end
     end
   end
 

@@ -382,14 +382,16 @@ module cln_disp_bind #(
   wire disp_back_any = |disp_back_live;
 
   // oldest waiting job of a live queue
+  reg [NUM_TAGS-1:0] disp_wait_oldest;
   reg [TAG_W-1:0] disp_wait_tag;
 
   integer entry;
   always @* begin
     disp_wait_tag = {TAG_W{1'b0}};
     for (entry = NUM_TAGS - 1; entry >= 0; entry = entry - 1) begin
-      if (disp_wait_live[entry] &&
-          (disp_wait_older_q[NUM_TAGS*entry+:NUM_TAGS] & disp_wait_live) == {NUM_TAGS{1'b0}}) begin
+      disp_wait_oldest[entry] = disp_wait_live[entry] &&
+          (disp_wait_older_q[NUM_TAGS*entry+:NUM_TAGS] & disp_wait_live) == {NUM_TAGS{1'b0}};
+      if (disp_wait_oldest[entry]) begin
         disp_wait_tag = entry[TAG_W-1:0];
       end
     end
@@ -506,7 +508,7 @@ module cln_disp_bind #(
   wire disp_read_free = (!disp_ret_valid_q && !disp_wait_valid_q) || disp_ret_bind || disp_ret_cpl_take ||
       disp_wait_leave;
   assign disp_ret_load = disp_back_any && disp_read_free;
-  wire disp_wait_load = !disp_back_any && disp_wait_any && disp_read_free;
+  wire disp_wait_load = !disp_back_any && |disp_wait_oldest && disp_read_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,7 +569,7 @@ module cln_disp_bind #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_wait_count_q <= 5'd0;
-      disp_fetch_room_q <= 1'b0;
+      disp_fetch_room_q <= 1'b1;
     end else begin
       disp_wait_count_q <= disp_wait_count;
       disp_fetch_room_q <= disp_wait_count < WAIT_JOBS;
