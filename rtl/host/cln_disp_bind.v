@@ -600,8 +600,10 @@ module cln_disp_bind #(
   wire [NUM_TAGS-1:0] disp_fifo_bit = {{(NUM_TAGS - 1) {1'b0}}, 1'b1} << disp_fifo_tag;
 
   integer older;
-  always @(posedge clk) begin
-    if (disp_divert) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_wait_older_q <= {NUM_TAGS * NUM_TAGS{1'b0}};
+    end else if (disp_divert) begin
       for (older = 0; older < NUM_TAGS; older = older + 1) begin
         if (disp_fifo_bit[older]) begin
           disp_wait_older_q[NUM_TAGS*older+:NUM_TAGS] <= disp_wait_held;
