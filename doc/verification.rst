@@ -104,6 +104,24 @@ unbanded optimum, which is left out above 1.2 × 10^8 cells because of its run t
 visible. The test fails only on a result that differs from the model, because no target is set for the
 figure.
 
+Queue stops
+~~~~~~~~~~~
+
+``test_stops.py`` drives aborts and queue resets into three situations at the ports. In
+``test_stop_behind_cigar_job`` two engines run a CIGAR job of queue 0 with three short jobs of queue 1 behind
+it, and queue 1 is aborted or reset 28 to 52 cycles after its first descriptor read, at read latencies of
+12 to 24 cycles, so that a kill meets the band's take of a queue-1 job. In
+``test_stop_with_engines_parked`` every engine is parked while another queue's job waits for an engine,
+ahead of the stopped queue's jobs or filling every place where fetched jobs wait, and ``STATUS[2]`` or
+``STATUS[3]`` must clear within 1,000 cycles of the ``CTRL`` write with every engine still parked. In
+``test_reset_waits_for_reads`` a long job runs while ``arready`` is high in 3 to 10% of cycles, and the
+test records every AR presentation, handshake and last read beat and fails if ``STATUS[3]`` reads clear
+while a read is presented or has not returned its last beat, or if a read or write for the queue follows
+the clear. Each test checks one completion per aborted job, none for a reset queue, the model's results for
+the other queue and the pin counts at the end. The lane testbench (``test_lane_back.py``) takes a kill in
+the cycle of the band's take, a lane hand-back followed by a park and one followed by a later kill, and the
+writer testbench's ``test_squash_waits_for_reads`` holds squashed tags while their reads are reported.
+
 Map jobs
 ~~~~~~~~
 
