@@ -2197,20 +2197,17 @@ virtual environment in ``build/venv`` from ``dv/requirements.txt`` and calls ``m
 compiler cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor
 time (user and system) must stay below 200 minutes.
 
-The last full run of ``.ci/run`` started from a clean clone of the main line at 805d109, with an empty home
-directory, on a machine of 8 cores on which up to three layout runs went on at the same time, and for about
-ten minutes of it the layout runs were stopped to free the processors. It passed in 1 hour 2 minutes 44
-seconds of wall-clock time and used 193.6 minutes of processor time (10,816 s user and 801 s system, from
-``/usr/bin/time -v bash .ci/run``). The model's self-tests passed, the 24 tasks of ``make formal`` passed,
-the three reduced builds passed, and ``make coverage`` passed with 122 top-level tests (121 passing and
-``test_job_switch_after_stop`` failing as listed) and the unit testbenches, at 99.6% of lines and 99.7% of
-branches with 17 of 17 cover points hit. ``make lint`` and ``make elab`` passed. ``make mutants`` passed
-with every row of the table (61 rows: 40 killed, 19 proved equivalent, 2 waived, 0 open, 0 failed, 21 of 21
-proofs proved). The run before it, on 2e7db73 before the seeder and chainer were split and the cancels and
-the writer's completion queue were added, took 23 minutes 23 seconds and 151.0 minutes with two layout runs
-beside it. A run that shares the machine with layout runs uses more processor time than one alone, as the
-run of 248.7 minutes beside a synthesis showed, so 193.6 minutes is an upper figure. Only the documents and
-the layout constraint file changed on the main line after 805d109.
+The last full run of ``.ci/run`` started from a clean clone of the main line at db1dbb1, with an empty home
+directory, on a machine of 8 cores on which a layout run of ``cln_unpack`` went on at the same time. It
+passed in 40 minutes 54 seconds of wall-clock time and used 192.4 minutes of processor time (10,883 s user
+and 661 s system, from ``/usr/bin/time -v bash .ci/run``). The model's self-tests passed, the 24 tasks of
+``make formal`` passed, the three reduced builds passed, and ``make coverage`` passed with 125 top-level
+tests (124 passing and ``test_job_switch_after_stop`` failing as listed) and the unit testbenches, at 99.6%
+of lines and 99.7% of branches with 17 of 17 cover points hit. ``make lint`` and ``make elab`` passed.
+``make mutants`` passed with every row of the table (62 rows: 41 killed, 19 proved equivalent, 2 waived, 0
+open, 0 failed, 21 of 21 proofs proved). A run that shares the machine with layout runs uses more processor
+time than one alone, so 192.4 minutes is an upper figure. Only the documents changed on the main line after
+db1dbb1.
 
 Synthesis and layout
 --------------------
@@ -2537,19 +2534,19 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - ``make coverage``
    * - wall-clock time of ``.ci/run`` from a clean clone with an empty home directory, 8 cores
      - about 30 minutes
-     - 1 hour 2 minutes 44 seconds beside layout runs (23 minutes 23 seconds in the run before)
+     - 40 minutes 54 seconds beside a layout run
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - processor time (user and system) of the same run
      - under 200 minutes
-     - 193.6 minutes beside layout runs (151.0 minutes in the run before)
+     - 192.4 minutes beside a layout run
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - rows of the mutant table (62), each on the top or testbench of its suite
      - killed, proved equivalent or waived (two at most)
      - 41 killed, 19 proved equivalent (m07, m16, m17, m18, m19, m21, m25, m33, m38, m40, m43, m45, m48, m51, m55, m56, m59, m61 and m62, each proof run by the target and the row not simulated), 2 waived (m31 and m41, each with its check or proof run by the target)
      - ``make mutants``
-   * - tasks of ``make formal``, the proof and the cover task of each of the 11 harnesses
+   * - tasks of ``make formal``, the proof and the cover task of each of the 12 harnesses
      - every task passes
-     - all 22 tasks pass, the engine proof in 294 s of wall-clock time (248 s of processor time) in the last CI run
+     - all 24 tasks pass in the last CI run
      - ``make formal``
    * - synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL
      - control outputs known from reset release, ``test_latency`` passes
@@ -2607,18 +2604,28 @@ tree (160 against 116.0 ps, so 44 ps). Its new tree has 116.9 ps at BC, within t
      - +68.16, +24.78 ps
      - 0, 0
      - 2,134, 116.9 to 196.6 ps
+   * - ``cln_unpack`` (16), missed
+     - 37,706 cells, 7,697 µm²
+     - +309.50, +680.87 ps
+     - +67.21, −43.06 ps
+     - 0, 0
+     - 5,556, 125.2 to 209.1 ps
 
 The traceback unit's run took 36 minutes on 4 cores, 26 minutes of it in detailed routing at a peak of
 9.5 GB. The guard band of the termination unit (29 ps) is 2.9 ps short of the gap of its routed tree (115
 against 83.1 ps), which its BC hold slack of 20.78 ps covers. The array keeps the band of its release 1.0
 tree (58 ps), wider than the gap of its release 1.1 tree (47 ps).
 
-``cln_ckpt`` and ``cln_unpack`` are not routed on this RTL. On the checkpoint store, clock tree synthesis
-stopped at the flow's hold buffer limit (RSZ-0060) in three runs, with a hold repair margin of 30 ps and an
-early neighbour latency, and with a margin of 15 ps and guard bands of 58 and 29 ps. The unpacker counts
-29,557 cells after synthesis (63,301 before the lane's start band windows were sized from the cell count).
-With the full guard band of 203 ps its clock tree synthesis stopped at the same limit, and with half of it
-detailed placement failed after 4,632 hold buffers (DPL-0036).
+``cln_ckpt`` is not routed on this RTL. Its clock tree synthesis stopped at the flow's hold buffer limit
+(RSZ-0060) in three runs, with a hold repair margin of 30 ps and an early neighbour latency, and with a
+margin of 15 ps and guard bands of 58 and 29 ps. The unpacker counts 29,557 cells after synthesis (63,301
+before the lane's start band windows were sized from the cell count). With the full guard band of 203 ps
+its clock tree synthesis stopped at the same limit, and with half of it detailed placement failed after
+4,632 hold buffers (DPL-0036) on the RTL before the lane's read counts. On this RTL, with half the band
+(101 ps), it was routed for the first time and misses hold at BC by 43.06 ps on its inputs. Its new tree
+starts at 125.2 ps against the neighbour latency of 269 ps, so the gap is 144 ps and the band falls 43 ps
+short of it. The first detailed routing was ended by the machine's memory at 13 GB while a CI run shared
+it, and the second, resumed from global routing, finished with no violation.
 
 Earlier runs of the units, the whole engine and the full top:
 
@@ -2720,15 +2727,15 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 - ``make pnr`` misses on two units. ``cln_band``, ``cln_term``, ``cln_tb`` and ``cln_array`` (at 4 cells) are
   routed with every figure met. On this RTL the checkpoint store's clock tree synthesis stopped at the
   flow's hold buffer limit in three runs, and its best routed figure is BC hold −0.40 ps on the release 1.0
-  RTL, failing on two write data inputs of its RAM macro (50 ps hold time). ``cln_unpack`` has never been
-  routed. Its hold repair reaches the same limit with the full guard band and fails detailed placement with
-  half of it (see Layout runs). The unit does not shrink with the cell count, so no reduced size helps.
+  RTL, failing on two write data inputs of its RAM macro (50 ps hold time). ``cln_unpack`` is routed with
+  BC hold −43.06 ps, its best figure, because its guard band is 43 ps short of the gap of its new tree, and
+  the full gap needs more hold buffers than the flow's repair may insert (see Layout runs). The unit does not shrink with the cell count, so no reduced size helps.
   The whole engine, laid out twice on the release 1.0 RTL, never finished detailed routing.
 - Each unit's hold guard band is taken from its last routed tree, so a layout whose new tree comes out
   shorter again is not covered by its own band. The termination unit's band is 2.9 ps short of its tree's
   gap, within its BC hold slack, and the bands of ``cln_ckpt`` and ``cln_unpack`` are half their gaps.
-- ``.ci/run`` used 193.6 minutes of processor time in the last run (``make ci``), which shared the machine
-  with layout runs, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
+- ``.ci/run`` used 192.4 minutes of processor time in the last run (``make ci``), which shared the machine
+  with a layout run, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.
 - The synthesized full top is timed only before placement (``make synth``), with an ideal clock and no wire
   parasitics, and the synchronized reset is one net of about 21,200 loads there, so its release paths are

@@ -101,7 +101,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.7%, 17 of 17 | `make coverage` |
 | mutant rows (62) | killed, proved or waived (two at most) | 41 killed, 19 proved, 2 waived | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
-| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 1 h 2 min 44 s, 193.6 min, in a run that shared the machine with layout runs (the run before the map stage's later changes took 23 min 23 s and 151.0 min on its own) | `make ci` |
+| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 40 min 54 s, 192.4 min, in a run that shared the machine with a layout run | `make ci` |
 | synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +165.9 ps; +491.8 ps (before the seeder and chainer were split, see doc/verification.rst) | `make synth` |
 | map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 521, 15.1%, 32 of 32 reads | `make test` (`test_map_measure`) |
 | cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,381, 252, 1,152, 212 | `make test` (`test_map_measure`) |
@@ -122,7 +122,7 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 | `cln_term` (16) | 15,476 cells, 2,248 µm² | +278.68, +771.41 ps | +38.06, +20.78 ps | 0, 0 | 754, 83.1 to 102.2 ps |
 | `cln_tb` (16) | 25,639 cells, 5,394 µm² | +91.70, +937.90 ps | +68.16, +24.78 ps | 0, 0 | 2,134, 116.9 to 196.6 ps |
 | `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) in three runs (hold margin 30 ps with an early latency, 15 ps with guard bands of 58 and 29 ps); on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
-| `cln_unpack` (16) | 29,557 cells after synthesis (63,301 before the lane's cuts), not routed: clock tree synthesis stopped at the hold buffer limit with the full guard band of 203 ps, and with half of it detailed placement failed after 4,632 hold buffers (DPL-0036) | | | | |
+| `cln_unpack` (16) | 37,706 cells, 7,697 µm² | +309.50, +680.87 ps | +67.21, −43.06 ps (missed) | 0, 0 | 5,556, 125.2 to 209.1 ps |
 
 `make pnr-map` lays out the parts of the map stage the same way, each part as the design's top. Each part's
 neighbour latency is the shortest BC insertion delay of its tree at clock tree synthesis, and its inputs
@@ -149,12 +149,12 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
-- `make pnr` misses on `cln_ckpt` and `cln_unpack`, whose hold repair at clock tree synthesis hits the flow's buffer limit (three runs of `cln_ckpt`, two of `cln_unpack` on this RTL; see Layout). The best routed figure of `cln_ckpt` is BC hold −0.40 ps on the release 1.0 RTL, and `cln_unpack` has never been routed.
+- `make pnr` misses on `cln_ckpt` and `cln_unpack`. The checkpoint store's hold repair at clock tree synthesis hits the flow's buffer limit (three runs on this RTL), and its best routed figure is BC hold −0.40 ps on the release 1.0 RTL. The unpacker is routed with BC hold −43.06 ps (its best figure), because its guard band of 101 ps is half the gap that its earlier tree gave, while the new tree (125.2 ps against a neighbour latency of 269 ps) needs 144 ps.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
 - `make pnr-map` misses on `cln_map_table` (41,575 cells, past the 40,000 at which a part is split, and its detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layout of `cln_map_lookup` after its burst change had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
-- The full top's synthesis with the map stage (+165.9 ps, `make synth`) ran before the seeder and chainer were split, the chainer's widths were narrowed and the cancels and the lookup's shared burst count were added. Those parts were timed only in their own layouts.
+- The full top's synthesis with the map stage (+165.9 ps, `make synth`) ran before the seeder and chainer were split, the chainer's widths were narrowed and the cancels and the lookup's shared burst count were added. Those parts were timed only in their own layouts, and it predates this release's dispatcher store of waiting jobs, the lanes' per-tag read counts and the writer's held releases. `make synth` and `make gls` were not run again on this RTL.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
