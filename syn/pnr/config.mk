@@ -112,6 +112,16 @@ export MACRO_PLACE_HALO = 2 2
 PNR_HOLD_MARGIN_cln_ckpt ?= 15
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(CLN_UNIT)),0)
 
+# hold repair buffer limit
+# The inputs of the unpacker and the checkpoint store take the full hold guard band of syn/pnr/constraint.sdc,
+# and their hold repair needs more buffers than the flow's limit of 20% of the instances (RSZ-0060 at clock
+# tree synthesis), so these two units repair hold up to 40% (syn/pnr/hold_repair.tcl).
+PNR_HOLD_BUFFER_PERCENT_cln_unpack ?= 40
+PNR_HOLD_BUFFER_PERCENT_cln_ckpt ?= 40
+export CLN_HOLD_BUFFER_PERCENT = $(PNR_HOLD_BUFFER_PERCENT_$(CLN_UNIT))
+export PRE_CTS_TCL = $(CLN_ROOT)/syn/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CLN_ROOT)/syn/pnr/hold_repair.tcl
+
 # floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1

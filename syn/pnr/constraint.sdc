@@ -35,22 +35,22 @@ set neighbour_latencies {
 # hold guard band
 # Routing makes a unit's tree shorter than the CTS estimate above, so a neighbour on the routed tree can launch
 # earlier than the virtual clock says. Each unit's input minimum delay is therefore lowered by the gap between
-# its CTS value and the shortest BC insertion delay of its last routed tree (the unpacker's from global
-# routing), so hold repair buffers the inputs for the tree that routing gives. The whole engine has no
-# routed tree and keeps no guard band. The full gap needs more hold buffers on the wide inputs of the checkpoint
-# store (twice) and of the unpacker than the flow's repair may insert (RSZ-0060 at clock tree synthesis), so
-# these two units get half of it. The array keeps the 58 ps of its release 1.0 tree, wider than the 47 ps
-# of its last one. On the parts of the map stage routing made the tree longer than at clock
-# tree synthesis (sort and lookup by 14 and 26 ps), which delays their own capture against the neighbours, so
-# each part takes 30 ps. The contexts and the lookup take none, because 30 ps (and 10 ps on the
-# contexts) needs more hold buffers on their many inputs than the repair may insert (RSZ-0060).
+# its CTS value and the shortest BC insertion delay of its last routed tree, so hold repair buffers the inputs
+# for the tree that routing gives. The whole engine has no routed tree and keeps no guard band. The
+# checkpoint store takes the gap of its release 1.0 tree (58 ps) and the unpacker that of its last tree (269
+# against 125.2 ps); their hold repair needs more buffers on their wide inputs than the flow's default limit
+# (syn/pnr/config.mk). The array keeps the 58 ps of its release 1.0 tree, wider than the 47 ps of its last
+# one. On the parts of the map stage routing made the tree longer than at clock tree synthesis (sort and
+# lookup by 14 and 26 ps), which delays their own capture against the neighbours, so each part takes 30 ps.
+# The contexts and the lookup take none, because 30 ps (and 10 ps on the contexts) needs more hold buffers on
+# their many inputs than the repair may insert (RSZ-0060).
 set hold_guard_bands {
   cln_engine 0
-  cln_unpack 101
+  cln_unpack 144
   cln_band 19
   cln_array 58
   cln_term 29
-  cln_ckpt 29
+  cln_ckpt 58
   cln_tb 44
   cln_map_table 30
   cln_map_ctx 0
