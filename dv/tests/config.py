@@ -8,7 +8,7 @@ DEFINES = {}
 TEST_MODULE = ("test_top,test_features,test_early_stop,test_band_scores,test_profile_commit,test_local_width,"
                "test_switch,test_stress,test_directed,test_park_tiles,test_backpressure,test_read_errors,"
                "test_handback,test_fill_edges,test_window_chunks,test_write_lines,test_two_piece,test_map,"
-               "test_map_phases,test_stops")
+               "test_map_phases,test_stops,test_stop_storm")
 TIMEOUT_S = 5400
 # the top tests run in this many simulator processes side by side
 SHARDS = 8
