@@ -24,6 +24,7 @@ module cln_lane_formal #(
     input logic     [255:0] prof_tbl_rsp_data,
     input logic             band_job_ready,
     input logic             band_flush,
+    input logic             band_job_start,
     input logic             disp_park,
     input logic      [31:0] eng_tag_kill,
     input logic             band_back,
@@ -338,13 +339,31 @@ module cln_lane_formal #(
     end
   end
 
+  // the band keeps one next job, which it starts or hands back unstarted
+  logic       next_valid_q;
+  logic [4:0] next_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_tag_q   <= '0;
+    end else if (job_present) begin
+      next_valid_q <= 1'b1;
+      next_tag_q   <= lane_job_tag;
+    end else if (band_back || band_job_start) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
   // a tag is bound only while the engine does not hold it, and the units behind the lane end a job only
-  // after the band has taken it
+  // after the band has taken it. The band takes a job only into an empty next-job slot and hands back only
+  // the job in that slot.
   always_comb begin
     if (rst_n) begin
       if (job_accept) assume (!live_q[disp_job_tag]);
       if (result_take) assume (taken_q[eng_res_tag]);
-      if (band_back) assume (taken_q[band_back_tag]);
+      if (band_back) assume (taken_q[band_back_tag] && next_valid_q && band_back_tag == next_tag_q);
+      if (band_job_ready) assume (!next_valid_q);
     end
   end
 
@@ -410,6 +429,12 @@ module cln_lane_formal #(
       end
       if (header_q[0] && !u_ctx.ctx_presented_q[copy]) assert (header_live_q);
       for (int index = 0; index < 2; index++) begin
+        if (u_ctx.ctx_held_q[index] && !u_ctx.ctx_tbl_done_q[index]) begin
+          assert (u_ctx.ctx_hdr_done_q[index] == (copy == 1'(index) && u_ctx.tbl_rsp_index_q != 6'd0));
+        end
+        if (u_ctx.ctx_held_q[index] && u_ctx.ctx_tbl_done_q[index]) assert (u_ctx.ctx_hdr_done_q[index]);
+      end
+      for (int index = 0; index < 2; index++) begin
         if (u_ctx.ctx_held_q[index]) assert (u_ctx.ctx_qlen_q[index] != 16'd0 && u_ctx.ctx_tlen_q[index] != 16'd0);
         if (u_ctx.ctx_held_q[index] && !u_ctx.ctx_presented_q[index]) begin
           assert (live_q[u_ctx.ctx_tag_q[index]] && !taken_q[u_ctx.ctx_tag_q[index]]);
@@ -422,12 +447,111 @@ module cln_lane_formal #(
     end
   end
 
-  // reachable cases, a job of each context taken by the band, and a header row read after a hand-back
+  // checks of cln_unpack_ctx_checker, each under its own name. read_slang rejects the checker's
+  // implications, so it cannot be bound and its checks are restated as immediate assertions. Its
+  // flush_has_job and rewind_in_range check the band, and table_response_expected is the profile store rule
+  // assumed above, so they are left out.
+  logic         taken_ctx_q;
+  logic         req_wait_q;
+  logic [  9:0] req_fields_q;
+  logic         offer_wait_q;
+  logic [140:0] offer_fields_q;
+  logic         lane_back_q;
+  logic         band_back_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_ctx_q      <= 1'b0;
+      req_wait_q       <= 1'b0;
+      req_fields_q     <= '0;
+      offer_wait_q     <= 1'b0;
+      offer_fields_q   <= '0;
+      lane_back_q      <= 1'b0;
+      band_back_held_q <= 1'b0;
+    end else begin
+      if (job_present) taken_ctx_q <= u_ctx.present_ptr_q;
+      req_wait_q       <= eng_tbl_req_valid && !prof_tbl_req_ready;
+      req_fields_q     <= {eng_tbl_req_slot, eng_tbl_req_copy, eng_tbl_req_row};
+      offer_wait_q     <= lane_job_valid && !band_job_ready;
+      offer_fields_q   <= {lane_job_tag, lane_job_header, lane_job_status};
+      lane_back_q      <= lane_back;
+      band_back_held_q <= band_back_held;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (req_wait_q) begin
+        table_request_held :
+        assert (eng_tbl_req_valid && {eng_tbl_req_slot, eng_tbl_req_copy, eng_tbl_req_row} == req_fields_q);
+      end
+      if (offer_wait_q) begin
+        job_held :
+        assert (disp_park || u_ctx.present_kill ||
+                (lane_job_valid && {lane_job_tag, lane_job_header, lane_job_status} == offer_fields_q));
+      end
+      if (lane_back) begin
+        lane_back_parked : assert ((disp_park || u_ctx.present_kill) && !band_back);
+      end
+      if (band_back_held) begin
+        band_back_own_job : assert (band_back_tag == u_ctx.ctx_tag_q[taken_ctx_q]);
+      end
+      if (lane_back_q) begin
+        back_ctx_dropped :
+        assert (u_ctx.ctx_presented_q[!u_ctx.present_ptr_q] && u_ctx.ctx_flush_q[!u_ctx.present_ptr_q]);
+      end
+      if (band_back_held_q) begin
+        band_back_ctx_dropped : assert (u_ctx.ctx_flush_q[taken_ctx_q]);
+      end
+      if (band_back) begin
+        band_back_without_take : assert (!band_job_ready);
+      end
+      if (band_back && u_ctx.ctx_held_q[taken_ctx_q] && u_ctx.ctx_presented_q[taken_ctx_q] &&
+          band_back_tag == u_ctx.ctx_tag_q[taken_ctx_q]) begin
+        band_back_flushes_held_job : assert (band_back_held);
+      end
+      table_reads_bounded : assert (open_q <= 7'd33);
+      if (u_ctx.tbl_rsp_last) begin
+        table_copy_complete : assert (open_q == 7'd0);
+      end
+    end
+  end
+
+  // the lane's record of the band's job follows the next-job slot
+  always_comb begin
+    if (rst_n) begin
+      assert (taken_ctx_q == u_ctx.band_ptr_q);
+      if (u_ctx.band_held_q) assert (u_ctx.ctx_held_q[taken_ctx_q] && u_ctx.ctx_presented_q[taken_ctx_q]);
+      if (next_valid_q && taken_q[next_tag_q]) begin
+        if (u_ctx.band_held_q) assert (u_ctx.ctx_tag_q[taken_ctx_q] == next_tag_q);
+        if (u_ctx.ctx_held_q[taken_ctx_q] && u_ctx.ctx_tag_q[taken_ctx_q] == next_tag_q) assert (u_ctx.band_held_q);
+      end
+    end
+  end
+
+  // a lane hand-back of a killed job in the cycle after the band's take, until the next take
+  logic take_q;
+  logic crossed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q    <= 1'b0;
+      crossed_q <= 1'b0;
+    end else begin
+      take_q <= job_present;
+      if (job_present) crossed_q <= 1'b0;
+      else if (lane_back && take_q && !disp_park) crossed_q <= 1'b1;
+    end
+  end
+
+  // reachable cases, a job of each context taken by the band, a header row read after a hand-back, and
+  // the band's hand-back of its job after a kill made the lane hand back the other context
   always_comb begin
     if (rst_n) begin
       cover (lane_job_valid && band_job_ready && lane_job_status == 8'h00 && !u_ctx.present_ptr_q);
       cover (lane_job_valid && band_job_ready && lane_job_status == 8'h00 && u_ctx.present_ptr_q);
       cover (header_q[0] && prof_tbl_rsp_valid && !header_live_q);
+      cover (band_back_held && crossed_q && u_ctx.present_ptr_q == taken_ctx_q);
     end
   end
 
