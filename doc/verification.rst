@@ -122,6 +122,26 @@ the other queue and the pin counts at the end. The lane testbench (``test_lane_b
 the cycle of the band's take, a lane hand-back followed by a park and one followed by a later kill, and the
 writer testbench's ``test_squash_waits_for_reads`` holds squashed tags while their reads are reported.
 
+``test_stop_storm.py`` runs three rounds, one per seed listed in the file, of 9,000 cycles in which four
+queues submit score-only and CIGAR jobs of every mode, and queues 2 and 3 also map jobs, each against its own
+index. At random times a queue is aborted, reset or has its enable toggled, and half of the aborts meet a
+``CTRL`` write without the abort bit. One or two engines, or all four, are parked for a while, and the read
+latency moves between 24 and 240 cycles while ``arready`` is high in 25 to 100% of cycles. Each round ends
+once every job has completed.
+
+Every job of a live queue must give the model's result. A job of an aborted queue may end ``ABORTED`` only
+if it was doorbelled before the abort, and its entry must have its write response before the ``STATUS`` read
+that sees ``STATUS[2]`` clear. For a reset, no read of the squashed jobs, the queue's ring or its index may
+be open when ``STATUS[3]`` reads clear, every write to their buffers or the completion ring must have been
+answered, and no read or write of them may follow. With every engine parked throughout, both bits must
+clear within 1,508 cycles of the ``CTRL`` write. The bound allows a kill of 64 cycles, two rounds of 32
+acceptances on AR at the lowest rate, two read latencies and their beats, and the completion entries of
+32 tags. While an engine runs the interface gives no bound, because a completion waits for the write
+channel, so such a stop fails only as a hang after 20,000 cycles. ``ENG_STATUS[n]`` must set within 32
+cycles of the last completion entry, chain record or reset end of a job that the engine held when the park
+was written. A squashed job has no completion, so every reset that overlaps a park counts as a possible end
+on every engine, and the park check is loose around resets.
+
 Map jobs
 ~~~~~~~~
 
@@ -375,7 +395,11 @@ kept in ``build/formal``.
    * - ``cln_lane_jobs``
      - ``cln_unpack_ctx``
      - Every job that the lane offers to the band has a query and a target length above 0 and a header
-       with a band width of 1 to the number of cells.
+       with a band width of 1 to the number of cells. A hand-back by the band flushes the context that the
+       band took its job from, also when a kill made the lane hand back the other context in between. The
+       harness asserts the checks of ``cln_unpack_ctx_checker`` that concern the lane as immediate
+       assertions under the same names, because ``read_slang`` does not read the checker's implications.
+       ``flush_has_job`` and ``rewind_in_range`` check the band and are left to simulation.
      - k-induction (``smtbmc bitwuzla``, depth 3) at 64 cells, unbounded
    * - ``cln_disp_lengths``
      - ``cln_disp``
@@ -611,6 +635,10 @@ of the rules that those proofs assume in turn, as the table below lists.
        taken the job from the lane since its binding.
      - ``cln_lane_jobs``
      - no proof
+   * - The band is ready for a job only while it holds no next job, and hands back only its next job.
+     - ``cln_lane_jobs``
+     - no proof. ``cln_band`` drives ``band_job_ready`` and ``band_back_tag`` from its next-job registers,
+       and ``cln_band_checker.back_next_job`` checks the hand-back in simulation
    * - The traceback unit starts a walk only on a step that the forward pass of the job has taken.
      - ``cln_band_rows``
      - no proof
@@ -737,8 +765,10 @@ Assumptions
        the engine does not hold. The profile store answers each accepted table row request with one
        response, in order, and the response to a request for the header row that was granted while the
        engine held the job has a band width of 1 to the number of cells. A result is taken, and the band
-       hands a job back, only for a tag whose job the band has taken since the tag's last acceptance. The
-       other inputs from the band, the other lane units, the park input and the kill marks are free.
+       hands a job back, only for a tag whose job the band has taken since the tag's last acceptance. The band
+       holds at most one next job. It is ready only while it holds none, hands back only that job, and may
+       start it in any cycle. The other inputs from the band, the other lane units, the park input and the
+       kill marks are free.
    * - ``cln_disp_lengths``
      - An engine hands back only a tag that the dispatcher has bound since reset. The descriptor reads, the
        register inputs and the profile store are free.
@@ -1124,8 +1154,10 @@ what the proof allows.
    * - A result is taken, and the band hands a job back, only for a tag whose job the band has taken since
        the tag's last acceptance.
      - ``cln_lane_jobs``
-     - no proof. ``cln_unpack_ctx_checker.band_back_own_job`` checks in simulation that a hand-back from
-       the band names the job that the lane offered last, and
+     - no proof of the rule itself. ``cln_lane_jobs`` proves with the band's next-job rule that a
+       hand-back from the band flushes the context of its own job, and
+       ``cln_unpack_ctx_checker.band_back_own_job`` checks in simulation that a hand-back from the band
+       names the job that the lane offered last, and
        ``cln_band_checker.width_in_range`` the width that follows from the rule
    * - A pin names a slot whose generation is not 0, and an unpin names a copy that holds a pin.
      - ``cln_prof_headers``
@@ -1272,7 +1304,9 @@ FORMAL_JOBS=2`` of all 24 tasks at a load average of 4 to 9, which took 271 s of
 earlier columns hold the figures of the same tasks without map jobs. Together they take 118 s of processor
 time, against 120 s before. In the last CI run, with all 22 tasks, three at a time, beside the other stages of
 ``make ci`` and a layout run at a load average of about 30, ``make formal`` took 339 s, the engine proof 338 s
-of it (258 s of processor time) and the band rows proof 79 s (51 s of processor time).
+of it (258 s of processor time) and the band rows proof 79 s (51 s of processor time). The lane tasks, after
+they took the checks of the lane context checker and the band's next-job rule, were run one at a time at a
+load average of about 7, and their earlier columns hold the figures before that change.
 
 .. list-table::
    :header-rows: 1
@@ -1330,17 +1364,17 @@ of it (258 s of processor time) and the band rows proof 79 s (51 s of processor 
    * - ``cln_lane_jobs_prove``
      - ``smtbmc bitwuzla``
      - 300
-     - 1
-     - 1
      - 2
      - 2
+     - 2
+     - 3
    * - ``cln_lane_jobs_cover``
      - ``smtbmc yices``
      - 300
-     - 2
-     - 2
      - 3
      - 3
+     - 4
+     - 4
    * - ``cln_disp_lengths_prove``
      - ``smtbmc yices``
      - 300
