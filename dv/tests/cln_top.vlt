@@ -13,4 +13,8 @@ public_flat_rd -module "cln_band" -var "tb_start_ok"
 public_flat_rd -module "cln_band" -var "tb_row_stall"
 public_flat_rd -module "cln_band" -var "band_bwd_end"
 public_flat_rd -module "cln_band" -var "tb_row_last"
+public_flat_rd -module "cln_band" -var "lane_job_valid"
+public_flat_rd -module "cln_band" -var "band_job_ready"
+public_flat_rd -module "cln_band" -var "lane_job_tag"
+public_flat_rd -module "cln_band" -var "eng_tag_kill"
 public_flat_rd -module "cln_tile_checker" -var "rows_compared_q"

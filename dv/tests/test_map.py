@@ -238,8 +238,8 @@ class MapHost(Host):
         if self.log is not None:
             check_no_late_reads(self.env, self.log, self.map_jobs)
 
-    async def reset_queue(self, index, weight=1):
-        squashed = await super().reset_queue(index, weight)
+    async def reset_queue(self, index, weight=1, interval=16):
+        squashed = await super().reset_queue(index, weight, interval)
         for job in squashed:
             job.squash_cycle = self.env.cycle
         return squashed

@@ -1,9 +1,12 @@
 import random
 
+from cocotb.triggers import RisingEdge
+
 from driver import GLOBAL, LOCAL, SEMI, Host, dna_profile, qreg
 from env import DEFS, DESC_BYTES, testcase
 from test_handback import PARKED_IN_FLIGHT, until
-from test_map import bounded
+from test_map import HDR, Index, bounded, make_reference, sample_read
+from test_map import setup as map_setup
 from test_stress import Traffic, check_pins, everyone, related
 
 # cycles from the CTRL write within which STATUS[2] or STATUS[3] must clear while every engine is parked
@@ -21,6 +24,21 @@ RESET_ROUNDS = 16
 RESET_DELAYS = [6 + 13 * index for index in range(RESET_ROUNDS)]
 # longer than any read or write the memory model holds open
 QUIET = 400
+# cycles after the first AR presentation of a map job's phase at which its queue is reset
+MAP_PHASES = ("descriptor", "header", "sequence", "bucket", "position", "reference")
+MAP_DELAYS = (0, 6, 40)
+# the reset waits for reads that queue for the throttled AR channel behind those of the other queues
+MAP_RESET_LIMIT = 8000
+# keeps every other job's reads off the lines of the reset queue's index
+SPACER = 256
+SWEEP_LATENCIES = (40, 80)
+SWEEP_LEAD = 50
+SWEEP_VICTIM = 20
+# the first queue 1 job taken by an idle band, and the one taken behind the CIGAR job
+TAKE_PLACES = {"idle": "on the idle band", "behind": "behind the CIGAR job"}
+# cycles from a band's take of a queue 1 job to the kill at that band
+TAKE_OFFSETS = range(-3, 6)
+SWEEP_ROUNDS = 2 * len(TAKE_OFFSETS)
 
 
 class Read:
@@ -96,6 +114,68 @@ class ArThrottle:
             port.drive("arready", int(self.rng.random() < self.rate))
 
         port.step_read_address = throttled
+
+
+class Offer:
+    __slots__ = ("cycle", "engine", "tag", "ready", "taken")
+
+    def __init__(self, cycle, engine, tag):
+        self.cycle = cycle
+        self.engine = engine
+        self.tag = tag
+        self.ready = None
+        self.taken = None
+
+
+class BandTakes:
+    # job offers and takes between lane and band, and the kill marks at the band, on the given engines
+    def __init__(self, env, engines):
+        self.env = env
+        self.offers = []
+        self.kills = []
+        self.bands = {engine: env.dut.g_engine[engine].u_engine.u_band for engine in engines}
+        env.start_task(self.watch())
+
+    async def watch(self):
+        env = self.env
+        edge = RisingEdge(env.dut.clk)
+        offered = dict.fromkeys(self.bands)
+        waiting = {engine: [] for engine in self.bands}
+        marked = dict.fromkeys(self.bands, 0)
+        while True:
+            await edge
+            for engine, band in self.bands.items():
+                valid = int(band.lane_job_valid.value)
+                tag = int(band.lane_job_tag.value) if valid else None
+                if valid and tag != offered[engine]:
+                    offer = Offer(env.cycle, engine, tag)
+                    self.offers.append(offer)
+                    waiting[engine].append(offer)
+                offered[engine] = tag
+
+                # a withdrawn offer keeps the cycle at which the band would have taken it
+                if int(band.band_job_ready.value):
+                    for offer in waiting[engine]:
+                        offer.ready = env.cycle
+                        if valid and offer.tag == tag:
+                            offer.taken = env.cycle
+                    waiting[engine] = []
+
+                kill = int(band.eng_tag_kill.value)
+                if kill & ~marked[engine]:
+                    self.kills.append((env.cycle, engine, kill & ~marked[engine]))
+                marked[engine] = kill
+
+    def first_take(self, since):
+        taken = [offer for offer in self.offers if offer.cycle >= since and offer.taken is not None]
+        return min(taken, key=lambda offer: offer.taken, default=None)
+
+    def next_offer(self, engine, since):
+        return next((offer for offer in self.offers if offer.engine == engine and offer.cycle > since), None)
+
+    def kill(self, engine, tag, since):
+        return next((cycle for cycle, where, mask in self.kills
+                     if cycle >= since and where == engine and mask >> tag & 1), None)
 
 
 def ring(queue):
@@ -212,6 +292,156 @@ async def test_stop_behind_cigar_job(env):
     await host.finish()
     await check_pins(env, host, 0, 0, "with every job complete")
     print("STOP_BEHIND_CIGAR " + " ".join(rounds))
+
+
+def sweep_layout(rng):
+    qenc, tenc = rng.randrange(2), rng.randrange(2)
+    return {"qenc": qenc, "tenc": tenc, "qoff": rng.randrange(2 if qenc else 4),
+            "toff": rng.randrange(2 if tenc else 4), "qskew": rng.randrange(32), "tskew": rng.randrange(32)}
+
+
+class SweepRound:
+    # one CIGAR job of queue 0 and three jobs of queue 1, with the takes of the first queue 1 job on each band
+    def __init__(self, env, host, watch, bands, lead, victims):
+        self.watch = watch
+        self.bands = bands
+        self.lead = lead
+        self.victims = victims
+        self.mark = env.cycle
+        self.ring = ring(host.queues[1])
+
+    def first_read(self):
+        return self.watch.first(*self.ring, self.mark)
+
+    def lead_take(self):
+        return self.bands.first_take(self.mark)
+
+    def idle_offer(self):
+        # the band without the CIGAR job takes its first queue 1 job as it is offered
+        lead = self.lead_take()
+        if lead is None:
+            return None
+        return next((offer for offer in self.bands.offers
+                     if offer.cycle >= self.mark and offer.engine != lead.engine), None)
+
+    def behind_offer(self):
+        lead = self.lead_take()
+        return None if lead is None else self.bands.next_offer(lead.engine, lead.taken)
+
+    def anchor(self, place):
+        if place == "idle":
+            return self.first_read()
+        lead = self.lead_take()
+        return None if lead is None else lead.taken
+
+    def offer(self, place):
+        return self.idle_offer() if place == "idle" else self.behind_offer()
+
+
+@testcase(cycles=80_000, backpressure=0.0, jitter=0, reorder=False)
+async def test_stop_sweep_around_take(env):
+    rng = env.rng
+    host, traffic, lite = await start_queues(env, {0: (4, 4), 1: (4, 4)})
+    watch = PortWatch(env)
+    engines = sorted(rng.sample(range(env.num_engines), 2))
+    await host.park(everyone(env) & ~(1 << engines[0]) & ~(1 << engines[1]))
+    bands = BandTakes(env, engines)
+    lag = {True: 0, False: 0}
+    missing = []
+    figures = []
+
+    for latency in SWEEP_LATENCIES:
+        env.port.read_latency = latency
+        # the same sequences and layout in every round of a latency, so each take falls at the same cycle
+        lead_pair = related(rng, SWEEP_LEAD, 0.1)
+        victim_pairs = [related(rng, SWEEP_VICTIM, 0.1) for _ in range(3)]
+        layout = sweep_layout(rng)
+
+        async def start_round():
+            lead = host.job(0, *lead_pair, mode=GLOBAL, cigar=True, isolate=True, **layout)
+            victims = [host.job(1, *pair, mode=GLOBAL, isolate=True, **layout) for pair in victim_pairs]
+            sweep = SweepRound(env, host, watch, bands, lead, victims)
+            await host.submit(lead)
+            await host.run(victims, batch=len(victims))
+            await until(env, lambda: sweep.first_read() is not None, "the first descriptor read of queue 1")
+            return sweep
+
+        # a round without a stop times both takes from their anchors
+        sweep = await start_round()
+        await host.wait_jobs([sweep.lead] + sweep.victims)
+        spans = {}
+        for place in TAKE_PLACES:
+            offer = sweep.offer(place)
+            env.check(offer is not None and offer.taken is not None,
+                      f"no queue 1 job was taken {TAKE_PLACES[place]} at read latency {latency}")
+            spans[place] = offer.taken - sweep.anchor(place)
+        env.log.info("read latency %d, takes %s cycles from their anchors", latency, spans)
+
+        for place, label in TAKE_PLACES.items():
+            for abort in (True, False):
+                name = "abort" if abort else "reset"
+                seen = set()
+                for _ in range(SWEEP_ROUNDS):
+                    target = next((offset for offset in TAKE_OFFSETS if offset not in seen), None)
+                    if target is None:
+                        break
+                    sweep = await start_round()
+                    for job in sweep.victims:
+                        job.accept = (DEFS.ST_ABORTED,)
+                    await until(env, lambda: sweep.anchor(place) is not None, f"the anchor of the take {label}")
+                    stop = sweep.anchor(place) + spans[place] + target - lag[abort]
+                    await until(env, lambda: env.cycle >= stop, "the stop time")
+                    start = env.cycle
+                    squashed, request, clear = await stop_queue(env, host, lite, 1, abort)
+                    await until(env, lambda: sweep.lead_take() is not None, "the take of the CIGAR job")
+                    lead = sweep.lead_take()
+                    other = next(engine for engine in engines if engine != lead.engine)
+                    engine = other if place == "idle" else lead.engine
+                    offer = sweep.offer(place)
+
+                    # an offer withdrawn, or never made, because of the kill is timed from its anchor
+                    predicted = sweep.anchor(place) + spans[place]
+                    if offer is not None:
+                        await until(env, lambda: offer.ready is not None, f"the band's readiness {label}")
+                    take = predicted if offer is None else offer.ready
+                    kill = bands.kill(engine, offer.tag, sweep.mark) if offer is not None else next(
+                        (cycle for cycle, where, _ in bands.kills if cycle >= sweep.mark and where == engine), None)
+                    env.check(kill is not None, f"no kill reached engine {engine} after the {name} requested at "
+                              f"cycle {request}")
+                    env.check(offer is not None or kill < predicted, f"no queue 1 job was offered {label}, although "
+                              f"the kill came at cycle {kill}, after the take was due at cycle {predicted}")
+                    if take != predicted:
+                        env.log.info("the take %s moved from %d to %d cycles after its anchor", label,
+                                     spans[place], take - sweep.anchor(place))
+                        spans[place] = take - sweep.anchor(place)
+                    lag[abort] = kill - start
+                    seen.add(kill - take)
+
+                    if abort:
+                        await bounded(env, host.wait_jobs(sweep.victims), "the completions of the aborted jobs", 2000)
+                        aborted = sum(job.entry["status"] == DEFS.ST_ABORTED for job in sweep.victims)
+                        env.check(aborted, f"no queue 1 job ended ABORTED after the abort requested at cycle "
+                                  f"{request}, with the kill {kill - take} cycles from the take {label}")
+                        outcome = f"{aborted} of 3 aborted"
+                    else:
+                        traffic.close(host.queues[1], squashed, request, clear)
+                        outcome = f"{len(squashed)} squashed"
+                        await host.set_ctrl(1, enable=True)
+                    await host.wait_jobs([sweep.lead])
+                    env.check(sweep.lead.entry["status"] == DEFS.ST_OK,
+                              f"the CIGAR job of queue 0 completed {sweep.lead.entry['status']:#x}")
+                    state = "not offered" if offer is None else "taken" if offer.taken is not None else "withdrawn"
+                    env.log.info("%s at read latency %d, kill %d cycles from the take %s (%s), %s", name, latency,
+                                 kill - take, label, state, outcome)
+                gaps = [offset for offset in TAKE_OFFSETS if offset not in seen]
+                missing += [f"{name}_{place}_{latency}_{offset}" for offset in gaps]
+                figures.append(f"{name}_{place}_{latency}=" + ",".join(str(offset) for offset in sorted(seen)))
+
+    env.check(not missing, f"the kill never fell at {', '.join(missing)} cycles from its take")
+    await host.park(0)
+    await host.finish()
+    await check_pins(env, host, 0, 0, "with every job complete")
+    print("STOP_SWEEP " + " ".join(figures))
 
 
 async def waiting_behind_running(env, host, delay):
@@ -361,3 +591,101 @@ async def test_reset_waits_for_reads(env):
     await host.finish()
     await check_pins(env, host, 0, 0, "with every job complete")
     print(f"RESET_READS rounds={len(RESET_DELAYS)}")
+
+
+def burst_blocks(lo, hi):
+    return lo & ~127, (hi + 127) & ~127
+
+
+@testcase(cycles=80_000, read_latency=10, jitter=50, backpressure=0.05)
+async def test_reset_waits_for_map_reads(env):
+    rng = env.rng
+    host, _ = await map_setup(env, {0: (4, 4), 1: (4, 4), 2: (4, 4)})
+    traffic = Traffic(env, host)
+    lite = env.watch_lite()
+    index = Index(host, make_reference(rng, 12_000)[0])
+    host.memory.alloc(SPACER)
+    other = Index(host, make_reference(rng, 8000)[0])
+    throttle = ArThrottle(env, AR_RATES[0])
+    watch = PortWatch(env)
+    ring_lo, ring_hi = ring(host.queues[0])
+    index_lo, index_hi = burst_blocks(index.ref_bytes[0], index.header_addr + HDR)
+    rounds = [(phase, delay) for delay in MAP_DELAYS for phase in MAP_PHASES]
+    held = dict.fromkeys(MAP_PHASES, (0, 0))
+    crossing = 0
+
+    for number, (phase, delay) in enumerate(rounds):
+        throttle.rate = AR_RATES[number % len(AR_RATES)]
+        others = [host.job(1, *related(rng, rng.randint(60, 200), 0.1), mode=rng.choice((GLOBAL, SEMI, LOCAL)),
+                           cigar=rng.random() < 0.5),
+                  host.map_job(2, other, sample_read(rng, other.reference, rng.randint(100, 250)),
+                               cigar=rng.random() < 0.5)]
+        victims = []
+        headers = []
+        for _ in range(2):
+            header = index.place_header(isolate=True)
+            headers.append(index.last_block)
+            victims.append(host.map_job(0, index, sample_read(rng, index.reference, rng.randint(120, 250)),
+                                        cigar=rng.random() < 0.5, header_addr=header, isolate=True))
+        owned = [(ring_lo, ring_hi), (index_lo, index_hi)] + headers + [job.blocks[0] for job in victims]
+        lo, hi = {"descriptor": (ring_lo, ring_hi), "header": headers[0], "sequence": victims[0].blocks[0],
+                  "bucket": index.tables[0], "position": index.tables[1], "reference": index.ref_bytes}[phase]
+
+        mark = env.cycle
+        for job in others:
+            await host.submit(job)
+        await host.run(victims, batch=len(victims))
+        await until(env, lambda: watch.first(lo, hi, mark) is not None, f"the first {phase} read of the map job")
+        await env.cycles(delay)
+        squashed, request, clear = await stop_queue(env, host, lite, 0, False, interval=0, limit=MAP_RESET_LIMIT)
+        crossing += sum(job.entry is None or job.complete_cycle > request for job in others)
+        done = [job for job in victims if job not in squashed]
+        env.check(not done, f"a map job completed before the reset at cycle {request} in its {phase} phase")
+        traffic.close(host.queues[0], squashed, request, clear)
+        after = min(cycle for cycle, _ in lite.reads if cycle > clear)
+
+        # reads of the squashed jobs open across the whole STATUS read that saw the bit clear
+        def ours(read):
+            return any(start <= read.addr < end for start, end in owned)
+
+        open_reads = [read for read in watch.reads if ours(read) and read.presented <= clear
+                      and (read.last is None or read.last >= after)]
+        if open_reads:
+            await until(env, lambda: all(read.last is not None for read in open_reads), "the open reads' last beats")
+            read = open_reads[0]
+            env.fail(f"reset in the {phase} phase requested at cycle {request}, a read of {read.addr:#x} presented "
+                     f"on AR at cycle {read.presented}, STATUS[3] read clear at cycle {clear}, the AR accepted at "
+                     f"cycle {read.accepted} and its last beat at cycle {read.last}, {len(open_reads)} reads open")
+        waiting = sum(ours(read) and read.presented <= request and (read.accepted is None or read.accepted > request)
+                      for read in watch.reads)
+        flying = sum(ours(read) and read.accepted is not None and read.accepted <= request
+                     and (read.last is None or read.last > request) for read in watch.reads)
+        held[phase] = (held[phase][0] + waiting, held[phase][1] + flying)
+        await env.cycles(QUIET)
+        late_reads = [read for read in watch.reads if ours(read) and read.presented > clear]
+        env.check(not late_reads, f"a read of {late_reads[0].addr if late_reads else 0:#x} for a squashed map job "
+                  f"presented at cycle {late_reads[0].presented if late_reads else 0} after STATUS[3] read clear at "
+                  f"cycle {clear}")
+        late_writes = [burst for job in victims for burst in traffic.writes_to(job.raddr, job.raddr + job.rsize)
+                       if burst.first_cycle > clear]
+        env.check(not late_writes, f"a write to {late_writes[0].addr if late_writes else 0:#x} in a squashed map "
+                  f"job's buffer after STATUS[3] read clear at cycle {clear}")
+        for job in victims:
+            host.forbid(job)
+        env.port.forbidden.extend(headers)
+        env.log.info("reset %d cycles after the map job's first %s read, AR accepted in %d%% of cycles, %d reads "
+                     "waiting on AR and %d in flight at the request, STATUS read clear %d cycles after it", delay,
+                     phase, round(100 * throttle.rate), waiting, flying, clear - request)
+
+        # the other queues' jobs finish at full speed
+        throttle.rate = 1.0
+        await host.set_ctrl(0, enable=True)
+        await host.wait_jobs(others)
+
+    env.check(crossing, "no job of queues 1 and 2 was in flight across a reset of queue 0")
+    last = host.map_job(0, index, sample_read(rng, index.reference, 200))
+    await host.submit(last)
+    await host.finish()
+    await check_pins(env, host, 0, 0, "with every job complete")
+    print(f"RESET_MAP_READS crossing={crossing} "
+          + " ".join(f"{phase}={waiting}/{flying}" for phase, (waiting, flying) in held.items()))
