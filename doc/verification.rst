@@ -122,6 +122,25 @@ the other queue and the pin counts at the end. The lane testbench (``test_lane_b
 the cycle of the band's take, a lane hand-back followed by a park and one followed by a later kill, and the
 writer testbench's ``test_squash_waits_for_reads`` holds squashed tags while their reads are reported.
 
+``test_stop_sweep_around_take`` times two takes of a queue-1 job at read latencies of 40 and 80 cycles,
+one by an idle band and one behind the CIGAR job of queue 0, from a round without a stop. The abort or
+reset is then placed so that the kill reaches that band at every cycle from 3 cycles before to 5 cycles
+after the take, for both takes, both latencies and both stops. The band's job port and kill marks are read
+through ``dv/tests/cln_top.vlt``, the offset reached in each round is measured, and the test fails if an
+offset is never reached. Memory runs without backpressure or jitter, and every round of a latency uses the
+same sequences and layout, so the take falls on the same cycle. A take that the kill prevents is timed from
+the round without a stop. Results are checked as in ``test_stop_behind_cigar_job``, except that after an
+abort only one ``ABORTED`` completion is required, because the ports do not show which job the kill met.
+
+In ``test_reset_waits_for_map_reads`` queue 0 holds two map jobs while queues 1 and 2 run a host job and a
+map job on another index, and ``arready`` is high in 3 to 10% of cycles with read latencies of 10 to 60
+cycles. Queue 0 is reset 0, 6 or 40 cycles after the first AR presentation of each phase of its first map
+job (descriptor, header, read fetch, bucket and position lookups, extension). Reads are assigned to
+queue 0 by address, so a read that the block has requested but not yet presented on AR is not seen. The
+test fails if ``STATUS[3]`` reads clear while such a read is presented and not accepted or has not returned
+its last beat, or if a read, a buffer write or a completion entry of a squashed map job follows. The jobs
+of queues 1 and 2 are compared with the model, and at least one must be in flight across a reset.
+
 ``test_stop_storm.py`` runs three rounds, one per seed listed in the file, of 9,000 cycles in which four
 queues submit score-only and CIGAR jobs of every mode, and queues 2 and 3 also map jobs, each against its own
 index. At random times a queue is aborted, reset or has its enable toggled, and half of the aborts meet a
