@@ -119,6 +119,13 @@ export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(CLN_UNIT)),0)
 PNR_HOLD_BUFFER_PERCENT_cln_unpack ?= 40
 PNR_HOLD_BUFFER_PERCENT_cln_ckpt ?= 40
 export CLN_HOLD_BUFFER_PERCENT = $(PNR_HOLD_BUFFER_PERCENT_$(CLN_UNIT))
+
+# output hold margin
+# The unpacker's tree at global routing was about 46 ps longer than the routed one, and its outputs missed
+# hold at BC by 46 ps against a repair to 0 ps, so the repair of its outputs keeps a margin of 60 ps
+# (syn/pnr/hold_repair.tcl).
+PNR_OUTPUT_HOLD_MARGIN_cln_unpack ?= 60
+export CLN_OUTPUT_HOLD_MARGIN = $(PNR_OUTPUT_HOLD_MARGIN_$(CLN_UNIT))
 export PRE_CTS_TCL = $(CLN_ROOT)/syn/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CLN_ROOT)/syn/pnr/hold_repair.tcl
 

@@ -14,7 +14,7 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 # unit's layout at the size it is laid out at (syn/pnr/config.mk) by the CTS stage of `make pnr-unit`.
 set neighbour_latencies {
   cln_engine 455
-  cln_unpack 269
+  cln_unpack 217
   cln_band 81
   cln_array 151
   cln_term 115
@@ -37,8 +37,8 @@ set neighbour_latencies {
 # earlier than the virtual clock says. Each unit's input minimum delay is therefore lowered by the gap between
 # its CTS value and the shortest BC insertion delay of its last routed tree, so hold repair buffers the inputs
 # for the tree that routing gives. The whole engine has no routed tree and keeps no guard band. The
-# checkpoint store takes the gap of its release 1.0 tree (58 ps) and the unpacker that of its last tree (269
-# against 125.2 ps); their hold repair needs more buffers on their wide inputs than the flow's default limit
+# checkpoint store takes the gap of its release 1.0 tree (58 ps) and the unpacker that of its last tree (217
+# against 130.0 ps); their hold repair needs more buffers on their wide inputs than the flow's default limit
 # (syn/pnr/config.mk). The array keeps the 58 ps of its release 1.0 tree, wider than the 47 ps of its last
 # one. On the parts of the map stage routing made the tree longer than at clock tree synthesis (sort and
 # lookup by 14 and 26 ps), which delays their own capture against the neighbours, so each part takes 30 ps.
@@ -46,7 +46,7 @@ set neighbour_latencies {
 # their many inputs than the repair may insert (RSZ-0060).
 set hold_guard_bands {
   cln_engine 0
-  cln_unpack 144
+  cln_unpack 87
   cln_band 19
   cln_array 58
   cln_term 29
