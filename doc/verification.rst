@@ -2306,10 +2306,9 @@ combinational cells of the path, buffers and inverters included. The unit table 
 cell loop, because the worst path to every cell register starts at the lane stream or the array's control
 copies.
 
-The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the RTL with the map stage and the
-writer's completion queue, before the seeder, chainer and lookup changes that followed it (the split of the
-seeder and the chainer into parts, the narrowed chainer widths, the cancels of the sort, chainer and picker
-and the lookup's shared burst count). ``make synth`` took 20 minutes 7 seconds and 11.6 GB at most.
+The figures below are from ``1_3_timing.rpt`` of ``make synth-timing`` on the RTL that ships, run with
+``SYNTH_CORES=2`` beside two layout runs. ``make synth`` took 25 minutes 34 seconds and 11.7 GB at most,
+16 minutes 32 seconds of it in Yosys.
 
 .. list-table::
    :header-rows: 1
@@ -2318,19 +2317,27 @@ and the lookup's shared burst count). ``make synth`` took 20 minutes 7 seconds a
    * - figure
      - value
    * - instances, macros
-     - 3,122,134, 319
+     - 3,130,990, 319
    * - area before placement
-     - 545,535 µm²
+     - 546,325 µm²
    * - worst setup slack at WC, reset release left out
-     - +165.9 ps, none of 368,285 endpoints failing
+     - +6.7 ps, none of 369,194 endpoints failing, from ``u_band/u_step/tb_row_first`` to the move bits of
+       the traceback store (``store_move_q``)
    * - worst setup slack of a path that ends in the map stage
-     - +491.8 ps, inside the chainer, from ``u_map.u_chain/chain_wlin_q[5]`` to ``g_lane[0].u_lane/lane_s4_lin_q[21]``
+     - +605.3 ps, from the CIGAR FIFO of a walker (``u_cig_fifo.fifo_rd_ptr[0]``) to
+       ``u_map.u_table/map_state_q[9]``
    * - worst setup slack of the reset release paths
-     - -116,305.2 ps, through one unbuffered net of 21,211 loads
+     - -122,159.9 ps, through one unbuffered net of 22,266 loads
    * - worst setup slack of the cell loop
      - +854.3 ps, 26 cells, from ``g_cell[59].u_pe/pe_h_q[1]`` to ``g_cell[58].u_pe/pe_h_q[7]``
 
-The run before it, on the map stage without the writer's completion queue, missed by 53.7 ps at 19
+The worst path takes 1,054 ps in one XNOR2x1 cell of the store that drives 38 loads and 163.5 fF with a
+slew of 2,256 ps, because the netlist has no buffer trees other than those ABC builds. The run before it,
+on the RTL before the dispatcher's store of waiting jobs, the lanes' read counts, the writer's held releases
+and the split of the seeder and the chainer into parts, gave +165.9 ps at WC and +491.8 ps into the map
+stage.
+
+An earlier run, on the map stage without the writer's completion queue, missed by 53.7 ps at 19
 endpoints. Its worst path ran from the dispatcher's job table through ``disp_cpl_valid``, the writer's
 intake arbiter and ``wr_cpl_ready`` back into the dispatcher and on to the pin counters of the profile
 store (``prof_pins``), and the worst path into the map stage (+78.0 ps) took the same loop to
@@ -2345,8 +2352,8 @@ word, so the model bit no longer reaches the write address or the move bits' ind
 
 The table lists the twenty worst pairs of start and end unit with the worst path of each, from
 ``1_3_timing_units.rpt`` of ``make synth-timing``. The endpoint count covers every endpoint of the pair,
-met or not. The four engines share one netlist, and paths inside an engine are named in engine 0
-(``g_engine[0].u_engine``), without the cell suffix.
+met or not. The four engines share one netlist, and a path inside one engine is named in engine 0
+(``g_engine[0].u_engine``). Every name is given without the cell suffix.
 
 .. list-table::
    :header-rows: 1
@@ -2358,126 +2365,126 @@ met or not. The four engines share one netlist, and paths inside an engine are n
      - start point
      - end point
      - slack (ps)
+   * - u_engine/u_band/u_step
+     - u_engine/u_tb/u_store
+     - 5,140
+     - ``g_engine[0].u_engine.u_band/u_step/tb_row_first``
+     - ``g_engine[0].u_engine.g_tb.u_tb.u_store/store_move_q[221]``
+     - +6.7
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_lead/u_qstart/u_win
      - 196
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_lead/u_qstart/u_win/rd_chunk_q[8]``
-     - +165.9
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack/u_lead/u_qstart/u_win/rd_chunk_q[8]``
+     - +253.3
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_array/u_pe
+     - 139,836
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_array/g_cell[0].u_pe/pe_diag_q[8]``
+     - +267.4
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_ctx
      - 288
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_ctx/ctx_t_first_q[0][15]``
-     - +211.1
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_array/u_pe
-     - 146,844
-     - ``g_engine[0].u_engine.u_unpack.u_stream/t_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_cell[0].u_pe/pe_diag_q[8]``
-     - +219.7
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack/u_ctx/ctx_q_first_q[1][14]``
+     - +308.8
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_stream/u_qwin
-     - 248
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qwin/rd_chunk_q[7]``
-     - +220.9
+     - 244
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack/u_stream/u_qwin/rd_chunk_q[7]``
+     - +329.5
    * - u_engine/u_unpack/u_stream
      - u_engine/u_unpack/u_lead/u_qstart/u_win/u_ram
      - 1,028
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_lead/u_qstart/u_win/u_ram/rd_data[100]``
-     - +254.7
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_unpack/u_stream/u_qwin/u_ram
-     - 4
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qwin/u_ram/g_macro.g_tail.tail_rd_data``
-     - +327.3
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack/u_lead/u_qstart/u_win/u_ram/rd_data[100]``
+     - +337.6
    * - u_engine/u_term/u_tree
      - u_engine/u_band/u_step
      - 340
      - ``g_engine[0].u_engine.u_term/u_tree/t1_node_q[333]``
      - ``g_engine[0].u_engine.u_band/u_step/cj_next_hi_q[17]``
      - +339.5
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_unpack/u_stream/u_qwin/u_ram/u_regfile
-     - 16
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_unpack.u_stream/u_qwin/u_ram/g_macro.g_tile[0].g_64.u_regfile/ren_in``
-     - +415.4
    * - u_regs
      - u_regs
      - 2,262
      - ``u_regs/regs_w_full_q``
      - ``u_regs/regs_w_data_q[22]``
-     - +446.7
-   * - u_map/u_chain
-     - u_map/u_chain/u_lane
-     - 1,376
-     - ``u_map.u_chain/chain_wlin_q[5]``
-     - ``u_map.u_chain/g_lane[0].u_lane/lane_s4_lin_q[21]``
-     - +491.8
-   * - u_engine/u_unpack/u_ctx
-     - u_engine/u_band
-     - 856
-     - ``g_engine[0].u_engine.u_unpack.u_ctx/present_ptr_q``
-     - ``g_engine[0].u_engine.u_band/nj_bound_q[22]``
-     - +510.8
-   * - u_disp/u_alloc
-     - u_wr
-     - 581
-     - ``u_disp.u_alloc/disp_tag_abort_q[21]``
-     - ``u_wr/wr_pend_q[12]``
-     - +584.4
-   * - u_engine/u_tb/u_walk/u_cig_fifo
-     - u_wr
-     - 156
-     - ``g_engine[0].u_engine.g_tb.u_tb.u_walk/u_cig_fifo.fifo_rd_ptr[0]``
-     - ``u_wr/wr_status_s1[0]``
-     - +610.4
+     - +381.8
+   * - u_engine/u_unpack/u_lead
+     - u_engine/u_array/u_pe
+     - 288
+     - ``g_engine[0].u_engine.u_unpack/u_lead/qs_left_q[3]``
+     - ``g_engine[0].u_engine.u_array/g_cell[63].u_pe/pe_diag_q[8]``
+     - +383.9
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream/u_qwin/u_ram
+     - 4
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack/u_stream/u_qwin/u_ram/g_macro.g_tail.tail_rd_data``
+     - +436.3
+   * - u_engine/u_unpack/u_stream
+     - u_engine/u_unpack/u_stream/u_qwin/u_ram/u_regfile
+     - 16
+     - ``g_engine[0].u_engine.u_unpack/u_stream/t_ptr_q``
+     - ``g_engine[0].u_engine.u_unpack/u_stream/u_qwin/u_ram/g_macro.g_tile[0].g_64.u_regfile/ren_in``
+     - +524.4
    * - u_prof
      - u_disp/u_arb
      - 224
      - ``u_prof/commit_state_q[1]``
-     - ``u_disp.u_arb/g_queue[6].disp_inflight[5]``
-     - +611.1
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_array
-     - 4,260
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.u_array/g_copy[0].gap_k_eo_q[3]``
-     - +626.7
+     - ``u_disp.u_arb/g_queue[2].disp_inflight[5]``
+     - +532.1
+   * - u_engine/u_unpack/u_ctx
+     - u_engine/u_band
+     - 856
+     - ``g_engine[0].u_engine.u_unpack/u_ctx/ctx_qlen_q[0][4]``
+     - ``g_engine[0].u_engine.u_band/nj_bound_q[22]``
+     - +535.3
+   * - u_engine/u_unpack/u_fetch
+     - u_engine/u_unpack/u_fetch
+     - 1,396
+     - ``g_engine[1].u_engine.u_unpack/u_fetch/eng_rdma_req_len[4]``
+     - ``g_engine[1].u_engine.u_unpack/u_fetch/addr_hi_q[0][49]``
+     - +580.7
+   * - u_engine/u_tb/u_walk/u_cig_fifo
+     - u_map/u_table
+     - 25
+     - ``g_engine[3].u_engine.g_tb.u_tb.u_walk/u_cig_fifo.fifo_rd_ptr[0]``
+     - ``u_map.u_table/map_state_q[9]``
+     - +605.3
+   * - u_disp/u_alloc
+     - u_wr
+     - 581
+     - ``u_disp.u_alloc/disp_tag_squash_q[21]``
+     - ``u_wr/wr_pend_q[28]``
+     - +608.0
+   * - u_engine/u_tb/u_walk/u_cig_fifo
+     - u_wr
+     - 156
+     - ``g_engine[3].u_engine.g_tb.u_tb.u_walk/u_cig_fifo.fifo_rd_ptr[0]``
+     - ``u_wr/wr_spans_s1[0]``
+     - +608.4
+   * - u_engine/u_tb/u_walk/u_cig_fifo
+     - u_engine/u_unpack/u_ctx
+     - 8
+     - ``g_engine[3].u_engine.g_tb.u_tb.u_walk/u_cig_fifo.fifo_rd_ptr[0]``
+     - ``g_engine[1].u_engine.u_unpack/u_ctx/ctx_stop_q[0]``
+     - +612.3
    * - u_engine/u_array
      - u_engine/u_array/u_pe
-     - 13,156
+     - 13,488
      - ``g_engine[0].u_engine.u_array/g_copy[1].first_q``
      - ``g_engine[0].u_engine.u_array/g_cell[10].u_pe/pe_h_q[1]``
      - +628.8
-   * - u_wr
-     - u_map/u_table/u_records
-     - 5
-     - ``u_wr/wr_valid_s1``
-     - ``u_map.u_table/u_records/g_macro.g_tail.tail_rd_data[2]``
-     - +629.9
-   * - u_engine/u_unpack/u_stream
-     - u_engine/u_ckpt
-     - 25,576
-     - ``g_engine[0].u_engine.u_unpack.u_stream/q_ptr_q``
-     - ``g_engine[0].u_engine.g_tb.u_ckpt/stage_q[3106]``
-     - +635.0
-   * - u_map/u_table
-     - u_map/u_seed
-     - 474
-     - ``u_map.u_table/map_entry_kill_q[1]``
-     - ``u_map.u_seed/dec_pos_q[14]``
-     - +656.6
    * - u_rdma/u_seq/u_queue
      - u_rdma
-     - 135
-     - ``u_rdma/u_seq/g_client[7].g_shallow.u_queue.fifo_rd_ptr[0]``
-     - ``u_rdma/rdma_free_q[4]``
-     - +661.7
+     - 39
+     - ``u_rdma/u_seq/g_client[0].g_shallow.u_queue.fifo_rd_ptr[0]``
+     - ``u_rdma/rdma_free_q[30]``
+     - +634.7
 
 Measured figures
 ----------------
@@ -2791,7 +2798,7 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   with a layout run, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.
 - The synthesized full top is timed only before placement (``make synth``), with an ideal clock and no wire
-  parasitics, and the synchronized reset is one net of about 21,200 loads there, so its release paths are
+  parasitics, and the synchronized reset is one net of about 22,300 loads there, so its release paths are
   reported apart and fail until placement buffers them. Whether the full top meets 480 MHz is open until it
   is placed.
 - After a job that stops early (Z-drop or rejection), the next job's step 0 comes 1 to 36 cycles after the

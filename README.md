@@ -102,7 +102,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | mutant rows (62) | killed, proved or waived (two at most) | 41 killed, 19 proved, 2 waived | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
 | wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 40 min 54 s, 192.4 min, in a run that shared the machine with a layout run | `make ci` |
-| synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +165.9 ps; +491.8 ps (before the seeder and chainer were split, see doc/verification.rst) | `make synth` |
+| synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +6.7 ps; +605.3 ps | `make synth` |
 | map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 521, 15.1%, 32 of 32 reads | `make test` (`test_map_measure`) |
 | cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,381, 252, 1,152, 212 | `make test` (`test_map_measure`) |
 | host jobs' share of engine steps beside a queue of map jobs | no target | 55.0% | `make test` (`test_map_measure`) |
@@ -154,7 +154,7 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
 - `make pnr-map` misses on `cln_map_table` (41,575 cells, past the 40,000 at which a part is split, and its detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layout of `cln_map_lookup` after its burst change had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
-- The full top's synthesis with the map stage (+165.9 ps, `make synth`) ran before the seeder and chainer were split, the chainer's widths were narrowed and the cancels and the lookup's shared burst count were added. Those parts were timed only in their own layouts, and it predates this release's dispatcher store of waiting jobs, the lanes' per-tag read counts and the writer's held releases. `make synth` and `make gls` were not run again on this RTL.
+- The full top's worst setup path before placement (+6.7 ps, `make synth`) runs through one unbuffered cell of the traceback store into 38 loads, so the margin rests on placement buffering that net.
 - The map stage issues one extension at a time over all map jobs, and its seeder buffers two reads of 128 bytes, so four-bit reads would starve it above a read latency of about 256 cycles (not measured).
 - The map tests see at the ports only that a job is in the back context, and place each strike in its sort, chaining or selection by the cycle counts of the design.
 - `test_job_switch_after_stop` fails (in `KNOWN_FAIL`): after a Z-drop stop the next job starts 1 to 36 cycles later, because the array takes the start band through one input per stream.
@@ -177,4 +177,4 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The engine proof is bounded at 22 steps on one engine of four cells, and no proof states that every job ends.
 - Proofs and the model's `test_speed` have wall-clock limits that a heavily loaded machine can miss.
 - Nine simulation twins of proof properties, and the twins added with the map paths of the proofs, have not been seen to fail on a planted fault.
-- The full top is timed only before placement, where its reset release is one unbuffered net of about 21,200 loads.
+- The full top is timed only before placement, where its reset release is one unbuffered net of about 22,300 loads.
