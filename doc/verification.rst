@@ -2502,7 +2502,7 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - by
    * - doorbell to completion write, score-only 64 x 64 global DNA job, idle engines, 100-cycle memory latency
      - 500 cycles or fewer
-     - 420 cycles
+     - 417 cycles
      - ``make test`` (``test_latency``)
    * - throughput, 400 semi-global 250 x 400 CIGAR jobs, adaptive band of 64, 200-cycle latency, 10% backpressure on every channel
      - 80% of peak
@@ -2608,9 +2608,9 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - every task passes
      - all 24 tasks pass in the last CI run
      - ``make formal``
-   * - synthesized netlist, one engine of 64 cells (476,201 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the release RTL
+   * - synthesized netlist, one engine of 64 cells (739,009 standard cells, arrays of the RAM wrappers behavioural), Icarus from an all-x start, on the RTL that ships
      - control outputs known from reset release, ``test_latency`` passes
-     - both pass, control outputs known at every falling edge of the 256 cycles after release, 420 cycles from doorbell to completion
+     - both pass, control outputs known at every falling edge of the 256 cycles after release, 417 cycles from doorbell to completion, in 11 minutes 53 seconds and 8.8 GB at most
      - ``make gls``
 
 Layout runs
