@@ -2890,3 +2890,18 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   engine (``tests_one_engine``) is built without the bound checkers. ``no_overflow`` of ``cln_prof_checker`` lets
   a pin and an unpin of the same copy in one cycle pass at a count of 63, where the proof does not, and
   ``pin_one_per_tag`` keeps the count at 32 or below.
+- The lane proof ``cln_lane_jobs`` states the checks of ``cln_unpack_ctx_checker`` again in its harness as
+  immediate assertions under the same names, because ``read_slang`` stops on the checker's implications, so
+  the two copies can drift apart. The proof assumes that the band holds at most one next job, is ready only
+  without one and hands back only that job, which ``cln_band_checker.back_next_job`` checks in simulation.
+  Its band hand-back is otherwise free and not tied to a park or a kill.
+- The stop tests meet a kill at the band's take at read latencies of 12 to 24 cycles
+  (``test_stop_behind_cigar_job``) and of 40 and 80 cycles (``test_stop_sweep_around_take``). After an abort
+  the sweep requires one ``ABORTED`` completion, because the ports do not show which job the kill met.
+  ``test_reset_waits_for_map_reads`` assigns reads to the reset queue by address, so a read that the block
+  has requested but not yet presented on AR is not seen.
+- ``test_stop_storm`` bounds the clearing of ``STATUS[2]`` and ``STATUS[3]`` only while every engine is
+  parked, and a stop with a running engine fails only as a hang after 20,000 cycles. Its park check counts
+  every queue reset that overlaps a park, every map job and every aborted job as a possible end on every
+  engine, so a job held until a reset would pass it. It does not check the 64-cycle limit on a killed job's
+  reads, that ``COUNT`` leaves out squashed entries, drain, weights or queues 4 to 7.

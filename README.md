@@ -172,8 +172,8 @@ None of them corrupts data or hangs the block, as far as the tests and proofs li
 - The map count and its limit of eight are proved only within 16 steps (`cln_disp_maps`), and the map table of `cln_map` has no proof, so the map stage's rules that the dispatcher and writer proofs assume are checked in simulation only.
 - `make gls` covers the reset and one test, without checkers or delays.
 - The dispatcher's count of fetched jobs that wait for an engine (at most 19) is asserted in simulation (`decide_with_room`), and no proof states that it equals the jobs waiting. `cln_disp_maps` ties the lanes' per-tag read reports to 0, because with them free the proof ran past its time limit.
-- The lane's record of the context that the band took its job from is checked by `cln_unpack_ctx_checker` in simulation only, because the lane proof does not bind that checker, and `test_stop_behind_cigar_job` meets a kill at the band's take only at read latencies of 12 to 24 cycles.
-- `test_reset_waits_for_reads` resets queues of host jobs only, so no test checks that `STATUS[3]` waits for the map stage's own reads of a squashed map job.
+- The lane proof (`cln_lane_jobs`) restates the checks of `cln_unpack_ctx_checker` in its harness, because the proof tool does not read the checker's implications, and it assumes the band's next-job rule, which `cln_band_checker` checks in simulation. The stop tests meet a kill at the band's take at read latencies of 12 to 24, 40 and 80 cycles only.
+- `test_stop_storm` bounds the clearing of `STATUS[2]` and `STATUS[3]` only while every engine is parked, because the interface gives no bound while a completion waits for the write channel, and its park check counts every overlapping queue reset as a possible end of a parked job.
 - The engine proof is bounded at 22 steps on one engine of four cells, and no proof states that every job ends.
 - Proofs and the model's `test_speed` have wall-clock limits that a heavily loaded machine can miss.
 - Nine simulation twins of proof properties, and the twins added with the map paths of the proofs, have not been seen to fail on a planted fault.
