@@ -2626,10 +2626,21 @@ minimum delay is lowered by a hold guard band, the gap between that value and th
 delay of the unit's last routed tree. The clock period is 2,080 ps and every slack has a target of 0 ps or
 more.
 
-The table gives the figures of ``make pnr-unit`` and ``make pnr-report`` on the engine RTL that ships. The
-band, array and termination unit were laid out on the release 1.1 RTL, whose engine units other than the
-lane are unchanged since. The traceback unit was laid out again with the guard band of its release 1.1
-tree (160 against 116.0 ps, so 44 ps). Its new tree has 116.9 ps at BC, within that band.
+The unpacker and the checkpoint store repair hold with up to 40% of their instances as buffers, against the
+flow's 20%, because the guard band on their wide inputs needs more (``syn/pnr/hold_repair.tcl``). Routing
+shortens the unpacker's tree after its last hold repair by about 46 ps more than the repair saw, so its
+registers launch the outputs earlier than the repair assumed while the neighbour's capture stays on the
+virtual clock. Its outputs are therefore repaired with a hold uncertainty of 60 ps on the virtual clock,
+which is removed before each stage writes its constraints, so the reports time them at 0 ps.
+
+The table gives the figures of ``make pnr-unit`` and ``make pnr-report`` on the engine RTL that ships, and
+every unit meets every figure. The band, array and termination unit were laid out on the release 1.1 RTL,
+whose engine units other than the lane are unchanged since. The traceback unit was laid out again with the
+guard band of its release 1.1 tree (160 against 116.0 ps, so 44 ps), and its new tree has 116.9 ps at BC,
+within that band. The checkpoint store takes the full gap of its release 1.0 tree (58 ps), and its new
+tree's gap (167 against 119.6 ps) is within it. The unpacker's neighbour latency is 217 ps, the shortest BC
+insertion delay at clock tree synthesis of its layout on this RTL, and its guard band is the gap to its
+routed tree of that layout (130.0 ps), so 87 ps. Its new tree starts at 130.5 ps.
 
 .. list-table::
    :header-rows: 1
@@ -2658,34 +2669,43 @@ tree (160 against 116.0 ps, so 44 ps). Its new tree has 116.9 ps at BC, within t
      - +38.06, +20.78 ps
      - 0, 0
      - 754, 83.1 to 102.2 ps
+   * - ``cln_ckpt`` (16)
+     - 17,332 cells, 4,767 µm²
+     - +648.60, +945.61 ps
+     - +49.58, +4.50 ps
+     - 0, 0
+     - 4,868, 119.6 to 146.4 ps
    * - ``cln_tb`` (16)
      - 25,639 cells, 5,394 µm²
      - +91.70, +937.90 ps
      - +68.16, +24.78 ps
      - 0, 0
      - 2,134, 116.9 to 196.6 ps
-   * - ``cln_unpack`` (16), missed
-     - 37,706 cells, 7,697 µm²
-     - +309.50, +680.87 ps
-     - +67.21, −43.06 ps
+   * - ``cln_unpack`` (16)
+     - 39,823 cells, 7,848 µm²
+     - +338.50, +614.55 ps
+     - +75.24, +9.63 ps
      - 0, 0
-     - 5,556, 125.2 to 209.1 ps
+     - 7,679, 130.5 to 218.9 ps
 
 The traceback unit's run took 36 minutes on 4 cores, 26 minutes of it in detailed routing at a peak of
 9.5 GB. The guard band of the termination unit (29 ps) is 2.9 ps short of the gap of its routed tree (115
 against 83.1 ps), which its BC hold slack of 20.78 ps covers. The array keeps the band of its release 1.0
 tree (58 ps), wider than the gap of its release 1.1 tree (47 ps).
 
-``cln_ckpt`` is not routed on this RTL. Its clock tree synthesis stopped at the flow's hold buffer limit
-(RSZ-0060) in three runs, with a hold repair margin of 30 ps and an early neighbour latency, and with a
-margin of 15 ps and guard bands of 58 and 29 ps. The unpacker counts 29,557 cells after synthesis (63,301
-before the lane's start band windows were sized from the cell count). With the full guard band of 203 ps
-its clock tree synthesis stopped at the same limit, and with half of it detailed placement failed after
-4,632 hold buffers (DPL-0036) on the RTL before the lane's read counts. On this RTL, with half the band
-(101 ps), it was routed for the first time and misses hold at BC by 43.06 ps on its inputs. Its new tree
-starts at 125.2 ps against the neighbour latency of 269 ps, so the gap is 144 ps and the band falls 43 ps
-short of it. The first detailed routing was ended by the machine's memory at 13 GB while a CI run shared
-it, and the second, resumed from global routing, finished with no violation.
+The checkpoint store's run took 55 minutes on 2 cores, its detailed routing at a peak of 7.3 GB, and
+the unpacker's 80 minutes on 4 cores, 56 minutes of it in detailed routing at a peak of 13.5 GB. Both ran
+beside each other and beside ``make synth``. The first detailed routing of the checkpoint store was stopped
+to leave memory to the unpacker and was run again from its global route.
+
+The unpacker took three runs on this RTL. With half its earlier gap as guard band (101 ps) it missed hold at
+BC by 43.06 ps, and with the gap of that run's tree (144 ps) and the higher buffer limit by 46.27 ps. The
+second miss was on its outputs alone (793 endpoints), and the endpoints of the first were not kept. The
+neighbour latency of 269 ps came from an earlier RTL, while clock tree synthesis on this RTL gives 217.4 ps,
+and routing had shortened the tree after the repair that followed global routing. The third run took the new neighbour
+latency, its guard band and the output margin above. Before these runs the checkpoint store's clock tree
+synthesis stopped at the flow's buffer limit (RSZ-0060) in three runs, with hold margins of 30 and 15 ps
+and guard bands of 58 and 29 ps, and the unpacker's with the full guard band of 203 ps of an earlier RTL.
 
 Earlier runs of the units, the whole engine and the full top:
 
@@ -2784,16 +2804,12 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
   read error in a kept tile's walk and no stop during a recompute.
 - The equivalence proof of m18 takes 1,035 to 1,504 s of its 1,800 s limit on a loaded machine (`make
   mutants`), because the cell carries the second gap piece.
-- ``make pnr`` misses on two units. ``cln_band``, ``cln_term``, ``cln_tb`` and ``cln_array`` (at 4 cells) are
-  routed with every figure met. On this RTL the checkpoint store's clock tree synthesis stopped at the
-  flow's hold buffer limit in three runs, and its best routed figure is BC hold −0.40 ps on the release 1.0
-  RTL, failing on two write data inputs of its RAM macro (50 ps hold time). ``cln_unpack`` is routed with
-  BC hold −43.06 ps, its best figure, because its guard band is 43 ps short of the gap of its new tree, and
-  the full gap needs more hold buffers than the flow's repair may insert (see Layout runs). The unit does not shrink with the cell count, so no reduced size helps.
-  The whole engine, laid out twice on the release 1.0 RTL, never finished detailed routing.
+- The unpacker meets hold at BC only through an output margin that is fitted to the tree shrink of one run
+  (46 ps against a margin of 60 ps), and its BC hold slack is 9.63 ps. The whole engine, laid out twice on
+  the release 1.0 RTL, never finished detailed routing.
 - Each unit's hold guard band is taken from its last routed tree, so a layout whose new tree comes out
   shorter again is not covered by its own band. The termination unit's band is 2.9 ps short of its tree's
-  gap, within its BC hold slack, and the bands of ``cln_ckpt`` and ``cln_unpack`` are half their gaps.
+  gap, within its BC hold slack.
 - ``.ci/run`` used 192.4 minutes of processor time in the last run (``make ci``), which shared the machine
   with a layout run, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
   taken out of simulation and three watchdogs were brought to a few times their tests' runs.

@@ -113,7 +113,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 config (`syn/pnr/config.mk`) and one constraint file (`syn/pnr/constraint.sdc`), at 2,080 ps with the WC and
 BC corners. Every figure has a target of 0 ps of slack or more, no router violation and no unrouted net.
 
-The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this release, except where noted.
+The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this release, and every unit of the engine meets every figure. The unpacker and the checkpoint store repair hold with up to 40% of their instances as buffers, and the unpacker repairs its outputs with a hold margin of 60 ps, because routing shortens its tree after the last repair (see doc/verification.rst).
 
 | unit (cells per engine) | size | setup WC, BC | hold WC, BC | DRC, unrouted | hold buffers, BC insertion delay |
 | --- | --- | --- | --- | --- | --- |
@@ -121,8 +121,8 @@ The figures are from `make pnr-unit` and `make pnr-report` on the RTL of this re
 | `cln_array` (4) | 33,902 cells, 4,101 µm² | +1.44, +708.49 ps | +41.52, +7.99 ps | 0, 0 | 3,651, 104.0 to 144.6 ps |
 | `cln_term` (16) | 15,476 cells, 2,248 µm² | +278.68, +771.41 ps | +38.06, +20.78 ps | 0, 0 | 754, 83.1 to 102.2 ps |
 | `cln_tb` (16) | 25,639 cells, 5,394 µm² | +91.70, +937.90 ps | +68.16, +24.78 ps | 0, 0 | 2,134, 116.9 to 196.6 ps |
-| `cln_ckpt` (16) | not routed on this RTL: clock tree synthesis stopped at the flow's hold buffer limit (RSZ-0060) in three runs (hold margin 30 ps with an early latency, 15 ps with guard bands of 58 and 29 ps); on the release 1.0 RTL it routed with BC hold −0.40 ps (best figure) | | | | |
-| `cln_unpack` (16) | 37,706 cells, 7,697 µm² | +309.50, +680.87 ps | +67.21, −43.06 ps (missed) | 0, 0 | 5,556, 125.2 to 209.1 ps |
+| `cln_ckpt` (16) | 17,332 cells, 4,767 µm² | +648.60, +945.61 ps | +49.58, +4.50 ps | 0, 0 | 4,868, 119.6 to 146.4 ps |
+| `cln_unpack` (16) | 39,823 cells, 7,848 µm² | +338.50, +614.55 ps | +75.24, +9.63 ps | 0, 0 | 7,679, 130.5 to 218.9 ps |
 
 `make pnr-map` lays out the parts of the map stage the same way, each part as the design's top. Each part's
 neighbour latency is the shortest BC insertion delay of its tree at clock tree synthesis, and its inputs
@@ -149,8 +149,8 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
-- `make pnr` misses on `cln_ckpt` and `cln_unpack`. The checkpoint store's hold repair at clock tree synthesis hits the flow's buffer limit (three runs on this RTL), and its best routed figure is BC hold −0.40 ps on the release 1.0 RTL. The unpacker is routed with BC hold −43.06 ps (its best figure), because its guard band of 101 ps is half the gap that its earlier tree gave, while the new tree (125.2 ps against a neighbour latency of 269 ps) needs 144 ps.
-- The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps, and the guard bands of `cln_ckpt` and `cln_unpack` are half their measured gaps.
+- The unpacker meets BC hold (+9.63 ps) only through a hold repair margin on its outputs (60 ps) that is fitted to how far routing shortened its tree in one run (46 ps), and the whole engine has never finished detailed routing as one layout.
+- The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps.
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
 - Mutant row m55 of the map stage is proved equivalent under the rule that a header read returns two beats and no header beat arrives outside it, which `cln_map_checker` asserts in simulation only.
 - `make pnr-map` misses on `cln_map_table` (41,575 cells, past the 40,000 at which a part is split, and its detailed routing stopped by the machine's memory at 14.8 GB in its one run) and `cln_map_ctx` (hold repair at the buffer limit with guard bands of 30, 10 and 0 ps), the layout of `cln_map_lookup` after its burst change had not finished when these figures were taken, and the bank multiplexer `cln_map_route` is not laid out (see Layout).
