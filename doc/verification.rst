@@ -2250,17 +2250,18 @@ virtual environment in ``build/venv`` from ``dv/requirements.txt`` and calls ``m
 compiler cache starts empty. A run must finish within two hours on a machine of 2 cores, so its processor
 time (user and system) must stay below 200 minutes.
 
-The last full run of ``.ci/run`` started from a clean clone of the main line at db1dbb1, with an empty home
-directory, on a machine of 8 cores on which a layout run of ``cln_unpack`` went on at the same time. It
-passed in 40 minutes 54 seconds of wall-clock time and used 192.4 minutes of processor time (10,883 s user
-and 661 s system, from ``/usr/bin/time -v bash .ci/run``). The model's self-tests passed, the 24 tasks of
-``make formal`` passed, the three reduced builds passed, and ``make coverage`` passed with 125 top-level
-tests (124 passing and ``test_job_switch_after_stop`` failing as listed) and the unit testbenches, at 99.6%
-of lines and 99.7% of branches with 17 of 17 cover points hit. ``make lint`` and ``make elab`` passed.
-``make mutants`` passed with every row of the table (62 rows: 41 killed, 19 proved equivalent, 2 waived, 0
-open, 0 failed, 21 of 21 proofs proved). A run that shares the machine with layout runs uses more processor
-time than one alone, so 192.4 minutes is an upper figure. Only the documents changed on the main line after
-db1dbb1.
+The last full run of ``.ci/run`` started from a clean clone of the main line at 96abd92, with an empty home
+directory, on a machine of 8 cores on which a layout run of ``cln_unpack`` (4 threads) and proof runs went
+on at the same time. It passed in 49 minutes 47 seconds of wall-clock time and used 246.4 minutes of
+processor time (14,244 s user and 543 s system, from ``/usr/bin/time -v bash .ci/run``), at a peak of 2.5
+GB in one process. The model's self-tests passed, the 24 tasks of ``make formal`` passed, the three reduced
+builds passed, and ``make coverage`` passed with 128 top-level tests (127 passing and
+``test_job_switch_after_stop`` failing as listed) and the unit testbenches, at 99.6% of lines and 99.7% of
+branches with 17 of 17 cover points hit. ``make lint`` and ``make elab`` passed. ``make mutants`` passed with
+every row of the table (62 rows: 41 killed, 19 proved equivalent, 2 waived, 0 open, 0 failed, 21 of 21
+proofs proved). A run that shares the machine uses more processor time than one alone, so 246.4 minutes is
+an upper figure, but no run of this tree alone has been measured. Only the documents changed on the main
+line after 96abd92.
 
 Synthesis and layout
 --------------------
@@ -2594,11 +2595,11 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - ``make coverage``
    * - wall-clock time of ``.ci/run`` from a clean clone with an empty home directory, 8 cores
      - about 30 minutes
-     - 40 minutes 54 seconds beside a layout run
+     - 49 minutes 47 seconds beside a layout run and proof runs
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - processor time (user and system) of the same run
      - under 200 minutes
-     - 192.4 minutes beside a layout run
+     - 246.4 minutes beside a layout run and proof runs (missed)
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - rows of the mutant table (62), each on the top or testbench of its suite
      - killed, proved equivalent or waived (two at most)
@@ -2810,9 +2811,10 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 - Each unit's hold guard band is taken from its last routed tree, so a layout whose new tree comes out
   shorter again is not covered by its own band. The termination unit's band is 2.9 ps short of its tree's
   gap, within its BC hold slack.
-- ``.ci/run`` used 192.4 minutes of processor time in the last run (``make ci``), which shared the machine
-  with a layout run, close to its limit of 200 minutes. A run that overlapped a synthesis used 248.7 minutes, before the rows that a proof settles were
-  taken out of simulation and three watchdogs were brought to a few times their tests' runs.
+- ``.ci/run`` used 246.4 minutes of processor time in the last measured run (``make ci``), past its limit of
+  200 minutes, while a layout run of 4 threads and proof runs shared the machine. The run before it, beside
+  a layout run alone and without the three stop tests added since (about 100 s of simulation together),
+  used 192.4 minutes. No run alone has been measured on this tree, so whether it meets the limit is open.
 - The synthesized full top is timed only before placement (``make synth``), with an ideal clock and no wire
   parasitics, and the synchronized reset is one net of about 22,300 loads there, so its release paths are
   reported apart and fail until placement buffers them. Whether the full top meets 480 MHz is open until it
