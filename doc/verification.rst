@@ -2259,9 +2259,9 @@ builds passed, and ``make coverage`` passed with 128 top-level tests (127 passin
 ``test_job_switch_after_stop`` failing as listed) and the unit testbenches, at 99.6% of lines and 99.7% of
 branches with 17 of 17 cover points hit. ``make lint`` and ``make elab`` passed. ``make mutants`` passed with
 every row of the table (62 rows: 41 killed, 19 proved equivalent, 2 waived, 0 open, 0 failed, 21 of 21
-proofs proved). A run that shares the machine uses more processor time than one alone, so 246.4 minutes is
-an upper figure, but no run of this tree alone has been measured. Only the documents changed on the main
-line after 96abd92.
+proofs proved). A second run of the same commit, with only one proof run beside it, passed in 37 minutes
+58 seconds and used 241.1 minutes of processor time (13,916 s user and 553 s system). Only the documents
+changed on the main line after 96abd92.
 
 Synthesis and layout
 --------------------
@@ -2595,11 +2595,11 @@ build (four engines of 64 cells). The layout figures follow under Layout runs.
      - ``make coverage``
    * - wall-clock time of ``.ci/run`` from a clean clone with an empty home directory, 8 cores
      - about 30 minutes
-     - 49 minutes 47 seconds beside a layout run and proof runs
+     - 37 minutes 58 seconds beside one proof run
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - processor time (user and system) of the same run
      - under 200 minutes
-     - 246.4 minutes beside a layout run and proof runs (missed)
+     - 241.1 minutes beside one proof run (missed)
      - ``make ci`` (``/usr/bin/time -v bash .ci/run``)
    * - rows of the mutant table (62), each on the top or testbench of its suite
      - killed, proved equivalent or waived (two at most)
@@ -2811,10 +2811,9 @@ known. None of them corrupts data or hangs the block, as far as the tests and pr
 - Each unit's hold guard band is taken from its last routed tree, so a layout whose new tree comes out
   shorter again is not covered by its own band. The termination unit's band is 2.9 ps short of its tree's
   gap, within its BC hold slack.
-- ``.ci/run`` used 246.4 minutes of processor time in the last measured run (``make ci``), past its limit of
-  200 minutes, while a layout run of 4 threads and proof runs shared the machine. The run before it, beside
-  a layout run alone and without the three stop tests added since (about 100 s of simulation together),
-  used 192.4 minutes. No run alone has been measured on this tree, so whether it meets the limit is open.
+- ``.ci/run`` used 241.1 minutes of processor time in its last run (``make ci``, one proof run beside it),
+  past its limit of 200 minutes, and 246.4 minutes beside a layout run. The run of the previous landing,
+  without the three stop tests added since, used 192.4 minutes beside a layout run.
 - The synthesized full top is timed only before placement (``make synth``), with an ideal clock and no wire
   parasitics, and the synchronized reset is one net of about 22,300 loads there, so its release paths are
   reported apart and fail until placement buffers them. Whether the full top meets 480 MHz is open until it

@@ -101,7 +101,7 @@ the target that measured it. The full list is in [doc/verification.rst](doc/veri
 | RTL lines and branches hit, cover points | 90%, every point | 99.6% and 99.7%, 17 of 17 | `make coverage` |
 | mutant rows (62) | killed, proved or waived (two at most) | 41 killed, 19 proved, 2 waived | `make mutants` |
 | proof and cover tasks | every task passes | 24 of 24 | `make formal` |
-| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 49 min 47 s, 246.4 min (missed), in a run that shared the machine with a layout run and proof runs | `make ci` |
+| wall-clock and processor time of `.ci/run`, 8 cores | about 30 minutes, under 200 minutes | 37 min 58 s, 241.1 min (missed), with one proof run beside it | `make ci` |
 | synthesized full top with the map stage, worst setup slack at WC before placement, reset release left out; worst path into the map stage | 0 ps or more | +6.7 ps; +605.3 ps | `make synth` |
 | map jobs of 250-symbol reads, 200-cycle latency, 10% backpressure: jobs per million cycles, engines busy, first chain at the true locus | no target | 521, 15.1%, 32 of 32 reads | `make test` (`test_map_measure`) |
 | cycles of one such map job: doorbell to header read, to read fetch, seeding and lookup, sort, chaining and selection, extension to record, to completion | no target | 225, 228, 1,381, 252, 1,152, 212 | `make test` (`test_map_measure`) |
@@ -149,7 +149,7 @@ Each line is a missed target, a failing test, an unmet check or a known weakness
 longer account of each is under Known issues in detail in [doc/verification.rst](doc/verification.rst).
 None of them corrupts data or hangs the block, as far as the tests and proofs listed there show.
 
-- `.ci/run` used 246.4 minutes of processor time in its last run, past the limit of 200, in a run that shared the machine with a layout run and proof runs; no run alone was measured on this tree.
+- `.ci/run` used 241.1 minutes of processor time in its last run, past the limit of 200 (37 min 58 s of wall-clock time on 8 cores).
 - The unpacker meets BC hold (+9.63 ps) only through a hold repair margin on its outputs (60 ps) that is fitted to how far routing shortened its tree in one run (46 ps), and the whole engine has never finished detailed routing as one layout.
 - The port hold guard band of `cln_term` (29 ps) leaves its routed BC tree 2.9 ps below the bracket, within its BC hold slack of 20.78 ps.
 - The lookup keeps its bucket and position reads to 16 bursts in flight together, half the reorder slots. At a read latency of 150 cycles a lookup of 999 minimizers takes 19,244 cycles instead of 10,058 (`map_seed` testbench, `test_lookup_in_flight`), and `test_map_measure` fell from 656 to 521 map jobs per million cycles, its seeding and lookup phase rising from 1,178 to 1,381 cycles.
