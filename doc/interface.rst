@@ -224,9 +224,8 @@ waits for ring space. A queue is fetched from only while it is enabled, not drai
 resetting and not fatal, holds a descriptor, a job tag is free, and
 ``(CQ_TAIL − CQ_HEAD) mod 2^m + reserved < 2^m − 1``. The 32 job tags are shared by all queues.
 The dispatcher holds at most 19 jobs that have been fetched but not yet bound to an engine, counted over
-all queues, of which up to 16 have their descriptor read outstanding and 3 have their descriptor in the
-block. While every engine is parked, fetching therefore stops once 19 jobs wait, and the jobs in flight of
-all queues add up to at most 19 plus the jobs that the park handed back.
+all queues. While every engine is parked, fetching therefore stops once 19 jobs wait, and the jobs in
+flight of all queues add up to at most 19 plus the jobs that the park handed back.
 
 Eligible queues are served in weighted round robin. A pointer visits the queues in index order. The queue
 under the pointer gets up to its weight of descriptor fetches in a row while it stays eligible, then the

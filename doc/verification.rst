@@ -1779,7 +1779,10 @@ The table below lists every change to a row other than a move of its line, as re
      - The test column changed from ``test_random_global`` (``test_registers`` for m02) to the directed
        tests ``test_idle_queue_reset``, ``test_lite_split_write``, ``test_queue_reset``,
        ``test_fetch_ahead``, ``test_queue_state_after_reset`` and ``test_fetch_ahead``, and later for m23 to
-       ``test_chunked_sequences``.
+       ``test_chunked_sequences``. When the tag allocation line was rewritten, m12's old and new text
+       changed from ``disp_tag_free_q <= !(&disp_tag_busy_q);`` and ``disp_tag_free_q <=
+       !(|disp_tag_busy_q);`` to ``disp_tag_free_q <= !(&disp_tag_taken);`` and ``disp_tag_free_q <=
+       !(|disp_tag_taken);``, with the same fault.
    * - 19 rows
      - m01 to m06, m08 to m12, m15 to m17, m21, m23, m25, m29 and m30 moved from the suite ``tests`` to
        ``tests_small`` with their tests.
